@@ -1,0 +1,69 @@
+# Panaro-INA build and regression targets.
+
+BUILD     ?= build
+JOBS      ?= 2
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+RTL_FLIST := rtl/pna.f
+VLT       := rtl/verilator.vlt
+UNITS     := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+
+# Regression builds: NumQueues PoolLines MaxFanin
+CFG_small  := 16 256 2
+CFG_medium := 64 1024 16
+CFG_full   := 256 4096 64
+CONFIGS    := small medium full
+
+params = -GNumQueues=$(word 1,$(CFG_$(1))) -GPoolLines=$(word 2,$(CFG_$(1))) -GMaxFanin=$(word 3,$(CFG_$(1)))
+
+VFLAGS_SIM := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+              -Wno-fatal -Wno-lint -Wno-style $(VLT)
+
+.PHONY: all lint elab test unit model clean
+
+all: lint elab test
+
+# ---------------------------------------------------------------------------
+# LINT
+# ---------------------------------------------------------------------------
+lint:
+	@set -e; for c in $(CONFIGS); do $(MAKE) --no-print-directory lint-one CFG=$$c; done
+
+lint-one:
+	@echo "lint $(CFG): verilator -Wall"
+	@$(VERILATOR) --lint-only -Wall $(VLT) -f $(RTL_FLIST) --top-module pna_top $(call params,$(CFG))
+	@echo "lint $(CFG): slang"
+	@$(SLANG) -q -f $(RTL_FLIST) --top pna_top $(subst -G,-G ,$(call params,$(CFG)))
+
+# ---------------------------------------------------------------------------
+# ELABORATION
+# ---------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# ---------------------------------------------------------------------------
+# SIMULATION
+# ---------------------------------------------------------------------------
+# One unit testbench: dv/unit/<unit>/tb.f, top tb_<unit>, tests in dv/unit/<unit>/tests.txt
+unit:
+	@test -n "$(UNIT)" || (echo "UNIT is not set"; exit 1)
+	@mkdir -p $(BUILD)/unit/$(UNIT)
+	$(VERILATOR) $(VFLAGS_SIM) -f $(RTL_FLIST) -f dv/unit/$(UNIT)/tb.f --top-module tb_$(UNIT) \
+	  -Mdir $(BUILD)/unit/$(UNIT)/obj -o ../sim >$(BUILD)/unit/$(UNIT)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/unit/$(UNIT)/build.log; exit 1)
+	@set -e; while read -r name args; do \
+	  case "$$name" in ''|'#'*) continue;; esac; \
+	  echo "unit $(UNIT) $$name"; \
+	  $(BUILD)/unit/$(UNIT)/sim +verilator+rand+reset+2 $$args >$(BUILD)/unit/$(UNIT)/$$name.log 2>&1 \
+	    || (tail -30 $(BUILD)/unit/$(UNIT)/$$name.log; exit 1); \
+	  grep -q "^PASS" $(BUILD)/unit/$(UNIT)/$$name.log || (tail -30 $(BUILD)/unit/$(UNIT)/$$name.log; exit 1); \
+	done < dv/unit/$(UNIT)/tests.txt
+
+test:
+	@set -e; for u in $(UNITS); do $(MAKE) --no-print-directory unit UNIT=$$u; done
+
+clean:
+	rm -rf $(BUILD)
