@@ -1,8 +1,8 @@
 // Synchronous FIFO in flops with valid/ready on both sides.
 module pna_fifo #(
-    parameter int unsigned Depth = 4,
-    parameter int unsigned Width = 8,
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
+    parameter  int unsigned Depth  = 4,
+    parameter  int unsigned Width  = 8,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -10,14 +10,14 @@ module pna_fifo #(
     input  logic              flush_i,
     input  logic              in_valid_i,
     output logic              in_ready_o,
-    input  logic [Width-1:0]  in_data_i,
+    input  logic [ Width-1:0] in_data_i,
     output logic              out_valid_o,
     input  logic              out_ready_i,
-    output logic [Width-1:0]  out_data_o,
+    output logic [ Width-1:0] out_data_o,
     output logic [CountW-1:0] count_o
 );
 
-`include "pna_assert.svh"
+  `include "pna_assert.svh"
 
   logic [Width-1:0] mem_q[Depth];
   logic [PtrW-1:0] wr_ptr_q, wr_ptr_d;

@@ -1,7 +1,7 @@
 // Two-port RAM wrapper, one read port and one write port, one-cycle read.
 module pna_ram_1r1w #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -14,8 +14,100 @@ module pna_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-`include "pna_assert.svh"
+  `include "pna_assert.svh"
 
+`ifdef PNA_ASAP7
+  // ASAP7 MACROS
+  // Arrays above the flow's 4,096-bit limit are tiled onto the platform's two-port register files.
+  localparam int unsigned NumKinds = 3;
+  localparam int unsigned KindDepth[NumKinds] = '{128, 64, 32};
+  localparam int unsigned KindWidth[NumKinds] = '{64, 64, 46};
+
+  function automatic int unsigned pick_kind();
+    int unsigned best = 0;
+    longint unsigned best_bits = '1;
+    for (int unsigned k = 0; k < NumKinds; k++) begin
+      longint unsigned rows = (Depth + KindDepth[k] - 1) / KindDepth[k];
+      longint unsigned cols = (Width + KindWidth[k] - 1) / KindWidth[k];
+      longint unsigned bits = rows * cols * KindDepth[k] * KindWidth[k];
+      if (bits < best_bits) begin
+        best_bits = bits;
+        best = k;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned Kind = pick_kind();
+  localparam int unsigned MacroDepth = KindDepth[Kind];
+  localparam int unsigned MacroWidth = KindWidth[Kind];
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+  if (Depth * Width <= 4096) begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
+    end
+  end else begin : g_macros
+    logic [RowW-1:0] wrow;
+    logic [RowW-1:0] rrow;
+    logic [RowW-1:0] rrow_q;
+    logic [Cols*MacroWidth-1:0] wdata_pad;
+    logic [Cols*MacroWidth-1:0] rdata_row[Rows];
+
+    assign wdata_pad = (Cols * MacroWidth)'(wdata_i);
+    if (Rows > 1) begin : g_row
+      assign wrow = waddr_i[AddrW-1-:RowW];
+      assign rrow = raddr_i[AddrW-1-:RowW];
+    end else begin : g_one_row
+      assign wrow = '0;
+      assign rrow = '0;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rrow_q <= '0;
+      end else if (re_i) begin
+        rrow_q <= rrow;
+      end
+    end
+
+    assign rdata_o = rdata_row[rrow_q][Width-1:0];
+
+    for (genvar r = 0; r < Rows; r++) begin : g_rows
+      logic wen;
+      logic ren;
+      assign wen = we_i && (wrow == RowW'(r));
+      assign ren = re_i && (rrow == RowW'(r));
+      for (genvar c = 0; c < Cols; c++) begin : g_cols
+        logic [MacroWidth-1:0] rd;
+        assign rdata_row[r][c*MacroWidth+:MacroWidth] = rd;
+        pna_asap7_1r1w_macro #(
+            .Kind (Kind),
+            .Depth(MacroDepth),
+            .Width(MacroWidth)
+        ) u_macro (
+            .clk_i  (clk_i),
+            .we_i   (wen),
+            .waddr_i(MacroAddrW'(waddr_i)),
+            .wdata_i(wdata_pad[c*MacroWidth+:MacroWidth]),
+            .re_i   (ren),
+            .raddr_i(MacroAddrW'(raddr_i)),
+            .rdata_o(rd)
+        );
+      end
+    end
+  end
+`else
   // BEHAVIORAL MODEL
   // A read of the address written in the same cycle returns the old word.
   logic [Width-1:0] mem_q[Depth];
@@ -31,6 +123,7 @@ module pna_ram_1r1w #(
       rdata_o <= mem_q[raddr_i];
     end
   end
+`endif
 
   // ASSERTIONS
   `PNA_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < Depth))

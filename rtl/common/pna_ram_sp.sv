@@ -1,7 +1,7 @@
 // Single-port RAM wrapper with a one-cycle read.
 module pna_ram_sp #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -13,8 +13,99 @@ module pna_ram_sp #(
     output logic [Width-1:0] rdata_o
 );
 
-`include "pna_assert.svh"
+  `include "pna_assert.svh"
 
+`ifdef PNA_ASAP7
+  // ASAP7 MACROS
+  // Arrays above the flow's 4,096-bit limit are tiled onto the platform's single-port macros; the
+  // macro that wastes the fewest bits is chosen at elaboration.
+  localparam int unsigned NumKinds = 9;
+  localparam int unsigned KindDepth[NumKinds] = '{256, 64, 2048, 256, 256, 128, 64, 64, 64};
+  localparam int unsigned KindWidth[NumKinds] = '{256, 256, 39, 34, 32, 64, 28, 25, 21};
+
+  function automatic int unsigned pick_kind();
+    int unsigned best = 0;
+    longint unsigned best_bits = '1;
+    for (int unsigned k = 0; k < NumKinds; k++) begin
+      longint unsigned rows = (Depth + KindDepth[k] - 1) / KindDepth[k];
+      longint unsigned cols = (Width + KindWidth[k] - 1) / KindWidth[k];
+      longint unsigned bits = rows * cols * KindDepth[k] * KindWidth[k];
+      if (bits < best_bits) begin
+        best_bits = bits;
+        best = k;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned Kind = pick_kind();
+  localparam int unsigned MacroDepth = KindDepth[Kind];
+  localparam int unsigned MacroWidth = KindWidth[Kind];
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+  if (Depth * Width <= 4096) begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+      if (req_i && !we_i) begin
+        rdata_o <= mem_q[addr_i];
+      end
+    end
+  end else begin : g_macros
+    logic [RowW-1:0] row;
+    logic [RowW-1:0] row_q;
+    logic [MacroAddrW-1:0] macro_addr;
+    logic [Cols*MacroWidth-1:0] wdata_pad;
+    logic [Cols*MacroWidth-1:0] rdata_row[Rows];
+
+    assign wdata_pad  = (Cols * MacroWidth)'(wdata_i);
+    assign macro_addr = MacroAddrW'(addr_i);
+    if (Rows > 1) begin : g_row
+      assign row = addr_i[AddrW-1-:RowW];
+    end else begin : g_one_row
+      assign row = '0;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_q <= '0;
+      end else if (req_i && !we_i) begin
+        row_q <= row;
+      end
+    end
+
+    assign rdata_o = rdata_row[row_q][Width-1:0];
+
+    for (genvar r = 0; r < Rows; r++) begin : g_rows
+      logic ce;
+      assign ce = req_i && (row == RowW'(r));
+      for (genvar c = 0; c < Cols; c++) begin : g_cols
+        logic [MacroWidth-1:0] wd;
+        logic [MacroWidth-1:0] rd;
+        assign wd = wdata_pad[c*MacroWidth+:MacroWidth];
+        assign rdata_row[r][c*MacroWidth+:MacroWidth] = rd;
+        pna_asap7_sp_macro #(
+            .Kind (Kind),
+            .Depth(MacroDepth),
+            .Width(MacroWidth)
+        ) u_macro (
+            .clk_i  (clk_i),
+            .ce_i   (ce),
+            .we_i   (ce && we_i),
+            .addr_i (macro_addr),
+            .wdata_i(wd),
+            .rdata_o(rd)
+        );
+      end
+    end
+  end
+`else
   // BEHAVIORAL MODEL
   logic [Width-1:0] mem_q[Depth];
 
@@ -29,6 +120,7 @@ module pna_ram_sp #(
       rdata_o <= mem_q[addr_i];
     end
   end
+`endif
 
   // ASSERTIONS
   `PNA_ASSERT(addr_in_range, req_i |-> (32'(addr_i) < Depth))

@@ -12,7 +12,7 @@ module pna_skid #(
     output logic [Width-1:0] out_data_o
 );
 
-`include "pna_assert.svh"
+  `include "pna_assert.svh"
 
   logic out_valid_q, skid_valid_q;
   logic [Width-1:0] out_data_q, skid_data_q;

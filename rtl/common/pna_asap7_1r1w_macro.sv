@@ -1,0 +1,61 @@
+// One ASAP7 two-port register-file macro selected by kind.
+module pna_asap7_1r1w_macro #(
+    parameter  int unsigned Kind  = 0,
+    parameter  int unsigned Depth = 128,
+    parameter  int unsigned Width = 64,
+    localparam int unsigned AddrW = $clog2(Depth)
+) (
+    input  logic             clk_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  // Kind order matches the table in pna_ram_1r1w
+  case (Kind)
+    0: begin : g_128x64
+      fakeregfile_128x64 u_ram (
+          .rclk     (clk_i),
+          .wclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_i),
+          .rdata_out(rdata_o),
+          .wen_in   (we_i),
+          .waddr_in (waddr_i),
+          .wdata_in (wdata_i),
+          .wmask_in ('1)
+      );
+    end
+    1: begin : g_64x64
+      fakeregfile_64x64 u_ram (
+          .rclk     (clk_i),
+          .wclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_i),
+          .rdata_out(rdata_o),
+          .wen_in   (we_i),
+          .waddr_in (waddr_i),
+          .wdata_in (wdata_i),
+          .wmask_in ('1)
+      );
+    end
+    default:
+    begin : g_32x46
+      fakeregfile_32x46 u_ram (
+          .rclk     (clk_i),
+          .wclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_i),
+          .rdata_out(rdata_o),
+          .wen_in   (we_i),
+          .waddr_in (waddr_i),
+          .wdata_in (wdata_i),
+          .wmask_in ('1)
+      );
+    end
+  endcase
+
+endmodule
