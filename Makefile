@@ -21,9 +21,12 @@ params = -GNumQueues=$(word 1,$(CFG_$(1))) -GPoolLines=$(word 2,$(CFG_$(1))) -GM
 VFLAGS_SIM := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style $(VLT)
 
-.PHONY: all lint elab test unit model clean
+.PHONY: all ci lint lint-one elab test unit model clean
 
 all: lint elab test
+
+# The command CI runs
+ci: lint elab test
 
 # ---------------------------------------------------------------------------
 # LINT
@@ -42,7 +45,7 @@ lint-one:
 # ---------------------------------------------------------------------------
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # ---------------------------------------------------------------------------
 # SIMULATION

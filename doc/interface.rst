@@ -1,0 +1,755 @@
+Panaro-INA interface specification
+==================================
+
+Panaro-INA sits beside a switch pipeline. It takes every frame of its ingress stream, executes the Reduce
+and Replicate behaviors of packet-carried collective programs (Collectives Are Network Programs, Sections 3
+and 4), returns credits to producers, and passes every other frame through untouched. The fabric manager
+configures it through AXI4-Lite by writing command descriptors into a command FIFO.
+
+This document specifies what is seen at the ports and registers. It is the reference for the testbench and
+for the transaction-level model.
+
+Ports
+-----
+
+The top level is ``pna_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+   * - ``NumQueues``
+     - 16 to 256
+     - 256
+   * - ``PoolLines`` (64-byte lines, power of two)
+     - 256 to 4,096
+     - 4,096
+   * - ``MaxFanin``
+     - 2 to 64
+     - 64
+
+Regressions run three builds: small (16, 256, 2), medium (64, 1,024, 16) and full (256, 4,096, 64).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 600 MHz clock, the only clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low, released through a two-flop synchronizer
+   * - ``s_axis_tdata_i``
+     - in
+     - 512
+     - ingress data, byte 0 of a beat is ``tdata[7:0]``
+   * - ``s_axis_tkeep_i``
+     - in
+     - 64
+     - all ones except on the last beat, where it is a contiguous low-order mask of at least one byte
+   * - ``s_axis_tlast_i``
+     - in
+     - 1
+     - last beat of a frame
+   * - ``s_axis_tvalid_i``, ``s_axis_tready_o``
+     - in, out
+     - 1, 1
+     - AXI4-Stream handshake
+   * - ``m_axis_tdata_o``, ``m_axis_tkeep_o``, ``m_axis_tlast_o``
+     - out
+     - 512, 64, 1
+     - egress, same conventions
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - out, in
+     - 1, 1
+     - AXI4-Stream handshake
+   * - ``s_axil_awaddr_i``, ``s_axil_araddr_i``
+     - in
+     - 12
+     - AXI4-Lite byte addresses (no protection signals)
+   * - ``s_axil_wdata_i``, ``s_axil_wstrb_i``
+     - in
+     - 32, 4
+     - write data; a write with ``wstrb`` all zero changes nothing, any other strobe writes the whole register
+   * - ``s_axil_*valid``, ``s_axil_*ready``, ``s_axil_bresp_o``, ``s_axil_rdata_o``, ``s_axil_rresp_o``
+     -
+     -
+     - AXI4-Lite write address, write data, write response, read address and read data channels
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+
+Frames are Ethernet II without FCS and without VLAN tags. Aggregates, replicas and credit packets leave
+without gaps: once ``m_axis_tvalid_o`` rises on the first beat of such a frame it stays high until the last
+beat. Pass-through frames follow the timing of their input and may have gaps.
+
+Reset and initialization
+------------------------
+
+There is one clock domain, so there is one reset. While ``rst_ni`` is low, ``s_axis_tready_o``,
+``m_axis_tvalid_o``, every AXI4-Lite ready and valid output and ``irq_o`` are low. Reset clears every table,
+queue, counter and register, and the table version number returns to 0.
+
+After reset the engine runs its initialization walk, which clears the state held in SRAM (statistics
+counters, free lists and per-queue state). During the walk ``s_axis_tready_o`` and ``m_axis_tvalid_o`` stay
+low and ``STATUS.INIT_BUSY`` reads 1. AXI4-Lite accepts register accesses and command words from the first
+cycle after reset, but commands are executed only after the walk ends. At the end of the walk
+``IRQ_STATUS.INIT_DONE`` is set.
+
+``rst_ni`` is the ``ARESETn`` of both streams. A frame cut by reset on ``m_axis`` is incomplete and the
+egress neighbour must discard it, because it has seen no ``tlast``. The ingress neighbour is reset with the
+engine and presents the first beat of a new frame after reset. The engine never continues a frame that
+reset has cut.
+
+Frame classification
+--------------------
+
+A frame is looked up when all of these hold:
+
+- EtherType (bytes 12 and 13) is 0x86DD and the IPv6 version is 6;
+- the IPv6 Next Header is 43 and the routing header's type is 4 (an SRH);
+- the frame is longer than 64 bytes (at least two beats).
+
+Every other frame passes through untouched, with no lookup and no check.
+
+.. list-table:: Header offsets (frame bytes)
+   :header-rows: 1
+
+   * - Field
+     - Bytes
+   * - IPv6 payload length
+     - 18 to 19
+   * - IPv6 next header, hop limit
+     - 20, 21
+   * - source address (SA)
+     - 22 to 37
+   * - destination address (DA)
+     - 38 to 53
+   * - SRH next header, Hdr Ext Len, routing type
+     - 54, 55, 56
+   * - Segments Left (SL), Last Entry, flags
+     - 57, 58, 59
+   * - Tag
+     - 60 to 61
+   * - Segment List[i]
+     - 62 + 16 i to 77 + 16 i
+
+The SRH is 8 (Hdr Ext Len + 1) bytes long, and TLVs after the segment list are skipped. The header length is
+H = 54 + SRH length, and the payload is every byte from H onwards. The stated frame length is
+54 + IPv6 payload length.
+
+A SID is LOC:FUNC (DA bits 127:64) followed by ARG (bits 63:0). The lookup finds the longest prefix of DA
+bits 127:64 in the SID table. A frame with no match is transit traffic and passes through untouched, with no
+check. A frame whose longest match is a LOCATOR entry is dropped as an unmatched SID. A match on REDUCE,
+REPLICATE or CREDIT runs that behavior.
+
+.. list-table:: ARG layouts (from DA bit 63 down)
+   :header-rows: 1
+
+   * - Behavior
+     - Fields
+   * - REDUCE
+     - qid = DA[63:56], pid = DA[55:50], seq = DA[49:34]
+   * - REPLICATE
+     - gid = DA[63:56]
+   * - CREDIT
+     - qid = DA[63:56]
+   * - LOCATOR
+     - none
+
+ARG bits below the layout are ignored.
+
+Checks and errors
+-----------------
+
+A frame that hits a local SID must have a well-formed SRH. It is malformed when any of these holds:
+
+- Last Entry is above 7, or SL is above Last Entry;
+- the SRH is shorter than 8 + 16 (Last Entry + 1) bytes;
+- H is above 192 bytes, or the IPv6 payload length is below the SRH length;
+- the frame ends before byte H;
+- for REDUCE and CREDIT, DA differs from Segment List[SL];
+- for REDUCE, SL is 0.
+
+REPLICATE skips the DA check, because a replica keeps the SL of the Replicate that made it.
+
+Checks run in a fixed order and the first failure decides the class. Every error drops the frame and is
+counted globally, and per queue where the queue is known and the class has a per-queue counter.
+
+.. list-table:: REDUCE checks, in order
+   :header-rows: 1
+
+   * - Check
+     - Class
+     - Latches the queue
+   * - malformed SRH
+     - malformed SRH
+     - no
+   * - qid at or above ``NumQueues``
+     - ACL deny (no queue counter)
+     - no
+   * - queue closed
+     - inactive queue
+     - no
+   * - pid at or above the queue's fanin
+     - ACL deny
+     - no
+   * - queue latched or draining
+     - inactive queue
+     - no
+   * - SRH Tag differs from the queue's epoch
+     - stale epoch
+     - no
+   * - stated payload length (IPv6 payload length minus SRH length) differs from the queue's ``bytes``
+     - length mismatch
+     - yes
+   * - seq differs from the producer's expected seq
+     - sequence gap or repeat
+     - yes
+   * - (G - seq) mod 2\ :sup:`16` is 0, where G is the queue's granted count
+     - contribution without credit
+     - yes
+   * - at ``tlast``, the received frame length differs from the stated frame length
+     - length mismatch
+     - yes, and the slot is never emitted
+
+The engine has no ACL unit yet, so apart from the qid and pid range checks every contribution is permitted.
+
+.. list-table:: CREDIT checks, in order
+   :header-rows: 1
+
+   * - Check
+     - Class
+   * - malformed SRH
+     - malformed SRH
+   * - qid at or above ``NumQueues``, or the queue's destination is not ``up``
+     - ACL deny
+   * - queue closed, latched or draining
+     - inactive queue
+   * - SRH Tag differs from the queue's epoch
+     - stale epoch
+   * - SA bits 127:64 outside the queue's ``up`` prefix
+     - ACL deny
+   * - stated payload length is not 16
+     - length mismatch
+   * - at ``tlast``, received length differs from stated length
+     - length mismatch
+   * - record qid differs from the ARG qid, or record epoch differs from the queue's epoch
+     - stale epoch
+
+A CREDIT frame never latches its queue.
+
+.. list-table:: REPLICATE checks, in order
+   :header-rows: 1
+
+   * - Check
+     - Class
+   * - malformed SRH (without the DA check, SL 0 allowed)
+     - malformed SRH
+   * - the group is empty in the frame's table version
+     - unmatched SID
+   * - stated frame length above 32,768 bytes (the replica buffer)
+     - length mismatch
+   * - at ``tlast``, received length differs from stated length
+     - length mismatch, discarded before any copy is sent
+
+Reduction
+---------
+
+``queue_open`` fixes a queue's descriptor: fanin (1 to 64), slots (2 to 256), bytes (64 to 2,048 in steps of
+64), op, type, epoch, destination, credit_batch and the placement of its lines, producer contexts, guard
+entries and return SIDs. Producer p keeps an expected seq and a slot pointer, both 0 at open.
+
+An accepted contribution lands in the slot that its producer's pointer names and is combined into it by the
+queue's operation. The slot's arrival count grows by one, the pointer advances to (pointer + 1) mod slots, and
+the expected seq advances to (seq + 1) mod 2\ :sup:`16`. The arrival that brings the count to fanin
+completes the slot. The slot then emits one aggregate and is freed. Every producer contributes in slot
+order, so the slots of one queue complete, and emit, in slot order.
+
+The payload is ``bytes`` long. Data line k of a slot holds payload bytes 64k to 64k + 63. Lanes are
+big-endian: the first byte of a lane is its most significant byte. 32-bit types have sixteen lanes per line and
+16-bit types have thirty-two.
+
+.. list-table:: Operations
+   :header-rows: 1
+
+   * - Op
+     - Result per lane
+   * - SUM, wrapping
+     - sum of all contributions modulo 2\ :sup:`32` (or 2\ :sup:`16`)
+   * - SUM, saturating
+     - the exact sum of all contributions, clamped to the type's range
+   * - MIN, MAX
+     - minimum or maximum, signed for S32 and S16, unsigned for U32 and U16
+   * - AND, OR, XOR
+     - bitwise over all contributions
+
+Every result is bit-exact in any arrival order. A saturating sum is not clamped step by step: a signed lane
+that overflows and comes back gives the exact sum. Saturation is legal with SUM only.
+
+The aggregate is the completing contribution's frame with two changes in its header: SL is decremented, and
+DA is set to Segment List[SL - 1], the new active segment. Every other header byte is unchanged, and the
+payload is the result. The aggregate has the same length as the contributions.
+
+A complete slot is eligible to emit when its queue is open and not latched and:
+
+- destination ``up``: the queue holds a parent credit, and one is used per aggregate;
+- destination ``local``: the replica buffer has space for the aggregate;
+- destination sink: always.
+
+A ``local`` aggregate does not leave on ``m_axis``. It enters the replica buffer and is replicated to group
+``local_gid``, as a REPLICATE frame would be.
+
+Credits
+-------
+
+Credits are receiver-driven (Collectives Are Network Programs, Section 4.2). A producer holds ``slots``
+credits at open and at every replay, and sends only while it holds one. The engine tracks, per queue, G (the
+credits granted to each producer, ``slots`` at open) and a pending count (0 at open).
+
+- Every freed slot adds one to pending.
+- When pending reaches credit_batch, pending drops by credit_batch, G grows by credit_batch, and the engine
+  sends one credit packet to each producer p = 0 to fanin - 1, in that order, with count credit_batch, to the
+  SID held in child table entry ``ret_base + p``.
+- No credit packet is sent at open or replay.
+
+A contribution is accepted only if G minus its seq is above zero (modulo 2\ :sup:`16`). For every producer,
+credits granted minus credits used equals the free slots ahead of it.
+
+Parent credits start at ``up_credits`` at open and at replay. Each ``up`` aggregate takes one when it is
+staged for output. An accepted credit packet from the parent adds its count, saturating at 65,535.
+
+.. list-table:: Credit packet (94 bytes, two beats)
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0 to 13
+     - ``ETH_DST``, ``ETH_SRC``, EtherType 0x86DD
+   * - 14 to 53
+     - IPv6: version 6, traffic class 0, flow label 0, payload length 40, next header 43, hop limit
+       ``HOP_LIMIT``, SA ``SRC_ADDR``, DA the return SID
+   * - 54 to 77
+     - SRH: next header 59, Hdr Ext Len 2, routing type 4, SL 0, Last Entry 0, flags 0, Tag the queue's epoch,
+       Segment List[0] the return SID
+   * - 78 to 93
+     - record, big-endian: qid (16 bits), epoch (16 bits), count (32 bits), 8 zero bytes
+
+Replication
+-----------
+
+The group table has 256 groups, each a child base and a count of 0 to 64, per table version. The child table
+holds 2,048 SIDs. A REPLICATE frame reads its group entry in the table version that was live at its lookup, and
+keeps that entry until its last copy. It is copied once per child, for i = 0 to count - 1 in order, and each
+copy is the input frame with DA set to child ``base + i``. SL is not changed, because the branch continues at
+the child SID.
+
+A Replicate frame that does not fit in the 32 KB replica buffer waits at the head of the ingress FIFO, which
+back-pressures the input until space frees.
+
+``group_set`` writes its children in place and writes the group entry into the pending version. ``commit``
+makes the entry live. The fabric manager must write new children only into entries that no live group
+version and no open queue's return SIDs refer to. The entries of an old version can be reused once the commit
+that replaced it has returned its result.
+
+Output ordering
+---------------
+
+The output arbitrates at frame boundaries, in priority order: credit packets, aggregates, replicas,
+pass-through frames.
+
+- Pass-through frames keep their relative order.
+- Aggregates of one queue leave in slot order.
+- Credit packets to one producer leave in grant order.
+- Replicas of one frame leave in child order.
+
+Order across these classes, and across queues, is free.
+
+Commands
+--------
+
+The fabric manager writes a command as a sequence of 32-bit words to ``CMD_FIFO``. The first word is the
+header.
+
+.. list-table:: Command header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:28
+     - opcode
+   * - 27:16
+     - length in words, including the header
+   * - 15:0
+     - tag, returned in the result
+
+.. list-table:: Command descriptors
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+     - Length
+     - Words after the header
+   * - 1
+     - ``sid_add``
+     - 5
+     - w1 prefix bits 127:96; w2 prefix bits 95:64; w3 [6:0] prefix length (16 to 64), [9:8] behavior
+       (0 REDUCE, 1 REPLICATE, 2 CREDIT, 3 LOCATOR); w4 ARG layout, field widths from ARG bit 63 down in
+       [7:0], [15:8], [23:16], [31:24], 0 for none
+   * - 2
+     - ``sid_del``
+     - 4
+     - w1, w2 prefix; w3 [6:0] prefix length
+   * - 3
+     - ``acl_add``
+     - 5
+     - w1 [7:0] rule index, [8] permit, [22:16] source prefix length (0 to 64); w2, w3 source prefix bits
+       127:64; w4 [7:0] qid low, [15:8] qid high, [21:16] pid low, [29:24] pid high
+   * - 4
+     - ``acl_del``
+     - 2
+     - w1 [7:0] rule index
+   * - 5
+     - ``queue_open``
+     - 10
+     - w1 [7:0] qid, [14:8] fanin, [24:16] slots; w2 [5:0] bytes/64, [10:8] op (0 SUM, 1 MIN, 2 MAX, 3 AND,
+       4 OR, 5 XOR), [13:12] type (0 S32, 1 U32, 2 S16, 3 U16), [14] saturate, [31:16] epoch; w3 [1:0]
+       destination (0 sink, 1 up, 2 local), [15:8] credit_batch, [31:16] up_credits; w4 [11:0] line base,
+       [27:16] producer context base; w5 [9:0] guard base, [26:16] return SID base; w6 [7:0] local_gid;
+       w7 up prefix bits 127:96; w8 up prefix bits 95:64; w9 [6:0] up prefix length
+   * - 6
+     - ``queue_close``
+     - 2
+     - w1 [7:0] qid
+   * - 7
+     - ``queue_replay``
+     - 2
+     - w1 [7:0] qid, [31:16] new epoch
+   * - 8
+     - ``group_set``
+     - 2 + 4 count
+     - w1 [7:0] gid, [14:8] count (0 to 64), [26:16] child base; then four words per child, SID bits 127:96
+       first
+   * - 9
+     - ``commit``
+     - 1
+     - none
+   * - 10
+     - ``stat_read``
+     - 2
+     - w1 [7:0] qid, [12:8] counter id, [16] global (1 reads the global counter and ignores qid)
+
+The ARG layouts accepted by ``sid_add`` are REDUCE (8, 6, 16, 0), REPLICATE (8, 0, 0, 0), CREDIT (8, 0, 0, 0)
+and LOCATOR (0, 0, 0, 0).
+
+The queue's lines are placed by the fabric manager, contiguous from the line base: each slot has three
+header lines and then bytes/64 data lines. The engine checks the bounds of every placement but not overlap
+between queues. A signed saturating queue takes one guard entry per data line from its guard base. Producer
+p of the queue uses context ``ctx base + p`` and return SID ``return SID base + p``.
+
+Every command posts exactly one result, in command order. A rejected command changes no state and sets
+``IRQ_STATUS.REJECT``.
+
+.. list-table:: Result status
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Given when
+   * - 0
+     - OK
+     -
+   * - 1
+     - BAD_OPCODE
+     - unknown opcode (the command's words are consumed by its length field)
+   * - 2
+     - BAD_LENGTH
+     - the length field differs from the opcode's length
+   * - 3
+     - BAD_PARAM
+     - a field out of range (below)
+   * - 4
+     - TABLE_FULL
+     - ``sid_add`` with 4,096 prefixes present or no free node
+   * - 5
+     - DUPLICATE
+     - ``sid_add`` of a prefix and length present in the pending version
+   * - 6
+     - NOT_FOUND
+     - ``sid_del`` of a prefix not present in the pending version
+   * - 7
+     - BAD_ARG
+     - ``sid_add`` with an ARG layout other than its behavior's
+   * - 8
+     - QUEUE_BUSY
+     - ``queue_open`` of a queue that is open or draining
+   * - 9
+     - QUEUE_CLOSED
+     - ``queue_close`` or ``queue_replay`` of a closed queue
+   * - 10
+     - INDEX_BUSY
+     - ``acl_add`` to a rule index that is not free (with the ACL unit)
+   * - 11
+     - UNSUPPORTED
+     - ``acl_add`` and ``acl_del``, until the ACL unit is built
+
+BAD_PARAM covers these fields:
+
+- ``sid_add``, ``sid_del``: prefix length outside 16 to 64, or prefix bits below the length not zero;
+- ``queue_open``: qid at or above ``NumQueues``; fanin outside 1 to ``MaxFanin``; slots outside 2 to 256;
+  bytes/64 outside 1 to 32; op above 5; saturate with an op other than SUM; destination above 2;
+  credit_batch outside 1 to slots/2; line base not a multiple of 4; line base + slots (3 + bytes/64) above
+  ``PoolLines``; producer context base + fanin above 4,096; return SID base + fanin above 2,048; for signed
+  saturating types, guard base + slots (bytes/64) above 1,024; up prefix length above 64;
+- ``queue_close``, ``queue_replay``: qid at or above ``NumQueues``;
+- ``group_set``: child base + count above 2,048, or count above 64;
+- ``stat_read``: counter id above 17, a per-queue read of an id with no per-queue counter, or qid at or above
+  ``NumQueues``.
+
+The result data is the new version number for ``commit`` and the counter value for ``stat_read``, and 0
+otherwise.
+
+Tables and versions
+-------------------
+
+``sid_add``, ``sid_del`` and ``group_set`` change the pending version of the tables. Lookups use the live
+version until ``commit``. Every looked-up frame is tagged with the version live when its lookup is issued, and
+its SID result and group entry come from that version only.
+
+``commit`` makes the pending version live in one cycle for every lookup issued after it. It then waits until
+every frame looked up under the previous version has left the engine (dropped, consumed into a slot, passed
+through, taken in as a credit, or its last replica sent), reclaims the old version's nodes, and posts its
+result with the new version number. The version number is 0 after reset, and each commit returns the
+previous number plus one. Commands after a commit wait until its result is posted, so at most two versions
+are live.
+
+Queue commands are not versioned: they take effect in command order.
+
+Close, replay and open
+----------------------
+
+``queue_close`` and ``queue_replay`` make the queue inactive at once: contributions decided after that point
+are dropped as inactive. The engine then waits until every contribution of the queue that was decided before
+that point has left the accumulator, and until no aggregate of the queue is on ``m_axis``. An aggregate that
+is staged but has not started is dropped. Then:
+
+- ``queue_replay`` discards the queue's complete but unsent slots, cancels its pending credit packets, clears
+  its slot counts and producer contexts, sets G to slots, pending to 0, the parent credits to up_credits and
+  the epoch to the new value, and reopens the queue;
+- ``queue_close`` does the same clearing and leaves the queue closed.
+
+The result is posted after the drain. After a replay or an open, a contribution whose lookup was issued
+before the queue's state was written is dropped as inactive or stale, never combined.
+
+``queue_open`` initializes every per-queue structure that it uses: slot counts, producer contexts, emission
+and credit state. It is rejected while the queue is open or draining.
+
+One epoch number is used by a whole reduction tree. The fabric manager replays top-down: the root first, then
+its children, then the producers restart at seq 0 with ``slots`` credits at the new epoch.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x504E4101
+   * - 0x004
+     - ``PARAM``
+     - RO
+     - [8:0] NumQueues, [12:9] log2(PoolLines), [19:13] MaxFanin
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - [0] INIT_BUSY, [1] COMMIT_BUSY, [2] RESULT_VALID, [3] CMD_FULL
+   * - 0x00C
+     - ``CMD_FIFO``
+     - WO
+     - push one command word; a word that finds the 512-word FIFO full is dropped with SLVERR and sets
+       ``IRQ_STATUS.CMD_OVERFLOW``
+   * - 0x010
+     - ``CMD_SPACE``
+     - RO
+     - free words in the command FIFO
+   * - 0x014
+     - ``RES_HDR``
+     - RO, pops
+     - [31] valid, [27:24] opcode, [23:16] status, [15:0] tag; a read pops the oldest result and latches its
+       data into ``RES_DATA0`` and ``RES_DATA1``; an empty FIFO reads with valid 0
+   * - 0x018
+     - ``RES_DATA0``
+     - RO
+     - data bits 31:0 of the last popped result
+   * - 0x01C
+     - ``RES_DATA1``
+     - RO
+     - data bits 63:32
+   * - 0x020
+     - ``RES_COUNT``
+     - RO
+     - results waiting (the FIFO holds 32)
+   * - 0x024
+     - ``IRQ_STATUS``
+     - RW1C
+     - [0] RESULT, [1] REJECT, [2] CMD_OVERFLOW, [3] LATCH, [4] INIT_DONE
+   * - 0x028
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits, reset 0
+   * - 0x02C
+     - ``VERSION``
+     - RO
+     - live table version number
+   * - 0x030 to 0x03C
+     - ``SRC_ADDR0`` to ``SRC_ADDR3``
+     - RW
+     - engine source address for credit packets, 0x030 holds bits 127:96
+   * - 0x040, 0x044
+     - ``ETH_DST_HI``, ``ETH_DST_LO``
+     - RW
+     - destination MAC bits 47:16 and 15:0
+   * - 0x048, 0x04C
+     - ``ETH_SRC_HI``, ``ETH_SRC_LO``
+     - RW
+     - source MAC bits 47:16 and 15:0
+   * - 0x050
+     - ``HOP_LIMIT``
+     - RW
+     - [7:0], reset 64
+   * - 0x054
+     - ``SCRATCH``
+     - RW
+     - reset 0
+
+Unmapped addresses read as 0 and ignore writes, both with an OKAY response. When the result FIFO is full,
+commands stop executing until software pops a result.
+
+Counters
+--------
+
+Counters are 48 bits wide, cleared by reset and read with ``stat_read``. Every id has a global counter, and
+the ids marked Q also have one counter per queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Counter
+     - Q
+     - Counts
+   * - 0
+     - FramesIn
+     -
+     - every frame, at its first beat
+   * - 1
+     - LocalAgg
+     - Q
+     - aggregates written into the replica buffer
+   * - 2
+     - PassThrough
+     -
+     - pass-through frames sent
+   * - 3
+     - ContribOk
+     - Q
+     - accepted contributions
+   * - 4
+     - AggSent
+     - Q
+     - aggregates sent on ``m_axis``
+   * - 5
+     - ReplicaSent
+     -
+     - replicas sent
+   * - 6
+     - CreditSent
+     - Q
+     - credit packets sent
+   * - 7
+     - CreditIn
+     - Q
+     - accepted credit records
+   * - 8
+     - ErrMalformed
+     -
+     - malformed SRH
+   * - 9
+     - ErrUnmatched
+     -
+     - unmatched SID
+   * - 10
+     - ErrAclDeny
+     - Q
+     - ACL deny
+   * - 11
+     - ErrInactive
+     - Q
+     - inactive queue
+   * - 12
+     - ErrStale
+     - Q
+     - stale epoch
+   * - 13
+     - ErrLength
+     - Q
+     - length mismatch, at the decision or at ``tlast``
+   * - 14
+     - ErrSeq
+     - Q
+     - sequence gap or repeat
+   * - 15
+     - ErrNoCredit
+     - Q
+     - contribution without credit
+   * - 16
+     - ReplFrames
+     -
+     - Replicate frames accepted into the replica buffer
+   * - 17
+     - AggDropped
+     - Q
+     - staged aggregates dropped because their queue latched or closed
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - two contributions to one slot in consecutive cycles
+     - both are combined, exactly once each, in either order; the result does not depend on the order
+   * - two contributions of one producer back to back
+     - they land in consecutive slots in seq order
+   * - a slot completes while the previous slot of its queue waits for a credit
+     - the aggregates leave in slot order
+   * - a contribution refills a slot in the cycle its aggregate is read out
+     - impossible: the producer has no credit for the slot until the slot is freed
+   * - ``commit`` against lookups in flight
+     - a lookup issued before the commit uses the old version, one issued after uses the new version
+   * - ``queue_close`` or ``queue_replay`` against contributions in flight
+     - contributions decided before the command are combined (or latch the queue), later ones are dropped as
+       inactive; an aggregate on ``m_axis`` finishes, a staged one is dropped
+   * - a command written during the initialization walk
+     - accepted into the FIFO, executed after the walk
+   * - a command behind a draining ``commit``
+     - waits for the commit's result
+   * - a credit packet and an aggregate of one queue in one cycle
+     - the credit is added first if it arrived earlier; the order between them is otherwise free
