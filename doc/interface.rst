@@ -231,10 +231,12 @@ The engine has no ACL unit yet, so apart from the qid and pid range checks every
      - Class
    * - malformed SRH
      - malformed SRH
-   * - qid at or above ``NumQueues``, or the queue's destination is not ``up``
+   * - qid at or above ``NumQueues``
      - ACL deny
    * - queue closed, latched or draining
      - inactive queue
+   * - the queue's destination is not ``up``
+     - ACL deny
    * - SRH Tag differs from the queue's epoch
      - stale epoch
    * - SA bits 127:64 outside the queue's ``up`` prefix
@@ -246,7 +248,8 @@ The engine has no ACL unit yet, so apart from the qid and pid range checks every
    * - record qid differs from the ARG qid, or record epoch differs from the queue's epoch
      - stale epoch
 
-A CREDIT frame never latches its queue.
+A CREDIT frame never latches its queue. A LOCATOR match is an unmatched SID whatever its SRH holds, because
+no structure check runs for it.
 
 .. list-table:: REPLICATE checks, in order
    :header-rows: 1
@@ -643,8 +646,12 @@ commands stop executing until software pops a result.
 Counters
 --------
 
-Counters are 48 bits wide, cleared by reset and read with ``stat_read``. Every id has a global counter, and
-the ids marked Q also have one counter per queue.
+Counters are 48 bits wide, cleared by reset only (not by ``queue_open`` or ``queue_replay``), and read with
+``stat_read``. Every id has a global counter, and the ids marked Q also have one counter per queue. A
+contribution that passes its decision and then fails the length check at ``tlast`` counts in both ContribOk and
+ErrLength. A Replicate frame counts in ReplFrames when it enters the replica buffer, and also in ErrLength if
+it is then discarded at ``tlast``. ReplicaSent counts every copy on ``m_axis``, including the copies of
+``local`` aggregates. A result for an unknown opcode carries the opcode as written.
 
 .. list-table::
    :header-rows: 1
