@@ -50,11 +50,11 @@ elab:
 # ---------------------------------------------------------------------------
 # SIMULATION
 # ---------------------------------------------------------------------------
-# One unit testbench: dv/unit/<unit>/tb.f, top tb_<unit>, tests in dv/unit/<unit>/tests.txt
+# One unit testbench: the unit's own file list, dv/unit/<unit>/tb.f, top tb_<unit>, tests in dv/unit/<unit>/tests.txt
 unit:
 	@test -n "$(UNIT)" || (echo "UNIT is not set"; exit 1)
 	@mkdir -p $(BUILD)/unit/$(UNIT)
-	$(VERILATOR) $(VFLAGS_SIM) -f $(RTL_FLIST) -f dv/unit/$(UNIT)/tb.f --top-module tb_$(UNIT) \
+	$(VERILATOR) $(VFLAGS_SIM) -f rtl/common.f -f rtl/pna_$(UNIT).f -f dv/unit/$(UNIT)/tb.f --top-module tb_$(UNIT) \
 	  -Mdir $(BUILD)/unit/$(UNIT)/obj -o ../sim >$(BUILD)/unit/$(UNIT)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit/$(UNIT)/build.log; exit 1)
 	@set -e; while read -r name args; do \

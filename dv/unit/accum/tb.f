@@ -1,0 +1,2 @@
+dv/unit/accum/tb_accum_pkg.sv
+dv/unit/accum/tb_accum.sv
