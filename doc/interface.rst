@@ -361,7 +361,8 @@ back-pressures the input until space frees.
 
 ``group_set`` writes its children in place and writes the group entry into the pending version. ``commit``
 makes the entry live. The fabric manager must write new children only into entries that no live group
-version and no open queue's return SIDs refer to. The entries of an old version can be reused once the commit
+version, no open queue's return SIDs and no group named by an open queue's ``local_gid`` refer to, because
+a ``local`` aggregate reads its group when it enters the replica buffer and is not tied to a table version. The entries of an old version can be reused once the commit
 that replaced it has returned its result.
 
 Output ordering

@@ -174,6 +174,15 @@ package pna_pkg;
 
   localparam int unsigned NumCnt = 18;
 
+  // Ids with a per-queue counter, 32 bits wide so that any 5-bit id indexes it
+  localparam logic [31:0] CntQueueMask = (32'(1) << CntLocalAgg)
+      | (32'(1) << CntContribOk) | (32'(1) << CntAggSent)
+      | (32'(1) << CntCreditSent) | (32'(1) << CntCreditIn)
+      | (32'(1) << CntErrAclDeny) | (32'(1) << CntErrInactive)
+      | (32'(1) << CntErrStale) | (32'(1) << CntErrLength)
+      | (32'(1) << CntErrSeq) | (32'(1) << CntErrNoCredit)
+      | (32'(1) << CntAggDropped);
+
   typedef enum logic [1:0] {
     QcmdOpen   = 2'd0,
     QcmdClose  = 2'd1,

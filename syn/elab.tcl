@@ -9,24 +9,37 @@ foreach {name queues lines fanin} {small 16 256 2 medium 64 1024 16 full 256 409
   yosys hierarchy -check -top pna_top
   yosys proc
   yosys flatten
-  yosys opt_clean
 
-  # Latches, combinational loops and multiply driven nets
-  yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
-  yosys check -assert
-
-  # The frontend ties an undriven net to x, so any x constant left in the netlist is an undriven net.
+  # The frontend drives an undriven net from x through a buffer cell (or a module-level connection), so
+  # any such driver is an undriven net. Other x inputs, such as don't-care mux legs, are skipped.
   set netlist "$build/elab/pna_top_$name.il"
   yosys write_rtlil $netlist
   set fh [open $netlist r]
   set undriven 0
+  set cell ""
   while {[gets $fh line] >= 0} {
-    if {[regexp {^\s*connect\s+(\S+)\s+(\d+'[01]*x[01x]*)} $line -> lhs rhs]} {
-      puts "elab $name: undriven or x-driven: $lhs <- $rhs"
+    if {[regexp {^  cell\s+(\S+)\s+(\S+)} $line -> type inst]} {
+      set cell $type
+    } elseif {[regexp {^  end} $line]} {
+      set cell ""
+    }
+    set xdrv [regexp {^  connect\s+(\S+)\s+(\d+'[01]*x[01x]*)} $line -> lhs rhs]
+    if {!$xdrv && ($cell eq "\$buf" || $cell eq "\$pos")} {
+      set xdrv [regexp {^    connect\s+\\A\s+(\d+'[01]*x[01x]*)} $line -> rhs]
+      set lhs "$cell $inst"
+    }
+    if {$xdrv} {
+      puts "elab $name: undriven: $lhs <- $rhs"
       incr undriven
     }
   }
   close $fh
+
+  # Latches, combinational loops and multiply driven nets
+  yosys opt_clean
+  yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+  yosys check -assert
+
   if {$undriven > 0} {
     puts "elab $name: FAIL, $undriven undriven connections"
     set failed 1

@@ -1,0 +1,2 @@
+dv/unit/csr/tb_csr_env.sv
+dv/unit/csr/tb_csr.sv

@@ -1,0 +1,3 @@
++incdir+dv/unit/tblmgr
+dv/unit/tblmgr/tb_tblmgr.sv
+dv/unit/tblmgr/tb_tblmgr_regs.c
