@@ -1,0 +1,1177 @@
+// Unit testbench of the replica buffer: copies, ring space, versioned groups and table ports.
+module tb_repl;
+
+  import pna_pkg::*;
+  import tb_repl_pkg::*;
+
+  localparam int MaxCyclesDefault = 200000;
+
+  // Child table regions used by the tests
+  localparam int RegionLines = 128;  // groups 0 to 7, two halves of 64 each
+  localparam int LocalBase = 1024;  // local groups 8 to 11, 64 entries each
+  localparam int StableBase = 1280;  // return SIDs read by the credit port
+  localparam int StableLines = 64;
+  localparam int SpareBase = 1600;  // written under traffic by the child_rd test
+  localparam int NumRplGroups = 8;
+  localparam int FirstLocalGid = 8;
+  localparam int NumLocalGids = 4;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic rpl_valid;
+  logic rpl_ready;
+  pna_rpl_beat_t rpl;
+  logic [ReplLineW:0] lagg_space;
+  logic resv_valid;
+  logic [5:0] resv_lines;
+  logic cancel_valid;
+  logic [5:0] cancel_lines;
+  logic lagg_valid;
+  logic lagg_ready;
+  pna_lagg_beat_t lagg;
+  logic out_valid;
+  logic out_ready;
+  pna_beat_t out;
+  logic child_wr_valid;
+  logic child_wr_ready;
+  pna_child_wr_t child_wr;
+  logic grp_wr_valid;
+  pna_grp_wr_t grp_wr;
+  logic live_ver;
+  logic commit;
+  logic [GidW-1:0] grp_rd_gid;
+  logic grp_rd_ver;
+  pna_grp_t grp_rd;
+  logic child_rd_valid;
+  logic child_rd_ready;
+  logic [ChildW-1:0] child_rd_idx;
+  logic child_rd_rsp_valid;
+  logic [SidW-1:0] child_rd_rsp;
+  logic retire_valid;
+  logic retire_ver;
+  logic stat_valid;
+  pna_stat_ev_t stat;
+
+  pna_repl dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .rpl_valid_i         (rpl_valid),
+      .rpl_ready_o         (rpl_ready),
+      .rpl_i               (rpl),
+      .lagg_space_o        (lagg_space),
+      .lagg_resv_valid_i   (resv_valid),
+      .lagg_resv_lines_i   (resv_lines),
+      .lagg_cancel_valid_i (cancel_valid),
+      .lagg_cancel_lines_i (cancel_lines),
+      .lagg_valid_i        (lagg_valid),
+      .lagg_ready_o        (lagg_ready),
+      .lagg_i              (lagg),
+      .out_valid_o         (out_valid),
+      .out_ready_i         (out_ready),
+      .out_o               (out),
+      .child_wr_valid_i    (child_wr_valid),
+      .child_wr_ready_o    (child_wr_ready),
+      .child_wr_i          (child_wr),
+      .grp_wr_valid_i      (grp_wr_valid),
+      .grp_wr_i            (grp_wr),
+      .live_ver_i          (live_ver),
+      .commit_i            (commit),
+      .grp_rd_gid_i        (grp_rd_gid),
+      .grp_rd_ver_i        (grp_rd_ver),
+      .grp_rd_o            (grp_rd),
+      .child_rd_valid_i    (child_rd_valid),
+      .child_rd_ready_o    (child_rd_ready),
+      .child_rd_idx_i      (child_rd_idx),
+      .child_rd_rsp_valid_o(child_rd_rsp_valid),
+      .child_rd_rsp_o      (child_rd_rsp),
+      .retire_valid_o      (retire_valid),
+      .retire_ver_o        (retire_ver),
+      .stat_valid_o        (stat_valid),
+      .stat_o              (stat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, CYCLE COUNT AND FAILURE
+  // ---------------------------------------------------------------------------
+  // Inputs are driven at the falling edge; checks and the model run at the rising edge.
+  string test_name;
+  int cyc;
+  int max_cycles;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  initial cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  function automatic void fail(string msg);
+    $display("FAIL %s: cycle %0d: %s", test_name, cyc, msg);
+    $fatal(1, "FAIL %s", test_name);
+  endfunction
+
+  always @(posedge clk) begin
+    if (cyc > max_cycles) fail("watchdog expired");
+  end
+
+  // ---------------------------------------------------------------------------
+  // KNOBS
+  // ---------------------------------------------------------------------------
+  int out_ready_pct = 100;
+  int rpl_gap_pct = 0;
+  int lagg_gap_pct = 0;
+  int child_rd_pct = 0;
+  int child_rd_lo = StableBase;
+  int child_rd_hi = StableBase + StableLines - 1;
+  bit ctx_random = 1'b1;
+  bit check_idle = 1'b0;  // copy stream must not idle while a written frame waits
+  bit check_space = 1'b0;  // reported space never exceeds the lines not held
+
+  // ---------------------------------------------------------------------------
+  // SCOREBOARD STATE
+  // ---------------------------------------------------------------------------
+  repl_model m;
+  repl_frame rpl_q[$];  // waiting to be sent
+  repl_frame exp_rpl[$];  // taken in, copies outstanding
+  repl_frame exp_lagg[$];
+  repl_frame rpl_cur;  // frame whose beats are on the port
+  repl_frame lagg_cur;
+  bit rpl_first_tb;
+  bit lagg_first_tb;
+  int rpl_started[2];
+  int rpl_in_done[2];
+  int retired[2];
+  int inflight[2];  // Replicate frames looked up with this tag and not yet retired
+  int done_out[2];  // Replicate frames whose last replica has left
+  int discarded[2];
+  int stat_repl;
+  int discards;
+  int copies_out;
+  int frames_out;
+  int lagg_frames_in;
+  int zero_copy_frames;
+  int used_lines;  // lines of frames taken in whose copies have not all left
+  int resv_out;  // lines reserved and not yet used or cancelled
+  int lines_written;
+  int idle_violations;
+  int crd_grants;
+  int crd_requests;
+  int frame_serial;
+
+  typedef struct {
+    logic [SidW-1:0] sid;
+    int due;
+  } crd_exp_t;
+  crd_exp_t crd_q[$];
+
+  // ---------------------------------------------------------------------------
+  // TABLE VERSION (pna_tblmgr model)
+  // ---------------------------------------------------------------------------
+  // live_ver follows the model: a commit pulse in one cycle switches it in the next.
+  always @(negedge clk) live_ver = m.tag();
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT READY (pna_emit model)
+  // ---------------------------------------------------------------------------
+  always @(negedge clk) out_ready = ($urandom_range(99) < out_ready_pct);
+
+  // ---------------------------------------------------------------------------
+  // GROUP READS (pna_ctx model)
+  // ---------------------------------------------------------------------------
+  bit lk_req;
+  bit lk_issued;
+  int lk_gid;
+  bit lk_ver;
+
+  always @(negedge clk) begin
+    if (lk_req && !lk_issued) begin
+      grp_rd_gid = GidW'(lk_gid);
+      grp_rd_ver = lk_ver;
+      lk_issued  = 1'b1;
+    end else if (ctx_random) begin
+      int gid;
+      gid = ($urandom_range(3) == 0) ? $urandom_range(NumGroups - 1) : $urandom_range(15);
+      grp_rd_gid = GidW'(gid);
+      grp_rd_ver = m.tag();
+      if ($urandom_range(3) == 0 && m.old_read_ok(gid)) grp_rd_ver = !m.tag();
+    end else begin
+      grp_rd_gid = '0;
+      grp_rd_ver = m.tag();
+    end
+  end
+
+  task automatic ctx_lookup(input int gid, input bit ver, output pna_grp_t g);
+    lk_gid = gid;
+    lk_ver = ver;
+    lk_issued = 1'b0;
+    lk_req = 1'b1;
+    wait (lk_issued);
+    @(posedge clk);
+    @(posedge clk);
+    g = grp_rd;
+    lk_req = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RETURN SID READS (pna_credit model)
+  // ---------------------------------------------------------------------------
+  bit crd_fire;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      child_rd_valid = 1'b0;
+    end else if (!(child_rd_valid && !crd_fire)) begin
+      child_rd_valid = ($urandom_range(99) < child_rd_pct);
+      child_rd_idx   = ChildW'($urandom_range(child_rd_hi, child_rd_lo));
+      if (child_rd_valid) crd_requests++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CHECKS AND MODEL UPDATE
+  // ---------------------------------------------------------------------------
+  bit grp_chk_valid;
+  pna_grp_t grp_chk_exp;
+  bytes_t out_bytes;
+  bit out_in_frame;
+
+  function automatic string grp_str(pna_grp_t g);
+    return $sformatf("{base %0d, count %0d}", g.base, g.count);
+  endfunction
+
+  function automatic bit same(bytes_t a, bytes_t b);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string diff(bytes_t got, bytes_t want);
+    if (got.size() != want.size())
+      return $sformatf("length %0d, expected %0d", got.size(), want.size());
+    foreach (got[i])
+    if (got[i] != want[i]) return $sformatf("byte %0d is %02x, expected %02x", i, got[i], want[i]);
+    return "equal";
+  endfunction
+
+  // Copies are computed from the child table when they are compared; the tests never rewrite a child
+  // entry that a frame in the buffer still uses.
+  function automatic bit take_copy(ref repl_frame q[$], input bytes_t got);
+    repl_frame f;
+    if (q.size() == 0) return 1'b0;
+    f = q[0];
+    if (!same(got, m.copy(f.data, f.grp, f.copies.size()))) return 1'b0;
+    f.copies.push_back(got);
+    if (f.copies.size() == int'(f.grp.count)) begin
+      void'(q.pop_front());
+      frames_out++;
+      if (f.ingress) done_out[f.ver]++;
+      used_lines -= lines_of(f.data.size());
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_output();
+    if (out_in_frame && !out_valid) fail("replica interrupted before its last beat");
+    if (out_valid && out_ready) begin
+      if (!out.last && out.len_m1 != 6'd63) fail("short beat before the last");
+      for (int i = 0; i <= int'(out.len_m1); i++) out_bytes.push_back(out.data[8*i+:8]);
+      out_in_frame = !out.last;
+      if (out.last) begin
+        copies_out++;
+        if (!take_copy(exp_rpl, out_bytes) && !take_copy(exp_lagg, out_bytes)) begin
+          if (exp_rpl.size() != 0)
+            fail($sformatf(
+                 "replica %0d does not match Replicate frame %0d copy %0d: %s",
+                 copies_out,
+                 exp_rpl[0].id,
+                 exp_rpl[0].copies.size(),
+                 diff(
+                     out_bytes, m.copy(exp_rpl[0].data, exp_rpl[0].grp, exp_rpl[0].copies.size())
+                 )
+                 ));
+          else if (exp_lagg.size() != 0)
+            fail($sformatf(
+                 "replica %0d does not match local aggregate %0d copy %0d: %s",
+                 copies_out,
+                 exp_lagg[0].id,
+                 exp_lagg[0].copies.size(),
+                 diff(
+                     out_bytes, m.copy(exp_lagg[0].data, exp_lagg[0].grp, exp_lagg[0].copies.size())
+                 )
+                 ));
+          else fail($sformatf("unexpected replica of %0d bytes", out_bytes.size()));
+        end
+        out_bytes.delete();
+      end
+    end
+  endtask
+
+  task automatic check_inputs();
+    if (rpl_valid && rpl_ready) begin
+      if (rpl_first_tb) begin
+        rpl_started[rpl_cur.ver]++;
+        used_lines += lines_of(rpl_cur.stated);
+        if (!rpl_cur.len_err && rpl_cur.grp.count != 0) exp_rpl.push_back(rpl_cur);
+      end
+      rpl_first_tb = rpl.beat.last;
+      if (rpl.beat.last) begin
+        rpl_in_done[rpl_cur.ver]++;
+        rpl_cur.in_done_cyc = cyc;
+        lines_written += rpl_cur.beats();
+        if (rpl_cur.len_err) begin
+          discards++;
+          discarded[rpl_cur.ver]++;
+          used_lines -= lines_of(rpl_cur.stated);
+        end else if (rpl_cur.grp.count == 0) begin
+          zero_copy_frames++;
+          done_out[rpl_cur.ver]++;
+          used_lines -= lines_of(rpl_cur.stated);
+        end
+      end
+    end
+    if (lagg_valid && lagg_ready) begin
+      if (lagg_first_tb) begin
+        lagg_cur.grp = m.live[lagg_cur.gid];
+        lagg_frames_in++;
+        if (lagg_cur.grp.count != 0) exp_lagg.push_back(lagg_cur);
+      end
+      used_lines++;
+      resv_out--;
+      lagg_first_tb = lagg.beat.last;
+      if (lagg.beat.last) begin
+        lagg_cur.in_done_cyc = cyc;
+        lines_written += lagg_cur.beats();
+        if (lagg_cur.grp.count == 0) begin
+          zero_copy_frames++;
+          used_lines -= lagg_cur.beats();
+        end
+      end
+    end
+  endtask
+
+  // The copy stream must run whenever a frame has been written whole for a few cycles.
+  task automatic check_idle_stream();
+    if (!check_idle || !out_ready || out_valid || exp_rpl.size() == 0) return;
+    if (exp_rpl[0].in_done_cyc >= 0 && cyc - exp_rpl[0].in_done_cyc > 4) idle_violations++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grp_chk_valid = 1'b0;
+      crd_fire = 1'b0;
+      out_in_frame = 1'b0;
+      out_bytes.delete();
+      crd_q.delete();
+      if (cyc > 2) begin
+        if (rpl_ready || lagg_ready || child_wr_ready || child_rd_ready)
+          fail("a ready is high in reset");
+        if (out_valid || retire_valid || stat_valid || child_rd_rsp_valid)
+          fail("a valid is high in reset");
+      end
+    end else begin
+      // Group read of the previous cycle
+      if (grp_chk_valid && grp_rd !== grp_chk_exp)
+        fail($sformatf("group read: %s, expected %s", grp_str(grp_rd), grp_str(grp_chk_exp)));
+      grp_chk_valid = 1'b1;
+      grp_chk_exp = m.read(grp_rd_gid, grp_rd_ver);
+
+      // Return SID reads
+      crd_fire = child_rd_valid && child_rd_ready;
+      if (crd_fire) begin
+        crd_q.push_back('{sid: m.child[child_rd_idx], due: cyc + 2});
+        crd_grants++;
+      end
+      if (child_rd_rsp_valid) begin
+        if (crd_q.size() == 0) fail("child read response without a request");
+        if (crd_q[0].due != cyc)
+          fail($sformatf("child read response at cycle %0d, due at %0d", cyc, crd_q[0].due));
+        if (child_rd_rsp !== crd_q[0].sid) fail("child read response carries the wrong SID");
+        void'(crd_q.pop_front());
+      end
+      if (crd_q.size() != 0 && crd_q[0].due < cyc) fail("child read response missing");
+
+      if (check_space) check_space_bound();
+      check_output();
+      check_inputs();
+      check_idle_stream();
+      if (resv_valid) resv_out += int'(resv_lines);
+      if (cancel_valid) resv_out -= int'(cancel_lines);
+
+      // Retirement and statistics
+      if (retire_valid) begin
+        retired[retire_ver]++;
+        inflight[retire_ver]--;
+        if (retired[retire_ver] > done_out[retire_ver] + discarded[retire_ver])
+          fail($sformatf("frame of version %0d retired before its last replica left", retire_ver));
+      end
+      if (stat_valid) begin
+        if (stat.id != CntReplFrames || stat.qid_valid) fail("unexpected statistics event");
+        stat_repl++;
+        if (stat_repl > rpl_started[0] + rpl_started[1]) fail("ReplFrames counted too often");
+      end
+
+      // Table writes take effect at this edge
+      if (child_wr_valid && child_wr_ready) m.child[child_wr.idx] = child_wr.sid;
+      if (grp_wr_valid) m.grp_write(grp_wr.gid, grp_wr.grp);
+      if (commit) m.commit();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REPLICATE FRAMES (pna_parse model)
+  // ---------------------------------------------------------------------------
+  int rpl_beat_idx;
+  bit rpl_sender_skip;  // the beat on the port was driven by the reset sequence
+
+  function automatic pna_beat_t beat_of(bytes_t data, int b);
+    pna_beat_t beat;
+    int len;
+    len = data.size() - 64 * b;
+    if (len > 64) len = 64;
+    beat.data = '0;
+    for (int i = 0; i < len; i++) beat.data[8*i+:8] = data[64*b+i];
+    beat.len_m1 = 6'(len - 1);
+    beat.last   = (64 * (b + 1) >= data.size());
+    return beat;
+  endfunction
+
+  initial begin
+    rpl_valid = 1'b0;
+    rpl = '0;
+    rpl_beat_idx = 0;
+    rpl_sender_skip = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (rpl_sender_skip) begin
+        rpl_sender_skip = 1'b0;
+      end else if (!rst_n || rpl_q.size() == 0 || ($urandom_range(99) < rpl_gap_pct)) begin
+        rpl_valid = 1'b0;
+        if (!rst_n) rpl_beat_idx = 0;
+      end else begin
+        repl_frame f;
+        f = rpl_q[0];
+        if (rpl_beat_idx == 0) rpl_cur = f;
+        rpl_valid = 1'b1;
+        rpl.beat = beat_of(f.data, rpl_beat_idx);
+        rpl.ver = f.ver;
+        rpl.gid = GidW'(f.gid);
+        rpl.grp = f.grp;
+        rpl.frame_bytes = LenW'(f.stated);
+        rpl.len_err = rpl.beat.last && f.len_err;
+        do @(posedge clk); while (!rpl_ready && rst_n);
+        if (rst_n) begin
+          rpl_beat_idx++;
+          if (rpl.beat.last) begin
+            void'(rpl_q.pop_front());
+            rpl_beat_idx = 0;
+          end
+        end
+      end
+    end
+  end
+
+  // Replicate frame looked up in the live version of the model
+  function automatic repl_frame make_rpl(int gid, int bytes, int stated = -1, bit len_err = 1'b0);
+    repl_frame f;
+    bit ver;
+    ver = m.tag();
+    f = new(
+        random_bytes(
+            bytes
+        ),
+        (stated < 0) ? bytes : stated,
+        len_err,
+        1'b1,
+        ver,
+        gid,
+        m.read(
+            gid, ver
+        )
+    );
+    f.id = frame_serial++;
+    inflight[ver]++;
+    return f;
+  endfunction
+
+  task automatic queue_rpl(repl_frame f);
+    rpl_q.push_back(f);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // LOCAL AGGREGATES (pna_emit model)
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    repl_frame f;
+    int extra;  // lines reserved above the frame, cancelled at its first beat
+    bit drop;  // reservation cancelled whole, no frame
+    int delay;  // cycles from the reservation to the first beat
+  } lagg_job_t;
+  lagg_job_t lagg_q[$];
+  bit lagg_busy;
+
+  initial begin
+    resv_valid = 1'b0;
+    cancel_valid = 1'b0;
+    lagg_valid = 1'b0;
+    resv_lines = '0;
+    cancel_lines = '0;
+    lagg = '0;
+    lagg_busy = 1'b0;
+    forever begin
+      @(negedge clk);
+      resv_valid   = 1'b0;
+      cancel_valid = 1'b0;
+      if (rst_n && lagg_q.size() != 0) begin
+        lagg_job_t job;
+        int need;
+        int nb;
+        bit aborted;
+        job = lagg_q.pop_front();
+        lagg_busy = 1'b1;
+        nb = job.f.beats();
+        need = nb + job.extra;
+        aborted = 1'b0;
+        while (rst_n && int'(lagg_space) < need) @(negedge clk);
+        if (rst_n) begin
+          resv_valid = 1'b1;
+          resv_lines = 6'(need);
+          for (int d = 0; d <= job.delay && rst_n; d++) begin
+            @(negedge clk);
+            resv_valid = 1'b0;
+          end
+          if (job.drop) begin
+            cancel_valid = 1'b1;
+            cancel_lines = 6'(need);
+          end else begin
+            if (job.extra != 0 && rst_n) begin
+              cancel_valid = 1'b1;
+              cancel_lines = 6'(job.extra);
+              @(negedge clk);
+              cancel_valid = 1'b0;
+            end
+            for (int b = 0; b < nb && rst_n; b++) begin
+              if (b != 0) @(negedge clk);
+              while (rst_n && $urandom_range(
+                  99
+              ) < lagg_gap_pct) begin
+                lagg_valid = 1'b0;
+                @(negedge clk);
+              end
+              if (b == 0) lagg_cur = job.f;
+              lagg_valid = rst_n;
+              lagg.beat  = beat_of(job.f.data, b);
+              lagg.gid   = GidW'(job.f.gid);
+              do @(posedge clk); while (!lagg_ready && rst_n);
+            end
+            @(negedge clk);
+            lagg_valid   = 1'b0;
+            cancel_valid = 1'b0;
+          end
+        end
+        lagg_busy = 1'b0;
+      end
+      if (!rst_n) lagg_valid = 1'b0;
+    end
+  end
+
+  function automatic lagg_job_t make_lagg(int gid, int bytes, int extra = 0, bit drop = 1'b0,
+                                          int delay = 0);
+    lagg_job_t job;
+    job.f = new(random_bytes(bytes), bytes, 1'b0, 1'b0, 1'b0, gid, '0);
+    job.f.id = frame_serial++;
+    job.extra = extra;
+    job.drop = drop;
+    job.delay = delay;
+    return job;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TABLE WRITES (pna_tblmgr model)
+  // ---------------------------------------------------------------------------
+  task automatic child_write(int idx, logic [SidW-1:0] sid);
+    @(negedge clk);
+    child_wr_valid = 1'b1;
+    child_wr.idx   = ChildW'(idx);
+    child_wr.sid   = sid;
+    do @(posedge clk); while (!child_wr_ready);
+    @(negedge clk);
+    child_wr_valid = 1'b0;
+  endtask
+
+  task automatic group_write(int gid, int base, int count);
+    @(negedge clk);
+    grp_wr_valid = 1'b1;
+    grp_wr.gid = GidW'(gid);
+    grp_wr.grp.base = ChildW'(base);
+    grp_wr.grp.count = ChildCntW'(count);
+    @(negedge clk);
+    grp_wr_valid = 1'b0;
+  endtask
+
+  task automatic group_set(int gid, int base, int count);
+    for (int i = 0; i < count; i++) child_write(base + i, random_sid());
+    group_write(gid, base, count);
+  endtask
+
+  task automatic commit_tables();
+    @(negedge clk);
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+  endtask
+
+  // Waits until every frame looked up in the previous version has retired, as pna_tblmgr does
+  // before it posts the commit result.
+  task automatic commit_and_drain();
+    bit old;
+    commit_tables();
+    old = !m.tag();
+    while (inflight[old] != 0) @(posedge clk);
+  endtask
+
+  // Region half of group g that its live entry does not use
+  function automatic int free_half(int gid);
+    int base;
+    base = gid * RegionLines;
+    if (m.live[gid].count != 0 && int'(m.live[gid].base) == base) return base + RegionLines / 2;
+    return base;
+  endfunction
+
+  task automatic setup_groups(int max_count = 8, bit with_local = 1'b1);
+    for (int g = 0; g < NumRplGroups; g++) group_set(g, free_half(g), $urandom_range(max_count, 1));
+    if (with_local) begin
+      for (int g = 0; g < NumLocalGids; g++)
+      group_set(FirstLocalGid + g, LocalBase + 64 * g, (g == NumLocalGids - 1) ? 0 : $urandom_range(
+                6, 1));
+    end
+    for (int i = StableBase; i < StableBase + StableLines; i++) child_write(i, random_sid());
+    commit_and_drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic int pick_gid();
+    int gid;
+    for (int tries = 0; tries < 64; tries++) begin
+      gid = $urandom_range(NumRplGroups - 1);
+      if (m.live[gid].count != 0) return gid;
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_drained(int limit = 100000);
+    int start;
+    start = cyc;
+    while (rpl_q.size() != 0 || lagg_q.size() != 0 || lagg_busy || exp_rpl.size() != 0 ||
+           exp_lagg.size() != 0 || out_valid) begin
+      @(posedge clk);
+      if (cyc - start > limit) fail("traffic did not drain");
+    end
+    wait_cycles(20);
+  endtask
+
+  task automatic finish_test();
+    wait_drained();
+    if (out_in_frame || out_valid) fail("replica output not idle at the end");
+    if (int'(lagg_space) != BufferLines)
+      fail($sformatf("buffer space %0d at the end, expected %0d", lagg_space, BufferLines));
+    for (int v = 0; v < 2; v++) begin
+      if (retired[v] != rpl_in_done[v])
+        fail($sformatf(
+             "version %0d: %0d frames retired, %0d taken in", v, retired[v], rpl_in_done[v]));
+      if (inflight[v] != 0) fail($sformatf("version %0d: %0d frames not retired", v, inflight[v]));
+    end
+    if (stat_repl != rpl_started[0] + rpl_started[1])
+      fail($sformatf(
+           "ReplFrames counted %0d, expected %0d", stat_repl, rpl_started[0] + rpl_started[1]));
+    if (crd_q.size() != 0) fail("child read responses outstanding");
+    if (idle_violations != 0)
+      fail($sformatf("copy stream idle for %0d cycles with a frame waiting", idle_violations));
+    $display(
+        "frames %0d, local %0d, without copies %0d, discarded %0d, replicas %0d, lines written %0d",
+        rpl_started[0] + rpl_started[1], lagg_frames_in, zero_copy_frames, discards, copies_out,
+        lines_written);
+    $display("PASS %s", test_name);
+    $finish;
+  endtask
+
+  task automatic reset_state();
+    rpl_q.delete();
+    exp_rpl.delete();
+    exp_lagg.delete();
+    lagg_q.delete();
+    rpl_first_tb  = 1'b1;
+    lagg_first_tb = 1'b1;
+    for (int v = 0; v < 2; v++) begin
+      rpl_started[v] = 0;
+      rpl_in_done[v] = 0;
+      retired[v] = 0;
+      inflight[v] = 0;
+      done_out[v] = 0;
+      discarded[v] = 0;
+    end
+    stat_repl  = 0;
+    used_lines = 0;
+    resv_out   = 0;
+    m.reset();
+  endtask
+
+  // Reset released at a falling edge; first_frame, when given, is on the port in the first cycle
+  // after it, together with a child write.
+  task automatic apply_reset(int cycles, repl_frame first_frame = null, int child_idx = -1);
+    @(negedge clk);
+    rst_n = 1'b0;
+    child_wr_valid = 1'b0;
+    grp_wr_valid = 1'b0;
+    commit = 1'b0;
+    repeat (cycles) @(negedge clk);
+    reset_state();
+    rst_n = 1'b1;
+    if (child_idx >= 0) begin
+      child_wr_valid = 1'b1;
+      child_wr.idx   = ChildW'(child_idx);
+      child_wr.sid   = random_sid();
+    end
+    if (first_frame != null) begin
+      inflight[first_frame.ver]++;
+      rpl_q.push_back(first_frame);
+      rpl_cur = first_frame;
+      rpl_beat_idx = 0;
+      rpl_valid = 1'b1;
+      rpl.beat = beat_of(first_frame.data, 0);
+      rpl.ver = first_frame.ver;
+      rpl.gid = GidW'(first_frame.gid);
+      rpl.grp = first_frame.grp;
+      rpl.frame_bytes = LenW'(first_frame.stated);
+      rpl.len_err = 1'b0;
+      rpl_sender_skip = 1'b1;
+    end
+  endtask
+
+  // Lines that the unit may still hand out: every frame taken in holds its lines until its copies
+  // have left, and reservations hold theirs.
+  function automatic void check_space_bound();
+    int bound;
+    bound = BufferLines - used_lines - resv_out;
+    if (bound < 0) bound = 0;
+    if (int'(lagg_space) > bound)
+      fail($sformatf("buffer space %0d reported, at most %0d free", lagg_space, bound));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  // Copies and DA rewrite against the model, with random output backpressure
+  task automatic test_copies();
+    setup_groups(16, 1'b0);
+    group_set(0, free_half(0), 64);
+    commit_and_drain();
+    out_ready_pct = 60;
+    rpl_gap_pct   = 20;
+    for (int i = 0; i < 120; i++) begin
+      int bytes;
+      case ($urandom_range(
+          3
+      ))
+        0: bytes = 64 * $urandom_range(40, 2);
+        1: bytes = $urandom_range(128, 65);
+        default: bytes = $urandom_range(2560, 65);
+      endcase
+      queue_rpl(make_rpl((i % 10 == 0) ? 0 : pick_gid(), bytes));
+    end
+
+    // A frame whose group is empty leaves no copy, frees its lines and retires
+    for (int i = 0; i < 6; i++) begin
+      repl_frame f;
+      f = make_rpl(pick_gid(), $urandom_range(700, 65));
+      f.grp.count = 0;
+      queue_rpl(f);
+      queue_rpl(make_rpl(pick_gid(), $urandom_range(700, 65)));
+    end
+    finish_test();
+  endtask
+
+  // Many odd-sized frames so that the ring wraps several times, then a frame of the whole buffer
+  task automatic test_wrap();
+    setup_groups(3, 1'b0);
+    out_ready_pct = 80;
+    for (int i = 0; i < 300; i++) queue_rpl(make_rpl(pick_gid(), 64 * $urandom_range(13, 3) - 5));
+    wait_drained();
+    if (lines_written < 3 * BufferLines) fail("the ring did not wrap");
+    queue_rpl(make_rpl(pick_gid(), BufferLines * 64));
+    for (int i = 0; i < 20; i++) queue_rpl(make_rpl(pick_gid(), 64 * $urandom_range(13, 3) - 5));
+    queue_rpl(make_rpl(pick_gid(), BufferLines * 64 - 3));
+    for (int i = 0; i < 20; i++) queue_rpl(make_rpl(pick_gid(), 64 * $urandom_range(13, 3) - 5));
+    finish_test();
+  endtask
+
+  // Backpressure when the buffer is full, with and without a reservation, and the largest frame
+  task automatic test_full();
+    int waited;
+    setup_groups(2, 1'b1);
+
+    // Twenty-five frames of twenty lines fit, the twenty-sixth waits
+    out_ready_pct = 0;
+    for (int i = 0; i < 30; i++) queue_rpl(make_rpl(pick_gid(), 20 * 64));
+    check_space = 1'b1;
+    wait_cycles(3000);
+    if (rpl_started[0] + rpl_started[1] != 25)
+      fail($sformatf("%0d frames of 20 lines taken in, expected 25", rpl_started[0] + rpl_started[1]
+           ));
+    if (!rpl_valid || rpl_ready) fail("the frame that does not fit is not held");
+    check_space   = 1'b0;
+    out_ready_pct = 100;
+    wait_drained();
+
+    // A reservation of 35 lines leaves room for twenty-three frames, and the aggregate still enters
+    out_ready_pct = 0;
+    check_space   = 1'b1;
+    lagg_q.push_back(make_lagg(FirstLocalGid, 35 * 64 - 17, 0, 1'b0, 2000));
+    wait (resv_out != 0);
+    for (int i = 0; i < 30; i++) queue_rpl(make_rpl(pick_gid(), 20 * 64));
+    wait_cycles(1500);
+    if (rpl_started[0] + rpl_started[1] != 30 + 23)
+      fail($sformatf(
+           "%0d frames taken in beside the reservation, expected 23",
+           rpl_started[0] + rpl_started[1] - 30
+           ));
+    waited = 0;
+    while (lagg_busy) begin
+      @(posedge clk);
+      if (++waited > 5000) fail("the reserved aggregate was not taken in");
+    end
+    check_space   = 1'b0;
+    out_ready_pct = 100;
+    wait_drained();
+
+    // The largest frame waits until the buffer is empty; the frame before it is longer than the
+    // output FIFO, so it stays in the buffer while the output is stopped.
+    out_ready_pct = 0;
+    queue_rpl(make_rpl(pick_gid(), 5 * 64));
+    queue_rpl(make_rpl(pick_gid(), BufferLines * 64));
+    wait_cycles(2000);
+    if (rpl_started[0] + rpl_started[1] != 30 + 30 + 1)
+      fail($sformatf(
+           "%0d frames taken in, expected 61: the largest frame entered a used buffer",
+           rpl_started[0] + rpl_started[1]
+           ));
+    out_ready_pct = 100;
+    finish_test();
+  endtask
+
+  // Local aggregates with reservations, partial and whole cancels, interleaved with ingress frames
+  task automatic test_lagg();
+    setup_groups(6, 1'b1);
+    out_ready_pct = 70;
+    rpl_gap_pct   = 30;
+    lagg_gap_pct  = 10;
+    fork
+      begin
+        for (int i = 0; i < 150; i++) begin
+          queue_rpl(make_rpl(pick_gid(), $urandom_range(1024, 65)));
+          while (rpl_q.size() > 2) @(posedge clk);
+        end
+      end
+      begin
+        for (int i = 0; i < 80; i++) begin
+          int beats;
+          beats = $urandom_range(35, 2);
+          lagg_q.push_back(make_lagg(
+                           FirstLocalGid + $urandom_range(
+                               NumLocalGids - 1
+                           ),
+                           64 * beats - $urandom_range(
+                               63
+                           ),
+                           $urandom_range(
+                               1
+                           ),
+                           ($urandom_range(
+                               4
+                           ) == 0),
+                           $urandom_range(
+                               30)
+                           ));
+          while (lagg_q.size() > 1) @(posedge clk);
+        end
+      end
+    join
+
+    // Two-beat aggregates back to back: the last beat meets the group read's data
+    lagg_gap_pct = 0;
+    for (int i = 0; i < 12; i++) begin
+      lagg_q.push_back(make_lagg(FirstLocalGid + (i % 3), $urandom_range(128, 65), 0, 1'b0, 0));
+      while (lagg_q.size() > 1) @(posedge clk);
+    end
+    finish_test();
+  endtask
+
+  // A group is rewritten and committed while a frame is part way through its copies; the frame
+  // keeps its entry, and frames looked up later use the new one.
+  task automatic test_version();
+    pna_grp_t g;
+    repl_frame f1;
+    repl_frame f2;
+    repl_frame f3;
+    repl_frame f4;
+    bit old_tag;
+    setup_groups(4, 1'b0);
+    group_set(5, 5 * RegionLines, 16);
+    commit_and_drain();
+
+    // F1 looked up through the decision port and copied slowly
+    out_ready_pct = 25;
+    ctx_lookup(5, m.tag(), g);
+    if (g.count != 16) fail("group 5 not live before the change");
+    f1 = new(random_bytes(300), 300, 1'b0, 1'b1, m.tag(), 5, g);
+    f1.id = frame_serial++;
+    inflight[m.tag()]++;
+    queue_rpl(f1);
+    while (exp_rpl.size() == 0 || exp_rpl[0] != f1 || f1.copies.size() < 4) @(posedge clk);
+
+    // New children in unused entries, the pending entry, and F2 still in the live version
+    for (int i = 0; i < 8; i++) child_write(5 * RegionLines + 64 + i, random_sid());
+    group_write(5, 5 * RegionLines + 64, 8);
+    ctx_lookup(5, m.tag(), g);
+    if (g.count != 16) fail("pending group entry visible before the commit");
+    f2 = new(random_bytes(200), 200, 1'b0, 1'b1, m.tag(), 5, g);
+    f2.id = frame_serial++;
+    inflight[m.tag()]++;
+    if (f1.copies.size() >= 16) fail("F1 finished before the commit; slow the output");
+    old_tag = m.tag();
+    commit_tables();
+    queue_rpl(f2);
+
+    // F3 in the new version; the previous version still reads the old entry
+    ctx_lookup(5, m.tag(), g);
+    if (g.count != 8 || int'(g.base) != 5 * RegionLines + 64) fail("commit did not switch group 5");
+    f3 = new(random_bytes(260), 260, 1'b0, 1'b1, m.tag(), 5, g);
+    f3.id = frame_serial++;
+    inflight[m.tag()]++;
+    queue_rpl(f3);
+    ctx_lookup(5, old_tag, g);
+    if (g.count != 16) fail("the previous version lost group 5 before its frames left");
+    if (f1.copies.size() >= 16) fail("F1 finished before the commit took effect");
+
+    // Drain the old version, then reuse its children for another group
+    out_ready_pct = 100;
+    while (inflight[old_tag] != 0) @(posedge clk);
+    if (exp_rpl.size() != 0 && (exp_rpl[0] == f1 || exp_rpl[0] == f2))
+      fail("old version retired before its copies were read");
+    group_set(6, 5 * RegionLines, 4);
+    commit_and_drain();
+    ctx_lookup(6, m.tag(), g);
+    f4 = new(random_bytes(150), 150, 1'b0, 1'b1, m.tag(), 6, g);
+    f4.id = frame_serial++;
+    inflight[m.tag()]++;
+    queue_rpl(f4);
+    for (int i = 0; i < 40; i++) queue_rpl(make_rpl(pick_gid(), $urandom_range(600, 65)));
+    finish_test();
+  endtask
+
+  // Length errors: shorter, longer and beyond the allocation, including an overrun into the oldest frame
+  task automatic test_len_err();
+    setup_groups(4, 1'b0);
+    out_ready_pct = 80;
+    for (int i = 0; i < 150; i++) begin
+      int bytes;
+      bytes = $urandom_range(1200, 65);
+      case ($urandom_range(
+          5
+      ))
+        0: queue_rpl(make_rpl(pick_gid(), bytes, bytes + $urandom_range(40, 1), 1'b1));
+        1: queue_rpl(make_rpl(pick_gid(), bytes, bytes + 64 * $urandom_range(6, 1), 1'b1));
+        2: queue_rpl(make_rpl(pick_gid(), bytes + 64 * $urandom_range(6, 1), bytes, 1'b1));
+        default: queue_rpl(make_rpl(pick_gid(), bytes));
+      endcase
+    end
+    wait_drained();
+
+    // Beats past a short allocation would wrap onto the oldest frame if they were written
+    out_ready_pct = 0;
+    for (int i = 0; i < 25; i++) queue_rpl(make_rpl(pick_gid(), 20 * 64));
+    queue_rpl(make_rpl(pick_gid(), 40 * 64, 2 * 64, 1'b1));
+    queue_rpl(make_rpl(pick_gid(), 5 * 64));
+    wait_cycles(2000);
+    out_ready_pct = 100;
+    finish_test();
+  endtask
+
+  // Return SID reads every cycle under copy traffic that reads the child table every other cycle
+  task automatic test_child_rd();
+    int start;
+    int grants0;
+    setup_groups(16, 1'b0);
+    child_rd_pct = 100;
+    fork
+      for (int i = 0; i < 200; i++) begin
+        queue_rpl(make_rpl(pick_gid(), 2 * 64 - $urandom_range(40)));
+        while (rpl_q.size() > 2) @(posedge clk);
+      end
+      for (int i = 0; i < 300; i++) child_write(SpareBase + $urandom_range(300), random_sid());
+      begin
+        wait_cycles(200);
+        start   = cyc;
+        grants0 = crd_grants;
+        wait_cycles(2000);
+        if ((crd_grants - grants0) * 100 < 15 * (cyc - start))
+          fail($sformatf(
+               "child reads starved: %0d grants in %0d cycles", crd_grants - grants0, cyc - start));
+      end
+    join
+    child_rd_pct = 0;
+    finish_test();
+  endtask
+
+  // The copy stream runs at one beat per cycle while the writer fills the other bank
+  task automatic test_throughput();
+    int start;
+    setup_groups(4, 1'b0);
+    check_idle = 1'b1;
+    start = cyc;
+    for (int i = 0; i < 300; i++) queue_rpl(make_rpl(pick_gid(), $urandom_range(600, 65)));
+    wait_drained();
+    $display("copy stream busy for %0d replicas in %0d cycles", copies_out, cyc - start);
+    finish_test();
+  endtask
+
+  // Everything at once: table changes with commits, errors, local aggregates and credit reads
+  task automatic test_random();
+    setup_groups(12, 1'b1);
+    out_ready_pct = 75;
+    rpl_gap_pct   = 15;
+    lagg_gap_pct  = 5;
+    child_rd_pct  = 30;
+    fork
+      for (int i = 0; i < 500; i++) begin
+        int bytes;
+        int gid;
+        bytes = $urandom_range(1500, 65);
+        gid   = pick_gid();
+        case ($urandom_range(
+            9
+        ))
+          0: queue_rpl(make_rpl(gid, bytes, bytes + $urandom_range(100, 1), 1'b1));
+          1: queue_rpl(make_rpl(gid, bytes + 64, bytes, 1'b1));
+          default: queue_rpl(make_rpl(gid, bytes));
+        endcase
+        while (rpl_q.size() > 3) @(posedge clk);
+      end
+      for (int i = 0; i < 120; i++) begin
+        lagg_q.push_back(make_lagg(
+                         FirstLocalGid + $urandom_range(
+                             NumLocalGids - 1
+                         ),
+                         $urandom_range(
+                             35 * 64, 65
+                         ),
+                         $urandom_range(
+                             1
+                         ),
+                         ($urandom_range(
+                             5
+                         ) == 0),
+                         $urandom_range(
+                             20)
+                         ));
+        while (lagg_q.size() > 1) @(posedge clk);
+      end
+      for (int i = 0; i < 12; i++) begin
+        int gid;
+        wait_cycles($urandom_range(800, 200));
+        gid = $urandom_range(NumRplGroups - 1);
+        group_set(gid, free_half(gid), $urandom_range(16, 1));
+        if ($urandom_range(1)) begin
+          gid = (gid + 1) % NumRplGroups;
+          group_set(gid, free_half(gid), $urandom_range(16, 1));
+        end
+        commit_and_drain();
+      end
+    join
+    child_rd_pct = 0;
+    finish_test();
+  endtask
+
+  // Reset in mid-traffic, then accesses in the first cycle after it
+  task automatic test_reset();
+    repl_frame f;
+    pna_grp_t  g;
+    setup_groups(6, 1'b1);
+    out_ready_pct = 70;
+    child_rd_pct  = 30;
+    for (int i = 0; i < 40; i++) queue_rpl(make_rpl(pick_gid(), $urandom_range(1500, 65)));
+    for (int i = 0; i < 10; i++)
+      lagg_q.push_back(make_lagg(FirstLocalGid, $urandom_range(35 * 64, 65), 1, 1'b0, 5));
+    wait_cycles(400 + $urandom_range(400));
+    if (copies_out == 0 || rpl_q.size() == 0) fail("reset did not land in mid-traffic");
+    child_rd_pct = 0;
+    g.base = 7;
+    g.count = 1;
+    f = new(random_bytes(200), 200, 1'b0, 1'b1, 1'b0, 0, g);
+    f.id = frame_serial++;
+    apply_reset(5, f, 7);
+    do @(posedge clk); while (!child_wr_ready);
+    @(negedge clk);
+    child_wr_valid = 1'b0;
+    if (m.live[0].count != 0) fail("model not cleared");
+    wait_drained();
+    setup_groups(6, 1'b1);
+    child_rd_pct = 30;
+    for (int i = 0; i < 40; i++) queue_rpl(make_rpl(pick_gid(), $urandom_range(1500, 65)));
+    for (int i = 0; i < 10; i++)
+      lagg_q.push_back(make_lagg(FirstLocalGid, $urandom_range(35 * 64, 65), 1, 1'b0, 5));
+    child_rd_pct = 0;
+    finish_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    m = new();
+    reset_state();
+    frame_serial = 0;
+    copies_out = 0;
+    frames_out = 0;
+    discards = 0;
+    lines_written = 0;
+    lagg_frames_in = 0;
+    zero_copy_frames = 0;
+    idle_violations = 0;
+    crd_grants = 0;
+    crd_requests = 0;
+    lk_req = 1'b0;
+    lk_issued = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "copies";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = MaxCyclesDefault;
+    rst_n = 1'b0;
+    child_wr_valid = 1'b0;
+    child_wr = '0;
+    grp_wr_valid = 1'b0;
+    grp_wr = '0;
+    commit = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    case (test_name)
+      "copies": test_copies();
+      "wrap": test_wrap();
+      "full": test_full();
+      "lagg": test_lagg();
+      "version": test_version();
+      "len_err": test_len_err();
+      "child_rd": test_child_rd();
+      "throughput": test_throughput();
+      "random": test_random();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,366 @@
+// Ring writer: space accounting, Replicate frames and local aggregates into the replica buffer.
+module pna_repl_wr
+  import pna_pkg::*;
+  import pna_repl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic run_i,
+
+    // Replicate frames
+    input  logic          rpl_valid_i,
+    output logic          rpl_ready_o,
+    input  pna_rpl_beat_t rpl_i,
+
+    // Local aggregates
+    output logic           [SpaceW-1:0] lagg_space_o,
+    input  logic                        lagg_resv_valid_i,
+    input  logic           [       5:0] lagg_resv_lines_i,
+    input  logic                        lagg_cancel_valid_i,
+    input  logic           [       5:0] lagg_cancel_lines_i,
+    input  logic                        lagg_valid_i,
+    output logic                        lagg_ready_o,
+    input  pna_lagg_beat_t              lagg_i,
+
+    // Live group entry of a local aggregate
+    output logic                grp_rd_valid_o,
+    input  logic                grp_rd_ready_i,
+    output logic     [GidW-1:0] grp_rd_gid_o,
+    input  pna_grp_t            grp_rd_i,
+
+    // Bank use of the copy engine in this cycle
+    input logic rd_busy_i,
+    input logic rd_bank_i,
+
+    // Ring write
+    output logic                 wr_valid_o,
+    output logic [ReplLineW-1:0] wr_line_o,
+    output logic [    DataW-1:0] wr_data_o,
+
+    // Frame records and freed space
+    input  logic                       rec_ready_i,
+    output logic                       rec_valid_o,
+    output pna_repl_rec_t              rec_o,
+    input  logic                       freed_valid_i,
+    input  logic          [SpaceW-1:0] freed_lines_i,
+
+    // Replicate frame taken in, or discarded at its last beat
+    output logic accept_o,
+    output logic discard_o,
+    output logic discard_ver_o
+);
+
+  `include "pna_assert.svh"
+
+  localparam int unsigned SumW = SpaceW + 2;  // signed space arithmetic
+
+  // ---------------------------------------------------------------------------
+  // FRAME STATE
+  // ---------------------------------------------------------------------------
+  logic busy_q;
+  logic lagg_owner_q;  // frame in progress is a local aggregate
+  logic [ReplLineW-1:0] head_q;  // next line to allocate
+  logic [ReplLineW-1:0] line_q;  // next line of the Replicate frame in progress
+  logic [ReplLineW-1:0] start_q;  // first line of that frame
+  logic [SpaceW-1:0] lines_q;  // lines allocated to that frame
+  logic [SpaceW:0] beats_q;  // beats taken of the frame in progress, saturating
+  logic [GidW-1:0] gid_q;
+  pna_repl_grp_st_e grp_st_q;
+  pna_grp_t grp_q;
+
+  logic rpl_first;
+  logic lagg_first;
+  logic rpl_over;
+
+  assign rpl_first  = !(busy_q && !lagg_owner_q);
+  assign lagg_first = !(busy_q && lagg_owner_q);
+  // Beats past the stated length are taken but never written; the frame fails its length check.
+  assign rpl_over   = (beats_q >= (SpaceW + 1)'(lines_q));
+
+  // ---------------------------------------------------------------------------
+  // SPACE HOLD
+  // ---------------------------------------------------------------------------
+  // The first beat of a Replicate frame takes its lines out of lagg_space_o one cycle before the
+  // frame may start, so a reservation in the same cycle can never take the same lines.
+  logic hold_q;
+  logic [SpaceW-1:0] hold_lines_q;
+  logic hold_set;
+  logic [SpaceW-1:0] new_lines;
+
+  assign new_lines = SpaceW'(rpl_i.frame_bytes[LenW-1:BeatBytesW]) +
+      SpaceW'(|rpl_i.frame_bytes[BeatBytesW-1:0]);
+  assign hold_set = run_i && rpl_valid_i && rpl_first && !hold_q;
+
+  // ---------------------------------------------------------------------------
+  // SPACE
+  // ---------------------------------------------------------------------------
+  // free_q counts lines neither allocated nor reserved; spare_q is the same less the held frame and
+  // may go negative while that frame waits.
+  logic [SpaceW-1:0] free_q;
+  logic signed [SumW-1:0] spare_q;
+  logic [SpaceW-1:0] resv_q;
+  logic fits;
+
+  assign fits = (free_q >= hold_lines_q);
+
+  // ---------------------------------------------------------------------------
+  // START GRANT
+  // ---------------------------------------------------------------------------
+  // Frames are written one at a time. The source that may start next is registered, so that no
+  // ready depends on the other source's valid; both valids are sticky, so a grant stays usable.
+  pna_repl_grant_e grant_q;
+  logic lagg_turn_q;
+  logic bank_free_head;
+  logic bank_free_line;
+
+  assign bank_free_head = !(rd_busy_i && (rd_bank_i == head_q[0]));
+  assign bank_free_line = !(rd_busy_i && (rd_bank_i == line_q[0]));
+
+  // ---------------------------------------------------------------------------
+  // HANDSHAKES
+  // ---------------------------------------------------------------------------
+  logic rpl_fire;
+  logic lagg_fire;
+  logic rpl_start;
+  logic lagg_start;
+  logic rpl_last;
+  logic lagg_last;
+  logic discard;
+
+  always_comb begin
+    if (rpl_first) begin
+      rpl_ready_o = run_i && !busy_q && (grant_q == GrantRpl) && hold_q && fits && rec_ready_i &&
+          bank_free_head;
+    end else begin
+      rpl_ready_o = rpl_over || bank_free_line;
+    end
+  end
+
+  always_comb begin
+    if (lagg_first) begin
+      lagg_ready_o = run_i && !busy_q && (grant_q == GrantLagg) && rec_ready_i && bank_free_head;
+    end else begin
+      lagg_ready_o = bank_free_head && (grp_st_q != GrpWait);
+    end
+  end
+
+  assign rpl_fire = rpl_valid_i && rpl_ready_o;
+  assign lagg_fire = lagg_valid_i && lagg_ready_o;
+  assign rpl_start = rpl_fire && rpl_first;
+  assign lagg_start = lagg_fire && lagg_first;
+  assign rpl_last = rpl_fire && rpl_i.beat.last;
+  assign lagg_last = lagg_fire && lagg_i.beat.last;
+  assign discard = rpl_last && rpl_i.len_err;
+
+  // ---------------------------------------------------------------------------
+  // RING WRITE
+  // ---------------------------------------------------------------------------
+  logic src_lagg;
+
+  assign src_lagg   = busy_q ? lagg_owner_q : (grant_q == GrantLagg);
+  assign wr_valid_o = lagg_fire || (rpl_fire && (rpl_first || !rpl_over) && !discard);
+  assign wr_line_o  = (src_lagg || rpl_first) ? head_q : line_q;
+  assign wr_data_o  = src_lagg ? lagg_i.beat.data : rpl_i.beat.data;
+
+  // ---------------------------------------------------------------------------
+  // GROUP OF A LOCAL AGGREGATE
+  // ---------------------------------------------------------------------------
+  // The live entry is read when the aggregate starts; a table write in that cycle delays it, and
+  // later beats wait until the read has been granted.
+  logic grp_grant;
+
+  assign grp_rd_valid_o = lagg_start || (busy_q && lagg_owner_q && (grp_st_q == GrpWait));
+  assign grp_rd_gid_o = lagg_start ? lagg_i.gid : gid_q;
+  assign grp_grant = grp_rd_valid_o && grp_rd_ready_i;
+
+  // ---------------------------------------------------------------------------
+  // RECORDS
+  // ---------------------------------------------------------------------------
+  logic [SpaceW-1:0] rb_lines;
+  logic [  SpaceW:0] lagg_beats;
+
+  assign rb_lines = rpl_first ? hold_lines_q : lines_q;
+  assign lagg_beats = lagg_first ? (SpaceW + 1)'(1) : beats_q + 1'b1;
+
+  assign rec_valid_o = (rpl_last && !discard) || lagg_last;
+
+  always_comb begin
+    rec_o = '0;
+    if (src_lagg) begin
+      rec_o.beats_m1 = ReplLineW'(lagg_beats - 1'b1);
+      rec_o.last_len_m1 = lagg_i.beat.len_m1;
+      rec_o.grp = (grp_st_q == GrpArrive) ? grp_rd_i : grp_q;
+      rec_o.ver = 1'b0;
+      rec_o.ingress = 1'b0;
+    end else begin
+      rec_o.beats_m1 = ReplLineW'(rb_lines - 1'b1);
+      rec_o.last_len_m1 = rpl_i.beat.len_m1;
+      rec_o.grp = rpl_i.grp;
+      rec_o.ver = rpl_i.ver;
+      rec_o.ingress = 1'b1;
+    end
+  end
+
+  assign accept_o = rpl_start;
+  assign discard_o = discard;
+  assign discard_ver_o = rpl_i.ver;
+
+  // ---------------------------------------------------------------------------
+  // NEXT STATE
+  // ---------------------------------------------------------------------------
+  logic signed [SumW-1:0] gain;
+  logic signed [SumW-1:0] free_sum;
+  logic signed [SumW-1:0] spare_sum;
+  logic signed [SumW-1:0] resv_sum;
+  pna_repl_grant_e grant_d;
+  logic busy_d;
+  logic rpl_want;
+  logic lagg_want;
+  logic hold_d;
+  logic [SpaceW-1:0] hold_lines_d;
+
+  assign busy_d = (busy_q || rpl_start || lagg_start) && !(rpl_last || lagg_last);
+  assign hold_d = hold_set || (hold_q && !rpl_start);
+  assign hold_lines_d = hold_set ? new_lines : hold_lines_q;
+
+  // Every term is below 2^SpaceW, so a zero-extended SumW-bit sum never wraps.
+  function automatic logic signed [SumW-1:0] ext(input logic [SpaceW-1:0] value);
+    return $signed({2'b00, value});
+  endfunction
+
+  logic [SpaceW-1:0] cancel_lines;
+  logic [SpaceW-1:0] resv_lines;
+
+  assign cancel_lines = lagg_cancel_valid_i ? SpaceW'(lagg_cancel_lines_i) : '0;
+  assign resv_lines = lagg_resv_valid_i ? SpaceW'(lagg_resv_lines_i) : '0;
+
+  assign gain = ext(
+      cancel_lines
+  ) + ext(
+      freed_valid_i ? freed_lines_i : '0
+  ) + ext(
+      discard ? rb_lines : '0
+  ) - ext(
+      resv_lines
+  );
+  assign free_sum = ext(free_q) + gain - ext(rpl_start ? hold_lines_q : '0);
+  assign spare_sum = spare_q + gain - ext(hold_set ? new_lines : '0);
+  assign resv_sum = ext(resv_q) + ext(resv_lines) - ext(cancel_lines) - ext(SpaceW'(lagg_fire));
+
+  assign rpl_want = hold_d && (free_q >= hold_lines_d) && rec_ready_i;
+  assign lagg_want = lagg_valid_i && !lagg_fire && rec_ready_i;
+
+  always_comb begin
+    grant_d = GrantNone;
+    if (!busy_d) begin
+      if (rpl_want && lagg_want) begin
+        grant_d = lagg_turn_q ? GrantLagg : GrantRpl;
+      end else if (rpl_want) begin
+        grant_d = GrantRpl;
+      end else if (lagg_want) begin
+        grant_d = GrantLagg;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= 1'b0;
+      lagg_owner_q <= 1'b0;
+      head_q       <= '0;
+      line_q       <= '0;
+      start_q      <= '0;
+      lines_q      <= '0;
+      beats_q      <= '0;
+      gid_q        <= '0;
+      grp_st_q     <= GrpWait;
+      hold_q       <= 1'b0;
+      hold_lines_q <= '0;
+      free_q       <= SpaceW'(ReplLines);
+      spare_q      <= ext(SpaceW'(ReplLines));
+      resv_q       <= '0;
+      grant_q      <= GrantNone;
+      lagg_turn_q  <= 1'b0;
+    end else begin
+      busy_q       <= busy_d;
+      hold_q       <= hold_d;
+      hold_lines_q <= hold_lines_d;
+      free_q       <= SpaceW'(free_sum);
+      spare_q      <= spare_sum;
+      resv_q       <= SpaceW'(resv_sum);
+      grant_q      <= grant_d;
+
+      // Replicate frame
+      if (rpl_start) begin
+        lagg_owner_q <= 1'b0;
+        start_q      <= head_q;
+        lines_q      <= hold_lines_q;
+        head_q       <= head_q + ReplLineW'(hold_lines_q);
+        line_q       <= head_q + 1'b1;
+        beats_q      <= (SpaceW + 1)'(1);
+        lagg_turn_q  <= 1'b1;
+      end else if (rpl_fire) begin
+        line_q  <= line_q + 1'b1;
+        beats_q <= (&beats_q) ? beats_q : beats_q + 1'b1;
+      end
+      if (discard) begin
+        head_q <= rpl_first ? head_q : start_q;
+      end
+
+      // Local aggregate
+      if (lagg_fire) begin
+        head_q  <= head_q + 1'b1;
+        beats_q <= lagg_beats;
+      end
+      if (lagg_start) begin
+        lagg_owner_q <= 1'b1;
+        gid_q        <= lagg_i.gid;
+        lagg_turn_q  <= 1'b0;
+      end
+      if (grp_grant) begin
+        grp_st_q <= GrpArrive;
+      end else if (lagg_start) begin
+        grp_st_q <= GrpWait;
+      end else if (grp_st_q == GrpArrive) begin
+        grp_st_q <= GrpHeld;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grp_st_q == GrpArrive) begin
+      grp_q <= grp_rd_i;
+    end
+  end
+
+  assign lagg_space_o = spare_q[SumW-1] ? '0 : SpaceW'(spare_q);
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `PNA_ASSERT(free_in_range, (free_sum >= 0) && (free_sum <= ext(SpaceW'(ReplLines))))
+  `PNA_ASSERT(spare_in_range, spare_sum <= ext(SpaceW'(ReplLines)))
+  `PNA_ASSERT(resv_no_underflow, resv_sum >= 0)
+  `PNA_ASSERT(resv_within_space, lagg_resv_valid_i |-> (SpaceW'(lagg_resv_lines_i) <= lagg_space_o))
+  `PNA_ASSERT(lagg_beat_reserved, lagg_fire |-> ((resv_q != '0) || lagg_resv_valid_i))
+  `PNA_ASSERT(one_source, !(rpl_fire && lagg_fire))
+  `PNA_ASSERT(one_start_pending, (hold_q && rpl_first && rpl_valid_i) |-> !hold_set)
+  `PNA_ASSERT(rec_room, rec_valid_o |-> rec_ready_i)
+  `PNA_ASSERT(frame_fits_buffer,
+              (rpl_valid_i && rpl_first) |-> (32'(rpl_i.frame_bytes) <= MaxFrameBytes))
+  `PNA_ASSERT(rpl_two_beats, rpl_start |-> !rpl_i.beat.last)
+  `PNA_ASSERT(lagg_two_beats, lagg_start |-> !lagg_i.beat.last)
+  `PNA_ASSERT(lagg_fits_buffer, lagg_fire |-> (lagg_first || (beats_q < (SpaceW + 1)'(ReplLines))))
+  `PNA_ASSERT(
+      rpl_length_checked,
+      (rpl_last && !rpl_first && !rpl_i.len_err) |-> ((beats_q + 1'b1) == (SpaceW + 1)'(lines_q)))
+  `PNA_ASSERT(rpl_hold, (rpl_valid_i && !rpl_ready_o) |=> (rpl_valid_i && $stable(rpl_i)))
+  `PNA_ASSERT(lagg_hold, (lagg_valid_i && !lagg_ready_o) |=> (lagg_valid_i && $stable(lagg_i)))
+  `PNA_ASSERT(grant_source_waits, (!busy_q && (grant_q == GrantLagg)) |-> lagg_valid_i)
+  `PNA_ASSERT(write_bank_free, wr_valid_o |-> !(rd_busy_i && (rd_bank_i == wr_line_o[0])))
+  `PNA_ASSERT_KNOWN(rpl_valid_known, rpl_valid_i)
+  `PNA_ASSERT_KNOWN(lagg_valid_known, lagg_valid_i)
+  `PNA_ASSERT_KNOWN(resv_valid_known, lagg_resv_valid_i)
+  `PNA_ASSERT_KNOWN(cancel_valid_known, lagg_cancel_valid_i)
+
+endmodule
