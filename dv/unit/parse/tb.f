@@ -1,0 +1,2 @@
+dv/unit/parse/parse_tb_pkg.sv
+dv/unit/parse/tb_parse.sv
