@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+"""Planted-fault runs: draw mutant lines with shuf, and run each mutant against its unit's tests."""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
+
+# Fixed operator list, tried in this order on a drawn line; the first that applies is used.
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + 1'b1", " - 1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " | "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL = re.compile(r"valid|ready|state|st_|count|cnt|ptr|busy|credit|last|first|complete|latch|"
+                     r"active|pend|stall|grant|req|done|empty|full|hit|err|_ok|flush|clear|walk|run|"
+                     r"seen|fire|take|start|ver|sel|idx|head|tail")
+SKIP = re.compile(r"^\s*(//|`|assert|assume|cover|localparam|parameter|typedef|import|module|input|output|"
+                  r"logic|function|endfunction|for\s*\(genvar)|PNA_ASSERT|PNA_ASSUME|PNA_COVER|\$|rst_ni")
+
+
+def unit_files(unit):
+    flist = os.path.join(ROOT, "rtl", f"pna_{unit}.f")
+    with open(flist) as fh:
+        return [l.strip() for l in fh if l.strip().endswith(".sv")]
+
+
+def candidates(unit):
+    rows = []
+    for path in unit_files(unit):
+        with open(os.path.join(ROOT, path)) as fh:
+            for number, text in enumerate(fh, 1):
+                code = text.split("//")[0]
+                if not code.strip() or SKIP.search(code):
+                    continue
+                for old, new in OPERATORS:
+                    if old in code:
+                        kind = "control" if CONTROL.search(code) else "data"
+                        rows.append((path, number, kind, old, new))
+                        break
+    return rows
+
+
+def shuf(lines, seed):
+    # A fixed random source makes the draw repeatable
+    src = os.path.join(ROOT, "build", "mutants", "random")
+    os.makedirs(os.path.dirname(src), exist_ok=True)
+    with open(src, "wb") as fh:
+        fh.write((seed * 65536)[:65536].encode())
+    proc = subprocess.run(["shuf", f"--random-source={src}"], input="\n".join(lines) + "\n",
+                          capture_output=True, text=True, check=True)
+    return [l for l in proc.stdout.splitlines() if l]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as fh:
+        return [l.rstrip("\n").split("\t") for l in fh if l.strip() and not l.startswith("id\t") and not l.startswith("#")]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r[2], r[3]) for r in rows}
+    next_id = max([int(r[0][1:]) for r in rows], default=0) + 1
+    new_rows = []
+    for unit, count in (u.split(":") for u in args.units):
+        count = int(count)
+        pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+        for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
+            keyed = [f"{p}\t{n}\t{k}\t{o}\t{w}" for (p, n, k, o, w) in pool if k == kind]
+            for line in shuf(keyed, args.seed)[:share]:
+                path, number, kind_, old, new = line.split("\t")
+                with open(os.path.join(ROOT, path)) as fh:
+                    text = fh.readlines()[int(number) - 1].rstrip("\n")
+                mutated = text.replace(old, new, 1)
+                new_rows.append([f"M{next_id:02d}", unit, path, number, kind_, text.strip(), mutated.strip(),
+                                 f"unit:{unit}"])
+                next_id += 1
+    with open(TABLE, "a" if rows else "w") as fh:
+        if not rows:
+            fh.write(HEADER + "\n")
+        for r in new_rows:
+            fh.write("\t".join(r) + "\n")
+    print(f"drew {len(new_rows)} mutants into {os.path.relpath(TABLE, ROOT)}")
+
+
+def run_one(row, build):
+    mid, unit, path, number, kind, old, new, test = row
+    work = os.path.join(build, mid)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "Makefile"):
+        src = os.path.join(ROOT, item)
+        (shutil.copytree if os.path.isdir(src) else shutil.copy)(src, os.path.join(work, item))
+    target = os.path.join(work, path)
+    with open(target) as fh:
+        lines = fh.readlines()
+    line = lines[int(number) - 1]
+    if line.strip() != old:
+        return mid, "line-gone", f"{path}:{number} no longer reads '{old}'"
+    lines[int(number) - 1] = line.replace(old, new, 1)
+    with open(target, "w") as fh:
+        fh.writelines(lines)
+    target_unit = test.split(":", 1)[1]
+    proc = subprocess.run(["make", "-C", work, "unit", f"UNIT={target_unit}", "BUILD=build", "JOBS=1"],
+                          capture_output=True, text=True)
+    with open(os.path.join(work, "run.log"), "w") as fh:
+        fh.write(proc.stdout + proc.stderr)
+    if not os.path.exists(os.path.join(work, "build", "unit", target_unit, "sim")):
+        return mid, "build-error", f"{path}:{number} does not build"
+    return mid, ("killed" if proc.returncode != 0 else "survived"), f"{path}:{number}"
+
+
+def run(args):
+    from concurrent.futures import ThreadPoolExecutor
+    rows = read_table()
+    if args.only:
+        rows = [r for r in rows if r[0] in args.only]
+    build = os.path.join(ROOT, args.build, "mutants")
+    os.makedirs(build, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(r, build), rows))
+    survivors, errors = [], []
+    for mid, status, where in results:
+        print(f"{mid} {where} {status}")
+        if status == "survived":
+            survivors.append(mid)
+        elif status != "killed":
+            errors.append(f"{mid}: {where}")
+    print(f"mutants: {len(rows)} run, {len(rows) - len(survivors) - len(errors)} killed, "
+          f"{len(survivors)} survived, {len(errors)} not run")
+    waived = set(args.waive or [])
+    bad = [s for s in survivors if s not in waived]
+    if bad or errors:
+        print("mutants: FAIL " + " ".join(bad + [e.split(":")[0] for e in errors]))
+        sys.exit(1)
+    print("mutants: PASS")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--seed", default="pna")
+    d.add_argument("units", nargs="+", help="unit:count")
+    r = sub.add_parser("run")
+    r.add_argument("--build", default="build")
+    r.add_argument("--only", nargs="*")
+    r.add_argument("--waive", nargs="*")
+    r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+    draw(args) if args.cmd == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    main()
