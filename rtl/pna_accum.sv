@@ -250,8 +250,6 @@ module pna_accum
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  logic          fwd_valid_q;
-  pna_acc_fwd_t  fwd_q;
   logic          cmpl_valid_q;
   pna_acc_cmpl_t cmpl_q;
   logic          done_valid_q;
@@ -259,11 +257,9 @@ module pna_accum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_valid_q  <= 1'b0;
       cmpl_valid_q <= 1'b0;
       done_valid_q <= 1'b0;
     end else begin
-      fwd_valid_q  <= s4_pool_wr && s4_q.complete;
       cmpl_valid_q <= s4_valid_q && s4_q.last && s4_q.complete;
       done_valid_q <= s4_valid_q && s4_q.last;
     end
@@ -271,11 +267,6 @@ module pna_accum
 
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
-      fwd_q.data   <= s4_result;
-      fwd_q.idx    <= s4_q.hdr ? 6'(s4_q.idx_hdr) : 6'(HdrLines) + 6'(s4_q.idx_data);
-      fwd_q.last   <= s4_q.last;
-      fwd_q.qid    <= s4_q.qid;
-      fwd_q.slot   <= s4_q.slot;
       cmpl_q.qid   <= s4_q.qid;
       cmpl_q.slot  <= s4_q.slot;
       cmpl_q.ok    <= !s4_q.len_err;
@@ -284,8 +275,14 @@ module pna_accum
     end
   end
 
-  assign fwd_valid_o  = fwd_valid_q;
-  assign fwd_o        = fwd_q;
+  // The forwarded line leaves with the pool write, not a cycle after it, because the completion
+  // budget has no cycle to spare. The emit buffer's write port takes it like the pool's does.
+  assign fwd_valid_o  = s4_pool_wr && s4_q.complete;
+  assign fwd_o.data   = s4_result;
+  assign fwd_o.idx    = s4_q.hdr ? 6'(s4_q.idx_hdr) : 6'(HdrLines) + 6'(s4_q.idx_data);
+  assign fwd_o.last   = s4_q.last;
+  assign fwd_o.qid    = s4_q.qid;
+  assign fwd_o.slot   = s4_q.slot;
   assign cmpl_valid_o = cmpl_valid_q;
   assign cmpl_o       = cmpl_q;
   assign done_valid_o = done_valid_q;
@@ -366,7 +363,7 @@ module pna_accum
   `PNA_ASSERT(rb_not_in_flight, rb_accept |-> !rb_line_in_flight)
   `PNA_ASSERT(rb_latency, rb_accept |-> ##2 rb_rsp_valid_o)
   `PNA_ASSERT(rb_rsp_only_after_accept, rb_rsp_valid_o |-> $past(rb_accept, 2))
-  `PNA_ASSERT(fwd_latency, acc_valid_i && acc_i.complete && acc_i.wr |-> ##5 fwd_valid_o)
+  `PNA_ASSERT(fwd_latency, acc_valid_i && acc_i.complete && acc_i.wr |-> ##4 fwd_valid_o)
   `PNA_ASSERT(done_latency, acc_valid_i && acc_i.last |-> ##5 done_valid_o)
   `PNA_ASSERT(cmpl_latency, acc_valid_i && acc_i.last && acc_i.complete |-> ##5 cmpl_valid_o)
   `PNA_ASSERT(header_index_legal, acc_valid_i && acc_i.hdr |-> 32'(acc_i.idx_hdr) < HdrLines)

@@ -5,7 +5,7 @@ module tb_accum;
 
   localparam int unsigned PoolLines = 1024;
   localparam int RbMaxWait = 400;  // cycles a read-back may wait for a free bank cycle
-  localparam int FwdLatency = 5;  // acc beat in to its forwarded line out
+  localparam int FwdLatency = 4;  // acc beat in to its forwarded line out
   localparam int FwdLatencyLimit = 6;
 
   // ---------------------------------------------------------------------------
