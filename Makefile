@@ -21,7 +21,7 @@ params = -GNumQueues=$(word 1,$(CFG_$(1))) -GPoolLines=$(word 2,$(CFG_$(1))) -GM
 VFLAGS_SIM := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style $(VLT)
 
-.PHONY: all ci lint lint-one elab test unit model clean
+.PHONY: all ci lint lint-one elab test unit mutants model clean
 
 all: lint elab test
 
@@ -67,6 +67,27 @@ unit:
 
 test:
 	@set -e; for u in $(UNITS); do $(MAKE) --no-print-directory unit UNIT=$$u; done
+
+# ---------------------------------------------------------------------------
+# PLANTED FAULTS
+# ---------------------------------------------------------------------------
+# Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run against its unit's tests.
+mutants:
+	python3 dv/mutants/mutants.py run --build $(BUILD)
+
+# ---------------------------------------------------------------------------
+# PROTOCOL MODELS (outside CI)
+# ---------------------------------------------------------------------------
+MODELS := credit_msg credit_pipe
+
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for m in $(MODELS); do \
+	  echo "model $$m"; \
+	  rumur --threads 1 --pack-state off model/$$m.m -o $(BUILD)/model/$$m.c; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$m; \
+	done
 
 clean:
 	rm -rf $(BUILD)

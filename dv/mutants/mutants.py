@@ -110,7 +110,7 @@ def run_one(row, build):
     work = os.path.join(build, mid)
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ("rtl", "dv", "Makefile"):
+    for item in ("rtl", "dv", "include", "Makefile"):
         src = os.path.join(ROOT, item)
         (shutil.copytree if os.path.isdir(src) else shutil.copy)(src, os.path.join(work, item))
     target = os.path.join(work, path)
