@@ -1,0 +1,175 @@
+// Trie banks and the arbitration of their ports between lookups and updates.
+module pna_sid_lpm_mem #(
+    parameter  int unsigned RootBits            = 9,
+    parameter  int unsigned Levels              = 11,
+    parameter  int unsigned NPtrW               = 10,
+    parameter  int unsigned LPtrW               = 13,
+    parameter  int unsigned NodeW               = 94,
+    parameter  int unsigned LeafW               = 64,
+    parameter  int unsigned RtW                 = 16,
+    parameter  int unsigned AccW                = 94,
+    parameter  int unsigned BankW               = 4,
+    parameter  int unsigned AddrW               = 13,
+    parameter  int unsigned NodeDepth[Levels+1] = '{default: 64},
+    parameter  int unsigned LeafDepth           = 1024,
+    localparam int unsigned Banks               = Levels + 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookup ports
+    input  logic                         rt_req_i,
+    input  logic [RootBits:0]            rt_addr_i,
+    output logic [   RtW-1:0]            rt_rdata_o,
+    input  logic [Levels+1:1]            node_req_i,
+    input  logic [Levels+1:1][NPtrW-1:0] node_addr_i,
+    output logic [Levels+1:1][NodeW-1:0] node_rdata_o,
+    input  logic [       1:0]            leaf_req_i,
+    input  logic [       1:0][LPtrW-2:0] leaf_addr_i,
+    output logic [       1:0][LeafW-1:0] leaf_rdata_o,
+    input  logic [ Banks-1:0]            busy_i,
+
+    // Update port: one access at a time, read data one cycle after the grant
+    input  logic             acc_req_i,
+    input  logic             acc_we_i,
+    input  logic [BankW-1:0] acc_bank_i,
+    input  logic [AddrW-1:0] acc_addr_i,
+    input  logic [ AccW-1:0] acc_wdata_i,
+    output logic             acc_gnt_o,
+    output logic             acc_rvalid_o,
+    output logic [ AccW-1:0] acc_rdata_o
+);
+
+  `include "pna_assert.svh"
+
+  localparam int unsigned LeafBank = Levels + 2;
+
+  logic [Banks-1:0] acc_sel;
+  logic             acc_rd_q;
+  logic [BankW-1:0] acc_bank_q;
+  logic             acc_odd_q;
+
+  assign acc_gnt_o = acc_req_i && !busy_i[acc_bank_i];
+
+  always_comb begin
+    acc_sel = '0;
+    if (acc_gnt_o) begin
+      acc_sel[acc_bank_i] = 1'b1;
+    end
+  end
+
+  // ROOT TABLE
+  logic              rt_req;
+  logic              rt_we;
+  logic [RootBits:0] rt_addr;
+
+  assign rt_req  = rt_req_i || acc_sel[0];
+  assign rt_we   = !rt_req_i && acc_we_i;
+  assign rt_addr = rt_req_i ? rt_addr_i : acc_addr_i[RootBits:0];
+
+  pna_ram_sp #(
+      .Depth(2 << RootBits),
+      .Width(RtW)
+  ) u_rt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rt_req),
+      .we_i   (rt_we),
+      .addr_i (rt_addr),
+      .wdata_i(acc_wdata_i[RtW-1:0]),
+      .rdata_o(rt_rdata_o)
+  );
+
+  // NODE BANKS
+  for (genvar k = 1; k <= Levels + 1; k++) begin : g_node
+    localparam int unsigned Depth = NodeDepth[k-1];
+    localparam int unsigned RowW = (Depth > 1) ? $clog2(Depth) : 1;
+
+    logic            req;
+    logic            we;
+    logic [RowW-1:0] addr;
+
+    assign req  = node_req_i[k] || acc_sel[k];
+    assign we   = !node_req_i[k] && acc_we_i;
+    assign addr = node_req_i[k] ? RowW'(node_addr_i[k]) : RowW'(acc_addr_i);
+
+    pna_ram_sp #(
+        .Depth(Depth),
+        .Width(NodeW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (req),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(acc_wdata_i[NodeW-1:0]),
+        .rdata_o(node_rdata_o[k])
+    );
+  end
+
+  // LEAF BANKS
+  // Word address bit 0 selects the bank, so both words of a bucket are read in one cycle.
+  for (genvar j = 0; j < 2; j++) begin : g_leaf
+    logic             req;
+    logic             we;
+    logic [LPtrW-2:0] addr;
+    logic             acc_here;
+
+    assign acc_here = acc_sel[LeafBank] && acc_addr_i[0] == 1'(j);
+    assign req      = leaf_req_i[j] || acc_here;
+    assign we       = !leaf_req_i[j] && acc_we_i;
+    assign addr     = leaf_req_i[j] ? leaf_addr_i[j] : acc_addr_i[LPtrW-1:1];
+
+    pna_ram_sp #(
+        .Depth(LeafDepth / 2),
+        .Width(LeafW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (req),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(acc_wdata_i[LeafW-1:0]),
+        .rdata_o(leaf_rdata_o[j])
+    );
+  end
+
+  // UPDATE READ DATA
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_rd_q   <= 1'b0;
+      acc_bank_q <= '0;
+      acc_odd_q  <= 1'b0;
+    end else begin
+      acc_rd_q   <= acc_gnt_o && !acc_we_i;
+      acc_bank_q <= acc_bank_i;
+      acc_odd_q  <= acc_addr_i[0];
+    end
+  end
+
+  always_comb begin
+    acc_rdata_o = '0;
+    if (acc_bank_q == BankW'(0)) begin
+      acc_rdata_o = AccW'(rt_rdata_o);
+    end else if (acc_bank_q == BankW'(LeafBank)) begin
+      acc_rdata_o = AccW'(leaf_rdata_o[acc_odd_q]);
+    end else begin
+      for (int k = 1; k <= Levels + 1; k++) begin
+        if (acc_bank_q == BankW'(k)) begin
+          acc_rdata_o = AccW'(node_rdata_o[k]);
+        end
+      end
+    end
+  end
+
+  assign acc_rvalid_o = acc_rd_q;
+
+  // ASSERTIONS
+  `PNA_ASSERT(acc_bank_valid, acc_req_i |-> 32'(acc_bank_i) < Banks)
+  `PNA_ASSERT(no_port_collision, acc_gnt_o |-> !(acc_bank_i == '0 && rt_req_i))
+  `PNA_ASSERT(no_node_collision, (node_req_i & acc_sel[Levels+1:1]) == '0)
+  `PNA_ASSERT(no_leaf_collision, acc_sel[LeafBank] |-> !leaf_req_i[acc_addr_i[0]])
+  `PNA_ASSERT(acc_stable, (acc_req_i && !acc_gnt_o) |=> acc_req_i && $stable(acc_bank_i) && $stable
+                          (acc_addr_i) && $stable(acc_we_i))
+
+endmodule

@@ -1,0 +1,792 @@
+// Pipelined multibit trie with copy-on-write updates, shared by the SID table and the ACL source trie.
+module pna_sid_lpm_trie #(
+    parameter int unsigned KeyW = 64,
+    parameter int unsigned RootBits = 9,
+    parameter int unsigned Stride = 5,
+    parameter int unsigned Levels = 11,
+    parameter int unsigned DataW = 2,
+    parameter int unsigned MinLen = 16,
+    parameter int unsigned MaxPrefixes = 4096,
+    parameter int unsigned NodeDepth[Levels+1] = '{
+        32,
+        32,
+        32,
+        32,
+        128,
+        704,
+        448,
+        704,
+        256,
+        128,
+        64,
+        32
+    },
+    parameter int unsigned LeafDepth = 5760,
+    parameter int unsigned DeferDepth = 256,
+    parameter int unsigned JournalDepth = 64,
+    localparam int unsigned CmdLenW = $clog2(KeyW + 1)
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_busy_o,
+
+    input  logic             lkup_valid_i,
+    input  logic [ KeyW-1:0] lkup_key_i,
+    input  logic             lkup_ver_i,
+    output logic             res_valid_o,
+    output logic             res_hit_o,
+    output logic [DataW-1:0] res_data_o,
+
+    input  logic               cmd_valid_i,
+    output logic               cmd_ready_o,
+    input  logic               cmd_del_i,
+    input  logic [   KeyW-1:0] cmd_key_i,
+    input  logic [CmdLenW-1:0] cmd_len_i,
+    input  logic [  DataW-1:0] cmd_data_i,
+    output logic               done_valid_o,
+    output logic [        1:0] done_status_o, // 0 ok, 1 duplicate, 2 not found, 3 full
+
+    input  logic live_ver_i,
+    input  logic commit_i,
+    input  logic reclaim_i,
+    output logic reclaim_done_o
+);
+
+  `include "pna_assert.svh"
+
+  function automatic int unsigned deepest(input int unsigned depth[Levels+1]);
+    int unsigned d;
+    d = 0;
+    for (int k = 0; k <= Levels; k++) begin
+      if (depth[k] > d) begin
+        d = depth[k];
+      end
+    end
+    return d;
+  endfunction
+
+  localparam int unsigned NPtrW = $clog2(deepest(NodeDepth));
+  localparam int unsigned LPtrW = $clog2(LeafDepth);
+
+  `include "pna_sid_lpm_types.svh"
+
+  localparam int unsigned Banks = Levels + 3;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned AddrW = (PtrW > RootBits + 1) ? PtrW : RootBits + 1;
+  localparam int unsigned AccW = (NodeBits > LeafBits) ? NodeBits : LeafBits;
+  localparam int unsigned NodeFmtW = $bits(node_t);
+  localparam int unsigned IntFmtW = $bits(intw_t);
+  localparam int unsigned PfxW = $bits(pfx_t);
+
+  localparam bit ShortPfx = MinLen < RootBits;
+
+  if (RootBits + Stride * Levels != KeyW || RtBits > AccW) begin : g_param_check
+    $error("pna_sid_lpm_trie: the root index and the levels must cover the key exactly");
+  end
+
+  // Prefixes shorter than the root index
+  logic                            short_best_v;
+  logic [ DataW-1:0]               short_best_d;
+  logic                            short_init_busy;
+  logic                            short_start;
+  logic                            short_full;
+  logic                            short_busy;
+  logic                            short_done;
+  logic [       1:0]               short_status;
+  logic                            upd_init_busy;
+  logic                            upd_cmd_ready;
+
+  // LOOKUP PIPELINE
+  logic                            rt_req;
+  logic [RootBits:0]               rt_addr;
+  logic [RtBits-1:0]               rt_rdata;
+  logic [Levels+1:1]               node_req;
+  logic [Levels+1:1][   NPtrW-1:0] node_addr;
+  logic [Levels+1:1][NodeBits-1:0] node_rdata;
+  logic [       1:0]               leaf_req;
+  logic [       1:0][   LPtrW-2:0] leaf_addr;
+  logic [       1:0][LeafBits-1:0] leaf_rdata;
+  logic [ Banks-1:0]               busy;
+
+  pna_sid_lpm_lookup #(
+      .KeyW    (KeyW),
+      .RootBits(RootBits),
+      .Stride  (Stride),
+      .Levels  (Levels),
+      .DataW   (DataW),
+      .NPtrW   (NPtrW),
+      .LPtrW   (LPtrW),
+      .NodeW   (NodeBits),
+      .LeafW   (LeafBits),
+      .RtW     (RtBits)
+  ) u_lookup (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lkup_valid_i (lkup_valid_i),
+      .lkup_key_i   (lkup_key_i),
+      .lkup_ver_i   (lkup_ver_i),
+      .rt_req_o     (rt_req),
+      .rt_addr_o    (rt_addr),
+      .rt_rdata_i   (rt_rdata),
+      .node_req_o   (node_req),
+      .node_addr_o  (node_addr),
+      .node_rdata_i (node_rdata),
+      .leaf_req_o   (leaf_req),
+      .leaf_addr_o  (leaf_addr),
+      .leaf_rdata_i (leaf_rdata),
+      .busy_o       (busy),
+      .root_best_v_i(short_best_v),
+      .root_best_d_i(short_best_d),
+      .res_valid_o  (res_valid_o),
+      .res_hit_o    (res_hit_o),
+      .res_data_o   (res_data_o)
+  );
+
+  // SHORT PREFIXES
+  if (ShortPfx) begin : g_short
+    localparam int unsigned SLenW = $clog2(RootBits);
+
+    logic short_reclaim_done;
+
+    pna_sid_lpm_short #(
+        .RootBits(RootBits),
+        .DataW   (DataW)
+    ) u_short (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .init_busy_o   (short_init_busy),
+        .lkup_valid_i  (lkup_valid_i),
+        .lkup_idx_i    (lkup_key_i[KeyW-1-:RootBits]),
+        .lkup_ver_i    (lkup_ver_i),
+        .best_v_o      (short_best_v),
+        .best_d_o      (short_best_d),
+        .busy_o        (short_busy),
+        .cmd_valid_i   (short_start),
+        .cmd_del_i     (cmd_del_i),
+        .cmd_bits_i    (cmd_key_i[KeyW-1-:RootBits]),
+        .cmd_len_i     (SLenW'(cmd_len_i)),
+        .cmd_data_i    (cmd_data_i),
+        .cmd_full_i    (short_full),
+        .cmd_ver_i     (!live_ver_i),
+        .done_o        (short_done),
+        .status_o      (short_status),
+        .live_ver_i    (live_ver_i),
+        .reclaim_i     (reclaim_i),
+        .reclaim_done_o(short_reclaim_done)
+    );
+
+    // The command engine waits for the whole copy through the busy flag
+    logic unused_short;
+    assign unused_short = short_reclaim_done;
+  end else begin : g_no_short
+    assign short_best_v    = 1'b0;
+    assign short_best_d    = '0;
+    assign short_init_busy = 1'b0;
+    assign short_busy      = 1'b0;
+    assign short_done      = 1'b0;
+    assign short_status    = '0;
+
+    logic unused_short;
+    assign unused_short = ^{short_start, short_full};
+  end
+
+  assign init_busy_o = upd_init_busy || short_init_busy;
+  assign cmd_ready_o = upd_cmd_ready && !short_init_busy;
+
+  // BANKS
+  logic             acc_req;
+  logic             acc_we;
+  logic [BankW-1:0] acc_bank;
+  logic [AddrW-1:0] acc_addr;
+  logic [ AccW-1:0] acc_wdata;
+  logic             acc_gnt;
+  logic             acc_rvalid;
+  logic [ AccW-1:0] acc_rdata;
+
+  pna_sid_lpm_mem #(
+      .RootBits (RootBits),
+      .Levels   (Levels),
+      .NPtrW    (NPtrW),
+      .LPtrW    (LPtrW),
+      .NodeW    (NodeBits),
+      .LeafW    (LeafBits),
+      .RtW      (RtBits),
+      .AccW     (AccW),
+      .BankW    (BankW),
+      .AddrW    (AddrW),
+      .NodeDepth(NodeDepth),
+      .LeafDepth(LeafDepth)
+  ) u_mem (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rt_req_i    (rt_req),
+      .rt_addr_i   (rt_addr),
+      .rt_rdata_o  (rt_rdata),
+      .node_req_i  (node_req),
+      .node_addr_i (node_addr),
+      .node_rdata_o(node_rdata),
+      .leaf_req_i  (leaf_req),
+      .leaf_addr_i (leaf_addr),
+      .leaf_rdata_o(leaf_rdata),
+      .busy_i      (busy),
+      .acc_req_i   (acc_req),
+      .acc_we_i    (acc_we),
+      .acc_bank_i  (acc_bank),
+      .acc_addr_i  (acc_addr),
+      .acc_wdata_i (acc_wdata),
+      .acc_gnt_o   (acc_gnt),
+      .acc_rvalid_o(acc_rvalid),
+      .acc_rdata_o (acc_rdata)
+  );
+
+  // UPDATE ENGINE
+  // The command engine calls the walk, the block rebuild, the subtree builder, the release lists and
+  // the allocator one at a time, so their bank and allocator requests are simply merged.
+  logic u_acc_req, w_acc_req, r_acc_req, m_acc_req, a_acc_req, o_acc_req;
+  logic u_acc_we, r_acc_we, m_acc_we, a_acc_we, o_acc_we;
+  logic [BankW-1:0] u_acc_bank, w_acc_bank, r_acc_bank, m_acc_bank, a_acc_bank, o_acc_bank;
+  logic [AddrW-1:0] u_acc_addr, w_acc_addr, r_acc_addr, m_acc_addr, a_acc_addr, o_acc_addr;
+  logic [AccW-1:0] u_acc_wdata, r_acc_wdata, m_acc_wdata, a_acc_wdata, o_acc_wdata;
+
+  always_comb begin
+    acc_req   = u_acc_req | w_acc_req | r_acc_req | m_acc_req | a_acc_req | o_acc_req;
+    acc_we    = u_acc_we;
+    acc_bank  = u_acc_bank;
+    acc_addr  = u_acc_addr;
+    acc_wdata = u_acc_wdata;
+    if (a_acc_req) begin
+      acc_we    = a_acc_we;
+      acc_bank  = a_acc_bank;
+      acc_addr  = a_acc_addr;
+      acc_wdata = a_acc_wdata;
+    end else if (r_acc_req) begin
+      acc_we    = r_acc_we;
+      acc_bank  = r_acc_bank;
+      acc_addr  = r_acc_addr;
+      acc_wdata = r_acc_wdata;
+    end else if (m_acc_req) begin
+      acc_we    = m_acc_we;
+      acc_bank  = m_acc_bank;
+      acc_addr  = m_acc_addr;
+      acc_wdata = m_acc_wdata;
+    end else if (o_acc_req) begin
+      acc_we    = o_acc_we;
+      acc_bank  = o_acc_bank;
+      acc_addr  = o_acc_addr;
+      acc_wdata = o_acc_wdata;
+    end else if (w_acc_req) begin
+      acc_we    = 1'b0;
+      acc_bank  = w_acc_bank;
+      acc_addr  = w_acc_addr;
+      acc_wdata = '0;
+    end
+  end
+
+  // Allocator requests
+  logic al_init, al_busy, al_reserve;
+  logic o_al_req, r_al_req, m_al_req, l_al_req;
+  logic [BankW-1:0] o_al_bank, r_al_bank, m_al_bank, l_al_bank;
+  logic [2:0] o_al_cls, r_al_cls, m_al_cls, l_al_cls;
+  logic [AddrW-1:0] l_al_ptr;
+  logic al_req, al_done, al_ok;
+  logic [BankW-1:0] al_bank;
+  logic [      2:0] al_cls;
+  logic [AddrW-1:0] al_ptr;
+
+  always_comb begin
+    al_req  = o_al_req | r_al_req | m_al_req | l_al_req;
+    al_bank = o_al_bank;
+    al_cls  = o_al_cls;
+    if (l_al_req) begin
+      al_bank = l_al_bank;
+      al_cls  = l_al_cls;
+    end else if (r_al_req) begin
+      al_bank = r_al_bank;
+      al_cls  = r_al_cls;
+    end else if (m_al_req) begin
+      al_bank = m_al_bank;
+      al_cls  = m_al_cls;
+    end
+  end
+
+  // Journal entries
+  logic u_jnl_valid, r_jnl_valid, m_jnl_valid, o_jnl_valid;
+  logic u_jnl_new, r_jnl_new, o_jnl_new;
+  logic [BankW-1:0] u_jnl_bank, r_jnl_bank, m_jnl_bank, o_jnl_bank;
+  logic [AddrW-1:0] u_jnl_ptr, r_jnl_ptr, m_jnl_ptr, o_jnl_ptr;
+  logic [2:0] u_jnl_cls, r_jnl_cls, m_jnl_cls, o_jnl_cls;
+  logic u_jnl_priv, r_jnl_priv, o_jnl_priv;
+  logic jnl_valid, jnl_new, jnl_priv;
+  logic [BankW-1:0] jnl_bank;
+  logic [AddrW-1:0] jnl_ptr;
+  logic [      2:0] jnl_cls;
+
+  always_comb begin
+    jnl_valid = u_jnl_valid | r_jnl_valid | m_jnl_valid | o_jnl_valid;
+    jnl_new   = u_jnl_new;
+    jnl_bank  = u_jnl_bank;
+    jnl_ptr   = u_jnl_ptr;
+    jnl_cls   = u_jnl_cls;
+    jnl_priv  = u_jnl_priv;
+    if (o_jnl_valid) begin
+      jnl_new  = o_jnl_new;
+      jnl_bank = o_jnl_bank;
+      jnl_ptr  = o_jnl_ptr;
+      jnl_cls  = o_jnl_cls;
+      jnl_priv = o_jnl_priv;
+    end else if (r_jnl_valid) begin
+      jnl_new  = r_jnl_new;
+      jnl_bank = r_jnl_bank;
+      jnl_ptr  = r_jnl_ptr;
+      jnl_cls  = r_jnl_cls;
+      jnl_priv = r_jnl_priv;
+    end else if (m_jnl_valid) begin
+      jnl_new  = 1'b1;
+      jnl_bank = m_jnl_bank;
+      jnl_ptr  = m_jnl_ptr;
+      jnl_cls  = m_jnl_cls;
+      jnl_priv = 1'b1;
+    end
+  end
+
+  // Walk
+  logic wk_start, wk_ver, wk_done;
+  logic [   KeyW-1:0]               wk_key;
+  logic [   LenW-1:0]               wk_len;
+  logic [ RtBits-1:0]               wk_rt;
+  logic [   Levels:1][NodeFmtW-1:0] wk_path;
+  logic [   Levels:1]               wk_path_priv;
+  logic [ LevelW-1:0]               wk_bottom;
+  logic [IntFmtW-1:0]               wk_intw;
+  logic [        1:0]               wk_bucket_n;
+  logic [        1:0][LeafBits-1:0] wk_bucket;
+
+  // Block rebuild
+  logic rb_start, rb_leaf, rb_tgt_v, rb_wmode, rb_wnew_v, rb_busy, rb_done, rb_fail;
+  logic [LevelW-1:0] rb_level;
+  logic [NodeFmtW-1:0] rb_cur, rb_tgt_node, rb_cur_out;
+  logic [Fan-1:0] rb_old_hi, rb_old_lo, rb_new_hi, rb_new_lo;
+  logic [ Stride-1:0]               rb_tgt;
+  logic [        1:0][LeafBits-1:0] rb_tgt_leaf;
+  logic [IntFmtW-1:0]               rb_wnew;
+
+  // Subtree builder
+  logic mk_start, mk_fb_v, mk_busy, mk_done, mk_fail;
+  logic [  LevelW-1:0]           mk_top;
+  logic [         2:0][PfxW-1:0] mk_pfx;
+  logic [   DataW-1:0]           mk_fb_d;
+  logic [NodeFmtW-1:0]           mk_node;
+
+  // Root tables
+  logic rt_place, rt_ver, rt_old_node, rt_copy, rt_busy, rt_done, rt_fail;
+  logic [RootBits-1:0] rt_idx;
+  logic [  RtBits-1:0] rt_old;
+  logic [1:0] rt_kind, rt_cnt;
+  logic [NodeFmtW-1:0] rt_node;
+  logic [1:0][LeafBits-1:0] rt_leaf;
+
+  // Release
+  logic rl_clear, rl_accept, rl_reject, rl_reclaim, rl_done;
+  logic [ $clog2(DeferDepth+1)-1:0] defer_count;  // blocks waiting for the reclaim
+  logic [$clog2(MaxPrefixes+1)-1:0] prefix_count;  // prefixes in the pending version
+
+  pna_sid_lpm_update #(
+      .KeyW       (KeyW),
+      .RootBits   (RootBits),
+      .Stride     (Stride),
+      .Levels     (Levels),
+      .DataW      (DataW),
+      .NPtrW      (NPtrW),
+      .LPtrW      (LPtrW),
+      .NodeW      (NodeBits),
+      .LeafW      (LeafBits),
+      .RtW        (RtBits),
+      .AccW       (AccW),
+      .BankW      (BankW),
+      .AddrW      (AddrW),
+      .MaxPrefixes(MaxPrefixes),
+      .DeferDepth (DeferDepth),
+      .ShortPfx   (ShortPfx)
+  ) u_update (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_busy_o     (upd_init_busy),
+      .cmd_valid_i     (cmd_valid_i && !short_init_busy),
+      .cmd_ready_o     (upd_cmd_ready),
+      .cmd_del_i       (cmd_del_i),
+      .cmd_key_i       (cmd_key_i),
+      .cmd_len_i       (cmd_len_i),
+      .cmd_data_i      (cmd_data_i),
+      .done_valid_o    (done_valid_o),
+      .done_status_o   (done_status_o),
+      .reserve_o       (al_reserve),
+      .live_ver_i      (live_ver_i),
+      .reclaim_i       (reclaim_i),
+      .reclaim_done_o  (reclaim_done_o),
+      .sh_start_o      (short_start),
+      .sh_full_o       (short_full),
+      .sh_busy_i       (short_busy),
+      .sh_done_i       (short_done),
+      .sh_status_i     (short_status),
+      .wk_start_o      (wk_start),
+      .wk_key_o        (wk_key),
+      .wk_len_o        (wk_len),
+      .wk_ver_o        (wk_ver),
+      .wk_done_i       (wk_done),
+      .wk_rt_i         (wk_rt),
+      .wk_path_i       (wk_path),
+      .wk_path_priv_i  (wk_path_priv),
+      .wk_bottom_i     (wk_bottom),
+      .wk_intw_i       (wk_intw),
+      .wk_bucket_n_i   (wk_bucket_n),
+      .wk_bucket_i     (wk_bucket),
+      .rb_start_o      (rb_start),
+      .rb_leaf_o       (rb_leaf),
+      .rb_level_o      (rb_level),
+      .rb_cur_o        (rb_cur),
+      .rb_old_hi_o     (rb_old_hi),
+      .rb_old_lo_o     (rb_old_lo),
+      .rb_new_hi_o     (rb_new_hi),
+      .rb_new_lo_o     (rb_new_lo),
+      .rb_tgt_v_o      (rb_tgt_v),
+      .rb_tgt_o        (rb_tgt),
+      .rb_tgt_node_o   (rb_tgt_node),
+      .rb_tgt_leaf_o   (rb_tgt_leaf),
+      .rb_wmode_o      (rb_wmode),
+      .rb_wnew_v_o     (rb_wnew_v),
+      .rb_wnew_o       (rb_wnew),
+      .rb_done_i       (rb_done),
+      .rb_fail_i       (rb_fail),
+      .rb_cur_i        (rb_cur_out),
+      .mk_start_o      (mk_start),
+      .mk_top_o        (mk_top),
+      .mk_pfx_o        (mk_pfx),
+      .mk_fb_v_o       (mk_fb_v),
+      .mk_fb_d_o       (mk_fb_d),
+      .mk_done_i       (mk_done),
+      .mk_fail_i       (mk_fail),
+      .mk_node_i       (mk_node),
+      .rl_clear_o      (rl_clear),
+      .rl_accept_o     (rl_accept),
+      .rl_reject_o     (rl_reject),
+      .rl_reclaim_o    (rl_reclaim),
+      .rl_done_i       (rl_done),
+      .rl_defer_count_i(defer_count),
+      .jnl_valid_o     (u_jnl_valid),
+      .jnl_new_o       (u_jnl_new),
+      .jnl_bank_o      (u_jnl_bank),
+      .jnl_ptr_o       (u_jnl_ptr),
+      .jnl_cls_o       (u_jnl_cls),
+      .jnl_priv_o      (u_jnl_priv),
+      .al_init_o       (al_init),
+      .al_busy_i       (al_busy),
+      .rt_place_o      (rt_place),
+      .rt_ver_o        (rt_ver),
+      .rt_idx_o        (rt_idx),
+      .rt_old_o        (rt_old),
+      .rt_old_node_o   (rt_old_node),
+      .rt_kind_o       (rt_kind),
+      .rt_cnt_o        (rt_cnt),
+      .rt_node_o       (rt_node),
+      .rt_leaf_o       (rt_leaf),
+      .rt_copy_o       (rt_copy),
+      .rt_busy_i       (rt_busy),
+      .rt_done_i       (rt_done),
+      .rt_fail_i       (rt_fail),
+      .acc_req_o       (u_acc_req),
+      .acc_we_o        (u_acc_we),
+      .acc_bank_o      (u_acc_bank),
+      .acc_addr_o      (u_acc_addr),
+      .acc_wdata_o     (u_acc_wdata),
+      .acc_gnt_i       (acc_gnt),
+      .acc_rvalid_i    (acc_rvalid),
+      .acc_rdata_i     (acc_rdata),
+      .count_o         (prefix_count)
+  );
+
+  pna_sid_lpm_root #(
+      .KeyW    (KeyW),
+      .RootBits(RootBits),
+      .Stride  (Stride),
+      .Levels  (Levels),
+      .DataW   (DataW),
+      .NPtrW   (NPtrW),
+      .LPtrW   (LPtrW),
+      .LeafW   (LeafBits),
+      .RtW     (RtBits),
+      .AccW    (AccW),
+      .BankW   (BankW),
+      .AddrW   (AddrW)
+  ) u_root (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .busy_o      (rt_busy),
+      .place_i     (rt_place),
+      .ver_i       (rt_ver),
+      .idx_i       (rt_idx),
+      .old_i       (rt_old),
+      .old_node_i  (rt_old_node),
+      .rep_kind_i  (rt_kind),
+      .rep_cnt_i   (rt_cnt),
+      .rep_node_i  (rt_node),
+      .rep_leaf_i  (rt_leaf),
+      .done_o      (rt_done),
+      .fail_o      (rt_fail),
+      .copy_i      (rt_copy),
+      .live_ver_i  (live_ver_i),
+      .al_req_o    (o_al_req),
+      .al_bank_o   (o_al_bank),
+      .al_cls_o    (o_al_cls),
+      .al_done_i   (al_done),
+      .al_ok_i     (al_ok),
+      .al_ptr_i    (al_ptr),
+      .jnl_valid_o (o_jnl_valid),
+      .jnl_new_o   (o_jnl_new),
+      .jnl_bank_o  (o_jnl_bank),
+      .jnl_ptr_o   (o_jnl_ptr),
+      .jnl_cls_o   (o_jnl_cls),
+      .jnl_priv_o  (o_jnl_priv),
+      .acc_req_o   (o_acc_req),
+      .acc_we_o    (o_acc_we),
+      .acc_bank_o  (o_acc_bank),
+      .acc_addr_o  (o_acc_addr),
+      .acc_wdata_o (o_acc_wdata),
+      .acc_gnt_i   (acc_gnt),
+      .acc_rvalid_i(acc_rvalid),
+      .acc_rdata_i (acc_rdata)
+  );
+
+  pna_sid_lpm_walk #(
+      .KeyW    (KeyW),
+      .RootBits(RootBits),
+      .Stride  (Stride),
+      .Levels  (Levels),
+      .DataW   (DataW),
+      .NPtrW   (NPtrW),
+      .LPtrW   (LPtrW),
+      .NodeW   (NodeBits),
+      .LeafW   (LeafBits),
+      .RtW     (RtBits),
+      .AccW    (AccW),
+      .BankW   (BankW),
+      .AddrW   (AddrW)
+  ) u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (wk_start),
+      .key_i       (wk_key),
+      .len_i       (wk_len),
+      .ver_i       (wk_ver),
+      .done_o      (wk_done),
+      .rt_o        (wk_rt),
+      .path_o      (wk_path),
+      .path_priv_o (wk_path_priv),
+      .bottom_o    (wk_bottom),
+      .intw_o      (wk_intw),
+      .bucket_n_o  (wk_bucket_n),
+      .bucket_o    (wk_bucket),
+      .acc_req_o   (w_acc_req),
+      .acc_bank_o  (w_acc_bank),
+      .acc_addr_o  (w_acc_addr),
+      .acc_gnt_i   (acc_gnt),
+      .acc_rvalid_i(acc_rvalid),
+      .acc_rdata_i (acc_rdata)
+  );
+
+  pna_sid_lpm_rebuild #(
+      .KeyW    (KeyW),
+      .RootBits(RootBits),
+      .Stride  (Stride),
+      .Levels  (Levels),
+      .DataW   (DataW),
+      .NPtrW   (NPtrW),
+      .LPtrW   (LPtrW),
+      .NodeW   (NodeBits),
+      .LeafW   (LeafBits),
+      .AccW    (AccW),
+      .BankW   (BankW),
+      .AddrW   (AddrW)
+  ) u_rebuild (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (rb_start),
+      .leaf_i      (rb_leaf),
+      .level_i     (rb_level),
+      .cur_i       (rb_cur),
+      .old_hi_i    (rb_old_hi),
+      .old_lo_i    (rb_old_lo),
+      .new_hi_i    (rb_new_hi),
+      .new_lo_i    (rb_new_lo),
+      .tgt_v_i     (rb_tgt_v),
+      .tgt_i       (rb_tgt),
+      .tgt_node_i  (rb_tgt_node),
+      .tgt_leaf_i  (rb_tgt_leaf),
+      .wmode_i     (rb_wmode),
+      .wnew_v_i    (rb_wnew_v),
+      .wnew_i      (rb_wnew),
+      .busy_o      (rb_busy),
+      .done_o      (rb_done),
+      .fail_o      (rb_fail),
+      .cur_o       (rb_cur_out),
+      .al_req_o    (r_al_req),
+      .al_bank_o   (r_al_bank),
+      .al_cls_o    (r_al_cls),
+      .al_done_i   (al_done),
+      .al_ok_i     (al_ok),
+      .al_ptr_i    (al_ptr),
+      .acc_req_o   (r_acc_req),
+      .acc_we_o    (r_acc_we),
+      .acc_bank_o  (r_acc_bank),
+      .acc_addr_o  (r_acc_addr),
+      .acc_wdata_o (r_acc_wdata),
+      .acc_gnt_i   (acc_gnt),
+      .acc_rvalid_i(acc_rvalid),
+      .acc_rdata_i (acc_rdata),
+      .jnl_valid_o (r_jnl_valid),
+      .jnl_new_o   (r_jnl_new),
+      .jnl_bank_o  (r_jnl_bank),
+      .jnl_ptr_o   (r_jnl_ptr),
+      .jnl_cls_o   (r_jnl_cls),
+      .jnl_priv_o  (r_jnl_priv)
+  );
+
+  pna_sid_lpm_mknode #(
+      .KeyW    (KeyW),
+      .RootBits(RootBits),
+      .Stride  (Stride),
+      .Levels  (Levels),
+      .DataW   (DataW),
+      .NPtrW   (NPtrW),
+      .LPtrW   (LPtrW),
+      .AccW    (AccW),
+      .BankW   (BankW),
+      .AddrW   (AddrW)
+  ) u_mknode (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (mk_start),
+      .top_i      (mk_top),
+      .pfx_i      (mk_pfx),
+      .fb_v_i     (mk_fb_v),
+      .fb_d_i     (mk_fb_d),
+      .busy_o     (mk_busy),
+      .done_o     (mk_done),
+      .fail_o     (mk_fail),
+      .node_o     (mk_node),
+      .al_req_o   (m_al_req),
+      .al_bank_o  (m_al_bank),
+      .al_cls_o   (m_al_cls),
+      .al_done_i  (al_done),
+      .al_ok_i    (al_ok),
+      .al_ptr_i   (al_ptr),
+      .acc_req_o  (m_acc_req),
+      .acc_we_o   (m_acc_we),
+      .acc_bank_o (m_acc_bank),
+      .acc_addr_o (m_acc_addr),
+      .acc_wdata_o(m_acc_wdata),
+      .acc_gnt_i  (acc_gnt),
+      .jnl_valid_o(m_jnl_valid),
+      .jnl_bank_o (m_jnl_bank),
+      .jnl_ptr_o  (m_jnl_ptr),
+      .jnl_cls_o  (m_jnl_cls)
+  );
+
+  pna_sid_lpm_release #(
+      .BankW       (BankW),
+      .AddrW       (AddrW),
+      .DeferDepth  (DeferDepth),
+      .JournalDepth(JournalDepth)
+  ) u_release (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (rl_clear),
+      .jnl_valid_i  (jnl_valid),
+      .jnl_new_i    (jnl_new),
+      .jnl_bank_i   (jnl_bank),
+      .jnl_ptr_i    (jnl_ptr),
+      .jnl_cls_i    (jnl_cls),
+      .jnl_priv_i   (jnl_priv),
+      .accept_i     (rl_accept),
+      .reject_i     (rl_reject),
+      .reclaim_i    (rl_reclaim),
+      .done_o       (rl_done),
+      .al_req_o     (l_al_req),
+      .al_bank_o    (l_al_bank),
+      .al_ptr_o     (l_al_ptr),
+      .al_cls_o     (l_al_cls),
+      .al_done_i    (al_done),
+      .defer_count_o(defer_count)
+  );
+
+  logic [Levels+2:1][AddrW:0] free_words;  // per bank, visible to the testbench
+
+  pna_sid_lpm_alloc #(
+      .KeyW     (KeyW),
+      .RootBits (RootBits),
+      .Stride   (Stride),
+      .Levels   (Levels),
+      .DataW    (DataW),
+      .NPtrW    (NPtrW),
+      .LPtrW    (LPtrW),
+      .AccW     (AccW),
+      .BankW    (BankW),
+      .AddrW    (AddrW),
+      .NodeDepth(NodeDepth),
+      .LeafDepth(LeafDepth)
+  ) u_alloc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_i      (al_init),
+      .busy_o      (al_busy),
+      .op_valid_i  (al_req),
+      .op_free_i   (l_al_req),
+      .op_reserve_i(al_reserve),
+      .op_bank_i   (al_bank),
+      .op_cls_i    (al_cls),
+      .op_ptr_i    (l_al_ptr),
+      .op_done_o   (al_done),
+      .op_ok_o     (al_ok),
+      .op_ptr_o    (al_ptr),
+      .acc_req_o   (a_acc_req),
+      .acc_we_o    (a_acc_we),
+      .acc_bank_o  (a_acc_bank),
+      .acc_addr_o  (a_acc_addr),
+      .acc_wdata_o (a_acc_wdata),
+      .acc_gnt_i   (acc_gnt),
+      .acc_rvalid_i(acc_rvalid),
+      .acc_rdata_i (acc_rdata),
+      .free_words_o(free_words)
+  );
+
+  // ASSERTIONS
+  for (genvar b = 1; b <= Levels + 2; b++) begin : g_free_check
+    `PNA_ASSERT(free_words_in_range,
+                32'(free_words[b]) <= ((b == Levels + 2) ? LeafDepth : NodeDepth[b-1]))
+  end
+
+  `PNA_ASSERT(one_bank_user, $onehot0({u_acc_req, w_acc_req, r_acc_req, m_acc_req, a_acc_req,
+                                       o_acc_req}))
+  `PNA_ASSERT(one_alloc_user, $onehot0({o_al_req, r_al_req, m_al_req, l_al_req}))
+  `PNA_ASSERT(sub_engines_exclusive, !(rb_busy && mk_busy))
+  `PNA_ASSERT(one_journal_writer, $onehot0({u_jnl_valid, r_jnl_valid, m_jnl_valid, o_jnl_valid}))
+  `PNA_ASSERT(no_command_after_commit, commit_i |=> !cmd_valid_i)
+  `PNA_ASSERT(commit_when_idle, commit_i |-> cmd_ready_o || init_busy_o)
+
+`ifndef SYNTHESIS
+  // Lookups in flight, for the latency check only
+  logic [Levels+3:0] issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= {issued_q[Levels+2:0], lkup_valid_i};
+    end
+  end
+
+  `PNA_ASSERT(result_latency, res_valid_o == issued_q[Levels+3])
+`endif
+  `PNA_ASSERT(counts_in_range, 32'(prefix_count) <= MaxPrefixes && 32'(defer_count) <= DeferDepth)
+  `PNA_ASSERT(command_length, cmd_valid_i |-> 32'(cmd_len_i) + 1 > MinLen && 32'(cmd_len_i) <= KeyW)
+
+endmodule
