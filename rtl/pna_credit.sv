@@ -1,0 +1,209 @@
+// Producer grants, parent credits and credit-packet intake.
+module pna_credit
+  import pna_pkg::*;
+  import pna_credit_pkg::*;
+#(
+    parameter int unsigned NumQueues = 256
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Queue state (pna_ctx)
+    input  logic                   qev_valid_i,
+    input  pna_qev_t               qev_i,
+    input  logic     [   QidW-1:0] g_rd_qid_i,
+    output logic     [CreditW-1:0] g_rd_o,
+
+    // Emission (pna_emit)
+    input  logic                 slot_free_valid_i,
+    input  logic [     QidW-1:0] slot_free_qid_i,
+    output logic [NumQueues-1:0] pcred_avail_o,
+    input  logic                 pcred_take_valid_i,
+    input  logic [     QidW-1:0] pcred_take_qid_i,
+
+    // Credit intake (pna_parse)
+    input logic     cin_valid_i,
+    input pna_cin_t cin_i,
+
+    // Return SIDs (pna_repl child table)
+    output logic              child_rd_valid_o,
+    input  logic              child_rd_ready_i,
+    output logic [ChildW-1:0] child_rd_idx_o,
+    input  logic              child_rd_rsp_valid_i,
+    input  logic [  SidW-1:0] child_rd_rsp_i,
+
+    // Credit packets (pna_emit)
+    output logic      cpkt_valid_o,
+    input  logic      cpkt_ready_i,
+    output pna_cpkt_t cpkt_o,
+
+    // Statistics
+    output logic         stat_valid_o,
+    output pna_stat_ev_t stat_o
+);
+
+  `include "pna_assert.svh"
+
+  localparam int unsigned QAddrW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+
+  // QUEUE EVENTS
+  // The per-queue arrays take the qev one cycle late, so its broadcast to every entry starts at a
+  // flop. Jobs are cancelled at once, so no packet of the queue is presented after the qev.
+  logic     qev_valid_q;
+  pna_qev_t qev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qev_valid_q <= 1'b0;
+    end else begin
+      qev_valid_q <= qev_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (qev_valid_i) begin
+      qev_q <= qev_i;
+    end
+  end
+
+  // GRANTS
+  logic                 take_valid;
+  logic [   QAddrW-1:0] take_qid;
+  logic [  CbatchW-1:0] take_batch;
+  logic [NumQueues-1:0] job_pending;
+  logic [NumQueues-1:0] open;
+
+  pna_credit_grant #(
+      .NumQueues(NumQueues)
+  ) u_grant (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .qev_valid_i      (qev_valid_q),
+      .qev_i            (qev_q),
+      .slot_free_valid_i(slot_free_valid_i),
+      .slot_free_qid_i  (slot_free_qid_i),
+      .g_rd_qid_i       (g_rd_qid_i),
+      .g_rd_o           (g_rd_o),
+      .take_valid_i     (take_valid),
+      .take_qid_i       (take_qid),
+      .take_batch_o     (take_batch),
+      .job_pending_o    (job_pending),
+      .open_o           (open)
+  );
+
+  // CONFIGURATION MEMORY
+  // One port: the qev write goes first, then the intake read, then the job read.
+  logic                         cfg_write;
+  logic                         intake_req;
+  logic                         intake_gnt;
+  logic            [QAddrW-1:0] intake_addr;
+  logic                         jobs_req;
+  logic                         jobs_gnt;
+  logic            [QAddrW-1:0] jobs_addr;
+  logic            [QAddrW-1:0] cfg_addr;
+  pna_credit_cfg_t              cfg_wdata;
+  pna_credit_cfg_t              cfg_rdata;
+
+  assign cfg_write = qev_valid_q && (qev_q.kind != QevClose);
+  assign intake_gnt = intake_req && !cfg_write;
+  assign jobs_gnt = jobs_req && !cfg_write && !intake_req;
+  assign cfg_addr = cfg_write ? QAddrW'(qev_q.qid) : (intake_req ? intake_addr : jobs_addr);
+  assign cfg_wdata = '{
+          epoch: qev_q.cfg.epoch,
+          fanin: qev_q.cfg.fanin,
+          ret_base: qev_q.cfg.ret_base
+      };
+
+  pna_ram_sp #(
+      .Depth(NumQueues),
+      .Width(CfgW)
+  ) u_cfg (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (cfg_write || intake_gnt || jobs_gnt),
+      .we_i   (cfg_write),
+      .addr_i (cfg_addr),
+      .wdata_i(cfg_wdata),
+      .rdata_o(cfg_rdata)
+  );
+
+  // INTAKE AND PARENT CREDITS
+  logic               rec_valid;
+  logic               rec_ok;
+  logic [ QAddrW-1:0] rec_qid;
+  logic [CountSW-1:0] rec_count [4];
+
+  pna_credit_intake #(
+      .NumQueues(NumQueues)
+  ) u_intake (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .qev_valid_i(qev_valid_q),
+      .qev_qid_i  (QAddrW'(qev_q.qid)),
+      .open_i     (open),
+      .cin_valid_i(cin_valid_i),
+      .cin_i      (cin_i),
+      .cfg_req_o  (intake_req),
+      .cfg_gnt_i  (intake_gnt),
+      .cfg_addr_o (intake_addr),
+      .cfg_epoch_i(cfg_rdata.epoch),
+      .rec_valid_o(rec_valid),
+      .rec_ok_o   (rec_ok),
+      .rec_qid_o  (rec_qid),
+      .rec_count_o(rec_count)
+  );
+
+  pna_credit_parent #(
+      .NumQueues(NumQueues)
+  ) u_parent (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .qev_valid_i (qev_valid_q),
+      .qev_i       (qev_q),
+      .take_valid_i(pcred_take_valid_i),
+      .take_qid_i  (pcred_take_qid_i),
+      .rec_valid_i (rec_valid),
+      .rec_ok_i    (rec_ok),
+      .rec_qid_i   (rec_qid),
+      .rec_count_i (rec_count),
+      .avail_o     (pcred_avail_o),
+      .stat_valid_o(stat_valid_o),
+      .stat_o      (stat_o)
+  );
+
+  // CREDIT PACKETS
+  pna_credit_jobs #(
+      .NumQueues(NumQueues)
+  ) u_jobs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .qev_valid_i         (qev_valid_i),
+      .qev_qid_i           (QAddrW'(qev_i.qid)),
+      .job_pending_i       (job_pending),
+      .take_valid_o        (take_valid),
+      .take_qid_o          (take_qid),
+      .take_batch_i        (take_batch),
+      .cfg_req_o           (jobs_req),
+      .cfg_gnt_i           (jobs_gnt),
+      .cfg_addr_o          (jobs_addr),
+      .cfg_rdata_i         (cfg_rdata),
+      .child_rd_valid_o    (child_rd_valid_o),
+      .child_rd_ready_i    (child_rd_ready_i),
+      .child_rd_idx_o      (child_rd_idx_o),
+      .child_rd_rsp_valid_i(child_rd_rsp_valid_i),
+      .child_rd_rsp_i      (child_rd_rsp_i),
+      .cpkt_valid_o        (cpkt_valid_o),
+      .cpkt_ready_i        (cpkt_ready_i),
+      .cpkt_o              (cpkt_o)
+  );
+
+  // ASSERTIONS
+  `PNA_ASSERT_KNOWN(qev_valid_known, qev_valid_i)
+  `PNA_ASSERT(take_not_at_qev,
+              !(pcred_take_valid_i && qev_valid_i && (pcred_take_qid_i == qev_i.qid)))
+  `PNA_ASSERT_KNOWN(slot_free_valid_known, slot_free_valid_i)
+  `PNA_ASSERT_KNOWN(pcred_take_valid_known, pcred_take_valid_i)
+  `PNA_ASSERT_KNOWN(child_rd_ready_known, child_rd_ready_i)
+  `PNA_ASSERT(one_cfg_user, !(intake_gnt && jobs_gnt))
+
+endmodule
