@@ -21,12 +21,17 @@ params = -GNumQueues=$(word 1,$(CFG_$(1))) -GPoolLines=$(word 2,$(CFG_$(1))) -GM
 VFLAGS_SIM := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style $(VLT)
 
-.PHONY: all ci lint lint-one elab test unit mutants model clean
+.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model clean
 
 all: lint elab test
 
+PAR ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$(( n > 2 ? n / 2 : 1 )))
+
 # The command CI runs
-ci: lint elab test
+ci: lint elab
+	@$(MAKE) --no-print-directory -j $(PAR) test-units
+	@$(MAKE) --no-print-directory test-top
+	@$(MAKE) --no-print-directory mutants
 
 # ---------------------------------------------------------------------------
 # LINT
@@ -65,15 +70,23 @@ unit:
 	  grep -q "^PASS" $(BUILD)/unit/$(UNIT)/$$name.log || (tail -30 $(BUILD)/unit/$(UNIT)/$$name.log; exit 1); \
 	done < dv/unit/$(UNIT)/tests.txt
 
-test:
-	@set -e; for u in $(UNITS); do $(MAKE) --no-print-directory unit UNIT=$$u; done
+test: test-units test-top
+
+test-units: $(addprefix unit-,$(UNITS))
+
+unit-%:
+	@$(MAKE) --no-print-directory unit UNIT=$*
+
+# Top-level suite in the three builds; tests in dv/top/known_failures.txt are reported without failing
+test-top:
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_top.sh
 
 # ---------------------------------------------------------------------------
 # PLANTED FAULTS
 # ---------------------------------------------------------------------------
 # Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run against its unit's tests.
 mutants:
-	python3 dv/mutants/mutants.py run --build $(BUILD)
+	python3 dv/mutants/mutants.py run --build $(BUILD) --jobs $(PAR)
 
 # ---------------------------------------------------------------------------
 # PROTOCOL MODELS (outside CI)

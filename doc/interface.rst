@@ -101,8 +101,9 @@ queue, counter and register, and the table version number returns to 0.
 
 After reset the engine runs its initialization walk, which clears the state held in SRAM (statistics
 counters, free lists and per-queue state). During the walk ``s_axis_tready_o`` and ``m_axis_tvalid_o`` stay
-low and ``STATUS.INIT_BUSY`` reads 1. AXI4-Lite accepts register accesses and command words from the first
-cycle after reset, but commands are executed only after the walk ends. At the end of the walk
+low and ``STATUS.INIT_BUSY`` reads 1. AXI4-Lite takes register accesses and command words from the first
+cycle after reset (its ready outputs are registered, so an access presented in that cycle is taken in the
+next), but commands are executed only after the walk ends. At the end of the walk
 ``IRQ_STATUS.INIT_DONE`` is set.
 
 ``rst_ni`` is the ``ARESETn`` of both streams. A frame cut by reset on ``m_axis`` is incomplete and the
@@ -483,7 +484,9 @@ Every command posts exactly one result, in command order. A rejected command cha
      - a field out of range (below)
    * - 4
      - TABLE_FULL
-     - ``sid_add`` with 4,096 prefixes present or no free node
+     - ``sid_add`` with 4,096 prefixes present or no free node; ``sid_add`` or ``sid_del`` when the list of
+       nodes waiting for reclaim is full or the copy-on-write path finds no free node (nothing is changed, and
+       the command can be retried after a ``commit``)
    * - 5
      - DUPLICATE
      - ``sid_add`` of a prefix and length present in the pending version
@@ -558,7 +561,19 @@ before the queue's state was written is dropped as inactive or stale, never comb
 and credit state. It is rejected while the queue is open or draining.
 
 One epoch number is used by a whole reduction tree. The fabric manager replays top-down: the root first, then
-its children, then the producers restart at seq 0 with ``slots`` credits at the new epoch.
+its children, then the producers restart at seq 0 with ``slots`` credits at the new epoch. The protocol
+models (``make model``) fixed three rules for the fabric manager and the producers:
+
+- a replay must use an epoch that differs from the queue's current one, because the engine does not compare
+  them and a contribution of the old epoch still in flight would then be taken as the new epoch's (it meets
+  a sequence error and latches the queue);
+- producers restart only after the result of the last ``queue_replay`` of the tree has been read, because a
+  contribution that arrives while its queue drains is dropped as inactive or stale;
+- a producer discards a credit packet whose epoch (Tag and record) differs from its current epoch, because
+  credit packets of a cancelled job that were already on their way are still sent and carry the old epoch.
+
+The engine discards a ``slot_free`` of a queue in the cycle its replay or close takes effect, and issues no
+credit packet of the new epoch before the first new-epoch slot is freed.
 
 Registers
 ---------

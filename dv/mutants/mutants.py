@@ -10,6 +10,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
+TIMEOUT = 1800  # seconds of wall clock per mutant, build included
 
 # Fixed operator list, tried in this order on a drawn line; the first that applies is used.
 OPERATORS = [
@@ -116,15 +117,22 @@ def run_one(row, build):
     target = os.path.join(work, path)
     with open(target) as fh:
         lines = fh.readlines()
-    line = lines[int(number) - 1]
-    if line.strip() != old:
-        return mid, "line-gone", f"{path}:{number} no longer reads '{old}'"
-    lines[int(number) - 1] = line.replace(old, new, 1)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        # A line that moved is followed when its text is still unique in the file
+        found = [i for i, l in enumerate(lines) if l.strip() == old]
+        if len(found) != 1:
+            return mid, "line-gone", f"{path}:{number} no longer reads '{old}'"
+        index = found[0]
+    lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as fh:
         fh.writelines(lines)
     target_unit = test.split(":", 1)[1]
-    proc = subprocess.run(["make", "-C", work, "unit", f"UNIT={target_unit}", "BUILD=build", "JOBS=1"],
-                          capture_output=True, text=True)
+    try:
+        proc = subprocess.run(["make", "-C", work, "unit", f"UNIT={target_unit}", "BUILD=build", "JOBS=1"],
+                              capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return mid, "time-out", f"{path}:{number} ran past {TIMEOUT} s (no kill)"
     with open(os.path.join(work, "run.log"), "w") as fh:
         fh.write(proc.stdout + proc.stderr)
     if not os.path.exists(os.path.join(work, "build", "unit", target_unit, "sim")):

@@ -1,0 +1,245 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and worked from the
+requirements and the plan only. They worked concrete cases through it and reported faults they could show.
+A second review of the plan added six cases. The table keeps each failing case, its severity, the fix (or
+the reason for none) and the test or run that covers it.
+
+Test names are ``unit:<unit>/<test>`` for a unit testbench (``make unit UNIT=<unit>``), ``top:<test>`` for
+the top-level suite and ``model:<model>`` for a protocol model (``make model``).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Producer 0 sends seq 0 and seq 1 ten cycles apart. The second one's speculative reads see the old
+       slot pointer, fetch slot 0's count and write it into slot 1, which then completes early or never.
+     - serious
+     - The slot count is read and written only after the pointer is resolved, in packet order, with
+       forwarding from the previous packet.
+     - ``unit:ctx/b2b`` (fan-in 1, 2 and 3 with one producer ahead), ``top:back_to_back``
+   * - 2
+     - A replica keeps the SL of the Replicate that made it, so a second engine's Replicate failed the
+       check that DA equals Segment List[SL] and dropped it.
+     - serious
+     - REPLICATE skips the DA check. REDUCE and CREDIT keep it.
+     - ``top:repl_two_level``
+   * - 3
+     - A root that reduces and then replicates looped its aggregate out through the switch. The aggregate
+       and its replicas compete for the output, the replica buffer fills and the input stops.
+     - serious
+     - A ``local`` destination writes the aggregate straight into the replica buffer, gated by reserved
+       space.
+     - ``top:root_local`` (8 producers, 8 children, full rate)
+   * - 4
+     - An ACL rule replaced at the same priority in one batch is visible to packets of the old version, and
+       the cleanup after the drain erases the new rule.
+     - serious
+     - ``acl_add`` needs a free index. A change is an add at a free index and a delete in the same batch.
+     - ``top:acl_move``, a known failure until the ACL unit is built
+   * - 5
+     - Signed saturating carries did not fit the pool banks: they are produced during the payload, and the
+       bank budget overflows for packed 16-bit lanes at 512 bytes or 32-bit lanes at 2,048 bytes.
+     - serious
+     - A separate two-bank guard memory is read and written with each data line, placed per queue by a
+       guard base, 1,024 data lines in all.
+     - ``unit:accum/order``, ``unit:accum/stream`` (signed saturating types at full rate)
+   * - 6
+     - Sixty-four producers sending 0x7FFFFFFF give a carry count of +32, which 6 bits read as -32, so the
+       result saturates the wrong way.
+     - serious
+     - 7-bit carry counts.
+     - ``unit:accum/order`` (fan-in 64, every lane at the maximum and at the minimum), ``top:ops_all`` (full build, fan-in 64)
+   * - 7
+     - The staged aggregate's queue latches, nothing frees the single emit buffer, every other queue's
+       emission stops and the replay waits for ever.
+     - serious
+     - Stage only for an eligible queue, take the parent credit at staging, drop a staged but unstarted
+       aggregate when its queue latches or closes. The replay's drain does not wait for it.
+     - ``unit:emit/latch_staged``, ``unit:emit/close_staged``, ``top:latch_staged``
+   * - 8
+     - ``queue_close`` drained nothing, and a reopen inherited old contributions, credit jobs and slot counts.
+       The first open after reset saw random counts.
+     - serious
+     - Close drains like replay. Open initializes every per-queue structure it uses and is rejected while
+       the queue drains.
+     - ``unit:ctx/queue_cmds`` (includes the first open after reset from a random initial state), ``top:close_reopen``
+   * - 9
+     - A frame longer than its stated length wrote past its slot into a neighbouring queue.
+     - serious
+     - The parser marks every beat past the stated length, and the accumulator never writes outside the
+       granted lines.
+     - ``unit:accum/overlong``, ``unit:parse/length``, ``top:err_overlong``
+   * - 10
+     - The completion path had no slack: waiting for the whole aggregate came to about 26 cycles against 24,
+       and the decision took 17 cycles against 16.
+     - serious
+     - Cut-through emission of a staged aggregate once its last beat is validated. The decision budget is 18
+       cycles and the lookup result is due 15 cycles after issue.
+     - ``top:latency``: 24 cycles at 64 bytes and 17 at 512 bytes; ``unit:emit/latency``
+   * - 11
+     - Meeting 13 cycles and 160 bits per prefix together needed one-cycle levels of stride 5 and 6.
+     - serious
+     - The lookup budget is 15 cycles. The strides and node format are chosen below with their storage
+       computation, and a make target measures storage on the benchmark.
+     - ``unit:sid_lpm/storage`` (155.1 bits per prefix); every lookup of every ``sid_lpm`` test is checked at 15 cycles
+   * - 12
+     - An ``acl_add`` executed during the initialization walk is wiped by the walk.
+     - minor
+     - Commands are accepted but not executed until the walk ends.
+     - ``unit:tblmgr/init``, ``unit:csr/init``
+   * - 13
+     - Ingress and egress counter updates need two read-modify-writes a cycle in one single-port memory.
+     - minor
+     - Separate ingress and egress counter memories (1R1W).
+     - ``unit:csr/counters`` (random events on every port at full rate)
+   * - 14
+     - The slot-count memory was four times too large.
+     - minor
+     - Index it by the slot's first line divided by four (1,024 entries).
+     - ``unit:ctx/random`` (slot counts of 24 queues of random shape)
+   * - 15
+     - The ACL source vectors had no copy-on-write reserve.
+     - minor
+     - 512 vector entries.
+     - not built: the ACL unit does not exist yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The emitter reserved at the decision of a completing contribution waits for data that sits behind a
+       pass-through frame, which cannot leave because the emitter is reserved. The input hangs.
+     - serious
+     - The emitter is reserved, and the parent credit taken, only when the completing contribution leaves
+       the FIFO head for the accumulator.
+     - ``unit:emit/pass_deadlock``, ``top:sr_pass_ahead``
+   * - S2
+     - A slot decided while the emitter is busy goes to the pool, and the next slot of its queue, decided
+       when the emitter is idle, is staged and leaves first. The parent sees a sequence gap.
+     - serious
+     - The emitter counts completing slots from their release, and stages for cut-through only when the
+       queue has no older released slot unsent.
+     - ``unit:emit/slot_order``, ``top:sr_order``
+   * - S3
+     - A contribution of the old epoch whose reads started before a replay's writes is decided after the
+       reopen with the old epoch it read, and is combined into the new epoch.
+     - serious
+     - After the last state write of replay or open, the queue stays inactive until every packet whose
+       reads started before that write has been decided.
+     - ``unit:ctx/replay_race``, ``top:sr_old_epoch``
+   * - S4
+     - A Replicate frame whose IPv6 length states more than the replica buffer never fits and blocks the
+       input for ever.
+     - serious
+     - A REPLICATE frame whose stated size exceeds the buffer is dropped as a length mismatch. The actual
+       length is checked at ``tlast`` before any copy, and a failing frame's space is released.
+     - ``unit:repl/len_err``, ``top:sr_repl_len``
+   * - S5
+     - ``group_set`` wrote group entries in place, so a frame part-way through its copies switched to the new
+       children.
+     - serious
+     - Group entries are versioned and switched at commit. Each frame keeps its group entry until its last
+       copy. Children are written only to unused entries.
+     - ``unit:repl/version``, ``top:sr_group_commit``
+   * - S6
+     - A reset in mid-frame left the egress with a cut frame to which the next frame was appended, and the
+       parser took a mid-frame beat as a first beat.
+     - serious
+     - ``rst_ni`` is the streams' ``ARESETn``. Both neighbours discard cut frames and resume at a first
+       beat, and the engine never continues a cut frame.
+     - ``top:reset_mid`` (frames cut on both streams), ``unit:parse/reset``, ``unit:emit/reset_mid``
+
+SID trie strides and storage
+----------------------------
+
+Finding 11 left the strides and the node format to the design, against two budgets: the lookup result 15
+cycles after issue, and at most 160 bits of node memory per prefix, counting every bank and the
+copy-on-write reserve, on the benchmark of 4,096 distinct random prefixes from /40 to /64 (uniform
+lengths) under 256 random /40 locators inside one /24 SID block.
+
+We chose a 9-bit root index (one root table per version), then 11 levels of stride 5, one cycle per level,
+then one shared two-way leaf bank. A node holds a 2-bit code per branch (64 bits of planes), a child block
+pointer, a leaf pointer and a fallback. A subtree that holds at most two prefixes is kept as a bucket of
+leaves, and prefixes that end inside a node go to an internal word stored after its children.
+
+- Stride 5 keeps one level per cycle, because the child address is a 32-bit masked popcount and an OR.
+  Stride 4 needs 14 levels, which with the leaf stages is over 15 cycles. Stride 6 needs a 64-bit popcount
+  in the cycle and doubles the planes.
+- Buckets of two halve the node words of the benchmark (2,345 node words with single leaves, 1,200 with
+  buckets), and move the bulk into the leaf banks, which every level shares.
+- A leaf keeps its 6-bit length explicitly. This costs 28,800 bits against a stop-bit code and removes a
+  55-bit prefix OR from the compare stage.
+
+.. list-table:: Storage on the benchmark (``make unit UNIT=sid_lpm``, test ``storage``)
+   :header-rows: 1
+
+   * - Bank
+     - Words x width
+     - Bits
+     - Used at the end / peak words
+   * - root tables (two versions)
+     - 1,024 x 16
+     - 16,384
+     - 512 entries
+   * - node levels 1 to 5
+     - 4 x 32 + 128, x 94
+     - 24,064
+     - up to 32 / 64
+   * - node level 6
+     - 704 x 94
+     - 66,176
+     - 308 / 598
+   * - node level 7
+     - 448 x 94
+     - 42,112
+     - 259 / 337
+   * - node level 8
+     - 704 x 94
+     - 66,176
+     - 519 / 557
+   * - node level 9
+     - 256 x 94
+     - 24,064
+     - 154 / 154
+   * - node levels 10, 11 and level-11 internal words
+     - 128 + 64 + 32, x 94
+     - 21,056
+     - 0
+   * - leaf banks
+     - 5,760 x 64
+     - 368,640
+     - 4,439 / 5,207
+   * - update journal and deferred-free list
+     - 64 x 22, 256 x 20
+     - 6,528
+     -
+   * - total
+     -
+     - 635,200
+     - 155.1 bits per prefix
+
+The words in use at the end of the benchmark come to 102.6 bits per prefix. The rest is the copy-on-write
+reserve and level headroom: a 64-command batch copies most blocks of level 6, so that bank peaks at about
+twice its use, and the leaf banks peak 768 words above their use. The bank depths suit SID plans like the
+benchmark (locators of /32 to /48). A plan that puts its nodes at other depths meets TABLE_FULL earlier,
+and the table stays consistent when it does.

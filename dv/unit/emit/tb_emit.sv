@@ -1,0 +1,975 @@
+// Unit testbench of the output stage: aggregates, credit packets, replicas and pass-through.
+module tb_emit;
+
+  import pna_pkg::*;
+  import emit_tb_pkg::*;
+
+  localparam int NQ = 16;
+  localparam int PL = 4096;
+  localparam int ReplCap = 512;
+  localparam int MaxCycles = 400000;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic init_done;
+  logic [DataW-1:0] m_tdata;
+  logic [BeatBytes-1:0] m_tkeep;
+  logic m_tlast;
+  logic m_tvalid;
+  logic m_tready;
+  logic pass_valid;
+  logic pass_ready;
+  pna_beat_t pass_beat;
+  logic rpl_valid;
+  logic rpl_ready;
+  pna_beat_t rpl_beat;
+  logic cpkt_valid;
+  logic cpkt_ready;
+  pna_cpkt_t cpkt;
+  pna_regs_t regs;
+  logic rel_valid;
+  pna_cmpl_rel_t rel;
+  logic len_valid;
+  logic len_ok;
+  logic fwd_valid;
+  pna_acc_fwd_t fwd;
+  logic cmpl_valid;
+  pna_acc_cmpl_t cmpl;
+  logic rb_req_valid;
+  logic rb_req_ready;
+  logic [LineW-1:0] rb_req_line;
+  logic rb_rsp_valid;
+  logic [DataW-1:0] rb_rsp;
+  logic qev_valid;
+  pna_qev_t qev;
+  logic [NQ-1:0] q_active;
+  logic agg_busy;
+  logic [QidW-1:0] agg_busy_qid;
+  logic [NQ-1:0] pcred_avail;
+  logic take_valid;
+  logic [QidW-1:0] take_qid;
+  logic free_valid;
+  logic [QidW-1:0] free_qid;
+  logic [ReplLineW:0] lagg_space;
+  logic resv_valid;
+  logic [5:0] resv_lines;
+  logic cancel_valid;
+  logic [5:0] cancel_lines;
+  logic lagg_valid;
+  logic lagg_ready;
+  pna_lagg_beat_t lagg;
+  logic stat_valid;
+  pna_stat_ev_t stat;
+
+  pna_emit #(
+      .NumQueues(NQ),
+      .PoolLines(PL)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .init_done_i        (init_done),
+      .m_axis_tdata_o     (m_tdata),
+      .m_axis_tkeep_o     (m_tkeep),
+      .m_axis_tlast_o     (m_tlast),
+      .m_axis_tvalid_o    (m_tvalid),
+      .m_axis_tready_i    (m_tready),
+      .pass_valid_i       (pass_valid),
+      .pass_ready_o       (pass_ready),
+      .pass_i             (pass_beat),
+      .rpl_valid_i        (rpl_valid),
+      .rpl_ready_o        (rpl_ready),
+      .rpl_i              (rpl_beat),
+      .cpkt_valid_i       (cpkt_valid),
+      .cpkt_ready_o       (cpkt_ready),
+      .cpkt_i             (cpkt),
+      .regs_i             (regs),
+      .cmpl_rel_valid_i   (rel_valid),
+      .cmpl_rel_i         (rel),
+      .cmpl_len_valid_i   (len_valid),
+      .cmpl_len_ok_i      (len_ok),
+      .fwd_valid_i        (fwd_valid),
+      .fwd_i              (fwd),
+      .cmpl_valid_i       (cmpl_valid),
+      .cmpl_i             (cmpl),
+      .rb_req_valid_o     (rb_req_valid),
+      .rb_req_ready_i     (rb_req_ready),
+      .rb_req_line_o      (rb_req_line),
+      .rb_rsp_valid_i     (rb_rsp_valid),
+      .rb_rsp_i           (rb_rsp),
+      .qev_valid_i        (qev_valid),
+      .qev_i              (qev),
+      .q_active_i         (q_active),
+      .agg_tx_busy_o      (agg_busy),
+      .agg_tx_qid_o       (agg_busy_qid),
+      .pcred_avail_i      (pcred_avail),
+      .pcred_take_valid_o (take_valid),
+      .pcred_take_qid_o   (take_qid),
+      .slot_free_valid_o  (free_valid),
+      .slot_free_qid_o    (free_qid),
+      .lagg_space_i       (lagg_space),
+      .lagg_resv_valid_o  (resv_valid),
+      .lagg_resv_lines_o  (resv_lines),
+      .lagg_cancel_valid_o(cancel_valid),
+      .lagg_cancel_lines_o(cancel_lines),
+      .lagg_valid_o       (lagg_valid),
+      .lagg_ready_i       (lagg_ready),
+      .lagg_o             (lagg),
+      .stat_valid_o       (stat_valid),
+      .stat_o             (stat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, CYCLE COUNT AND FAILURE
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int cyc;
+
+  // The reset falls before the first clock edge so that every flop is reset from its random value
+  initial begin
+    clk = 1'b0;
+    #4;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  function automatic void fail(string msg);
+    $display("FAIL %s: cycle %0d: %s", test_name, cyc, msg);
+    $fatal(1, "FAIL %s", test_name);
+  endfunction
+
+  always @(posedge clk) begin
+    if (cyc > MaxCycles) fail("watchdog expired");
+  end
+
+  // ---------------------------------------------------------------------------
+  // KNOBS
+  // ---------------------------------------------------------------------------
+  int m_ready_pct = 100;
+  int pass_valid_pct = 100;
+  int rpl_gap_pct = 0;
+  int rb_ready_pct = 100;
+  int lagg_ready_pct = 100;
+  int hdr_lat = 4;  // accumulator forwarding latency of header lines
+  int fwd_lat = 4;  // and of data lines
+  int len_delay_max = 0;  // cycles from release to the length verdict
+  int cmpl_delay = 2;  // cycles from the last forwarded line to the completion
+  int acc_gap_max = 0;  // idle accumulator cycles between completing contributions
+  int lagg_hold = 20;  // cycles a local aggregate occupies the replica buffer
+
+  // ---------------------------------------------------------------------------
+  // QUEUES OF THE TESTBENCH
+  // ---------------------------------------------------------------------------
+  bit q_open[NQ];
+  pna_dest_e q_dest[NQ];
+  int q_slots[NQ];
+  int q_lines[NQ];
+  int q_base[NQ];
+  int q_gid[NQ];
+  int q_next_slot[NQ];
+  int q_inflight[NQ];  // completed and not yet freed
+  bit q_act[NQ];
+  int serial;
+
+  exp_frame agg_exp[NQ][$];
+  exp_frame lagg_exp[NQ][$];
+  bytes_t pass_exp[$];
+  bytes_t rpl_exp[$];
+  bytes_t cpkt_exp[$];
+
+  int agg_sent[NQ];
+  int lagg_sent[NQ];
+  int takes[NQ];
+  int frees[NQ];
+  int pass_sent;
+  int rpl_sent;
+  int cpkt_sent;
+  int stat_cnt[NumCnt][NQ + 1];  // index NQ holds events without a queue
+  int last_latency;
+  int last_need_gap;
+  int frame_starts[$];  // class marker of each frame start, in order
+  bit record_starts = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // QUEUE STATE (pna_ctx model)
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    for (int q = 0; q < NQ; q++) q_active[q] <= q_act[q];
+  end
+
+  task automatic send_qev(pna_qev_kind_e kind, int q);
+    pna_qcfg_t cfg;
+    cfg = '0;
+    cfg.slots = SlotsW'(q_slots[q]);
+    cfg.lines = LinesW'(q_lines[q]);
+    cfg.dest = q_dest[q];
+    cfg.line_base = LineW'(q_base[q]);
+    cfg.local_gid = GidW'(q_gid[q]);
+    @(negedge clk);
+    qev_valid = 1'b1;
+    qev = '{kind: kind, qid: QidW'(q), cfg: cfg};
+    @(negedge clk);
+    qev_valid = 1'b0;
+  endtask
+
+  task automatic open_queue(int q, pna_dest_e dest, int slots, int lines, int base, int gid = 0);
+    q_dest[q] = dest;
+    q_slots[q] = slots;
+    q_lines[q] = lines;
+    q_base[q] = base;
+    q_gid[q] = gid;
+    q_next_slot[q] = 0;
+    q_inflight[q] = 0;
+    q_open[q] = 1'b1;
+    agg_exp[q].delete();
+    lagg_exp[q].delete();
+    send_qev(QevOpen, q);
+    q_act[q] = 1'b1;
+  endtask
+
+  // Replay: the queue is made inactive, drained of a started aggregate, then restarted.
+  task automatic replay_queue(int q, int up_credits);
+    q_act[q] = 1'b0;
+    repeat (2) @(negedge clk);
+    while (agg_busy && (agg_busy_qid == QidW'(q))) @(negedge clk);
+    send_qev(QevReplay, q);
+    q_next_slot[q] = 0;
+    q_inflight[q]  = 0;
+    foreach (agg_exp[q][i]) begin
+      if (!agg_exp[q][i].forbidden)
+        fail($sformatf("queue %0d replayed with slot %0d unsent", q, agg_exp[q][i].slot));
+    end
+    agg_exp[q].delete();
+    lagg_exp[q].delete();
+    pcred[q] = up_credits;
+    q_act[q] = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ACCUMULATOR MODEL
+  // ---------------------------------------------------------------------------
+  // Completing contributions are planned as timed events: release, length verdict, forwarded
+  // lines (header lines 0 to hc-1, data lines from index 3) and the completion. Accumulator beats
+  // issue on consecutive cycles once the verdict is in, every other cycle before it.
+  typedef struct packed {
+    logic [QidW-1:0]  qid;
+    logic [SlotW-1:0] slot;
+  } rel_ev_t;
+
+  rel_ev_t rel_at[int];
+  bit len_at[int];
+  pna_acc_fwd_t fwd_at[int];
+  int fwd_line_at[int];
+  pna_acc_cmpl_t cmpl_at[int];
+  int latch_at[int];
+  logic [DataW-1:0] pool[int];
+  int next_acc_free;
+  int last_rel;
+  int last_len;
+  int last_fwd;
+  int last_cmpl;
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Returns the release cycle; need_cycle gets the cycle by which the lines of the first two
+  // output beats and data line 0 have been forwarded, and the verdict is in.
+  function automatic int plan(int q, int slot, bytes_t hdr, bytes_t pay, bit ok, output int need);
+    int hc;
+    int nl;
+    int nb;
+    int base;
+    int rel_c;
+    int len_c;
+    int t;
+    int acc[];
+    int ft[];
+    int cmpl_c;
+    bit fits;
+    hc   = (hdr.size() + 63) / 64;
+    nl   = pay.size() / 64;
+    nb   = hc + nl;
+    acc  = new[nb];
+    ft   = new[nb];
+    base = max2(max2(cyc + 2, next_acc_free), last_rel + 2);
+    forever begin
+      rel_c = base;
+      len_c = max2(rel_c + $urandom_range(0, len_delay_max), last_len + 1);
+      t = rel_c;
+      for (int j = 0; j < nb; j++) begin
+        acc[j] = t;
+        t += (t + 1 >= len_c) ? 1 : 2;
+      end
+      fits = 1'b1;
+      for (int j = 0; j < nb; j++) begin
+        ft[j] = acc[j] + ((j < hc) ? hdr_lat : fwd_lat);
+        if (ft[j] <= ((j == 0) ? last_fwd : ft[j-1])) fits = 1'b0;
+      end
+      if (fits) break;
+      base++;
+    end
+    cmpl_c = max2(ft[nb-1] + cmpl_delay, last_cmpl + 1);
+
+    rel_at[rel_c] = '{qid: QidW'(q), slot: SlotW'(slot)};
+    len_at[len_c] = ok;
+    for (int j = 0; j < nb; j++) begin
+      pna_acc_fwd_t f;
+      int idx;
+      idx = (j < hc) ? j : HdrLines + (j - hc);
+      f.idx = 6'(idx);
+      f.qid = QidW'(q);
+      f.slot = SlotW'(slot);
+      f.last = (j == nb - 1);
+      f.data = (j < hc) ? line_of(hdr, j) : line_of(pay, j - hc);
+      fwd_at[ft[j]] = f;
+      fwd_line_at[ft[j]] = q_base[q] + slot * (HdrLines + q_lines[q]) + idx;
+    end
+    cmpl_at[cmpl_c] = '{qid: QidW'(q), slot: SlotW'(slot), ok: ok};
+    if (!ok) latch_at[cmpl_c+2] = q;
+
+    need = max2(max2(ft[hc-1], ft[hc]), len_c);
+    last_rel = rel_c;
+    last_len = len_c;
+    last_fwd = ft[nb-1];
+    last_cmpl = cmpl_c;
+    next_acc_free = acc[nb-1] + 1 + $urandom_range(0, acc_gap_max);
+    return rel_c;
+  endfunction
+
+  always @(posedge clk) begin
+    int n;
+    n = cyc + 1;
+    if (!rst_n) begin
+      rel_valid  <= 1'b0;
+      len_valid  <= 1'b0;
+      fwd_valid  <= 1'b0;
+      cmpl_valid <= 1'b0;
+    end else begin
+      rel_valid <= rel_at.exists(n);
+      if (rel_at.exists(n)) begin
+        rel <= '{qid: rel_at[n].qid, slot: rel_at[n].slot};
+        rel_at.delete(n);
+      end
+      len_valid <= len_at.exists(n);
+      if (len_at.exists(n)) begin
+        len_ok <= len_at[n];
+        len_at.delete(n);
+      end
+      fwd_valid <= fwd_at.exists(n);
+      if (fwd_at.exists(n)) begin
+        fwd <= fwd_at[n];
+        pool[fwd_line_at[n]] = fwd_at[n].data;
+        fwd_at.delete(n);
+        fwd_line_at.delete(n);
+      end
+      cmpl_valid <= cmpl_at.exists(n);
+      if (cmpl_at.exists(n)) begin
+        cmpl <= cmpl_at[n];
+        cmpl_at.delete(n);
+      end
+      if (latch_at.exists(n)) begin
+        q_act[latch_at[n]] = 1'b0;
+        latch_at.delete(n);
+      end
+    end
+  end
+
+  // Read-back: accepted when a bank cycle is free, answered exactly two cycles later
+  logic [DataW-1:0] rb_due[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rb_rsp_valid <= 1'b0;
+      rb_req_ready <= 1'b0;
+      rb_due.delete();
+    end else begin
+      if (rb_req_valid && rb_req_ready) begin
+        // A header of two lines leaves the slot's third header line stale; it reads as noise.
+        rb_due[cyc+2] = pool.exists(int'(rb_req_line)) ? pool[int'(rb_req_line)] : {16{$urandom()}};
+      end
+      rb_rsp_valid <= rb_due.exists(cyc + 1);
+      if (rb_due.exists(cyc + 1)) begin
+        rb_rsp <= rb_due[cyc+1];
+        rb_due.delete(cyc + 1);
+      end
+      rb_req_ready <= ($urandom_range(0, 99) < rb_ready_pct);
+    end
+  end
+
+  // Completing contribution of queue q in its next slot
+  task automatic complete(int q, bit ok = 1'b1, int ext = -1, int le = -1, int sl = -1);
+    bytes_t hdr;
+    bytes_t pay;
+    exp_frame e;
+    int slot;
+    int maxle;
+    int need;
+    while (q_inflight[q] >= q_slots[q]) @(negedge clk);
+    if (ext < 0) ext = $urandom_range(4, 16);
+    maxle = (ext - 2) / 2;
+    if (maxle > 7) maxle = 7;
+    if (le < 0) le = $urandom_range(1, maxle);
+    if (sl < 0) sl = $urandom_range(1, le);
+    slot = q_next_slot[q];
+    q_next_slot[q] = (slot + 1) % q_slots[q];
+    q_inflight[q]++;
+    hdr = reduce_header(q, slot, serial++, ext, le, sl, 64 * q_lines[q]);
+    pay = rand_bytes(64 * q_lines[q]);
+    e = new;
+    e.bytes = aggregate_frame(hdr, pay);
+    e.slot = slot;
+    e.forbidden = !ok;
+    e.gid = q_gid[q];
+    e.rel_cycle = plan(q, slot, hdr, pay, ok, need);
+    e.need_cycle = need;
+    if (q_dest[q] == DestLocal) lagg_exp[q].push_back(e);
+    else agg_exp[q].push_back(e);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PARENT CREDITS (pna_credit model)
+  // ---------------------------------------------------------------------------
+  int pcred[NQ];
+
+  always @(posedge clk) begin
+    if (rst_n && take_valid) begin
+      if (pcred[take_qid] <= 0)
+        fail($sformatf("credit taken from queue %0d without one", take_qid));
+      pcred[take_qid]--;
+      takes[take_qid]++;
+    end
+    for (int q = 0; q < NQ; q++) pcred_avail[q] <= (pcred[q] > 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && free_valid) begin
+      frees[free_qid]++;
+      q_inflight[free_qid]--;
+      if (q_inflight[free_qid] < 0)
+        fail($sformatf("queue %0d freed more slots than completed", free_qid));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REPLICA BUFFER (pna_repl model for local aggregates)
+  // ---------------------------------------------------------------------------
+  int lagg_resv_out;
+  int lagg_used;
+  int lagg_free_at[int];
+  bytes_t lagg_frame;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lagg_resv_out = 0;
+      lagg_used = 0;
+      lagg_free_at.delete();
+      lagg_frame.delete();
+      lagg_ready <= 1'b0;
+      lagg_space <= '0;
+    end else begin
+      if (resv_valid) lagg_resv_out += int'(resv_lines);
+      if (cancel_valid) lagg_resv_out -= int'(cancel_lines);
+      if (lagg_resv_out < 0) fail("replica reservations went negative");
+      if (lagg_valid && lagg_ready) begin
+        for (int i = 0; i <= int'(lagg.beat.len_m1); i++)
+        lagg_frame.push_back(lagg.beat.data[8*i+:8]);
+        if (!lagg.beat.last && (lagg.beat.len_m1 != 6'd63))
+          fail("short local beat before the last");
+        if (lagg.beat.last) begin
+          int lines;
+          lines = num_beats(lagg_frame);
+          lagg_resv_out -= lines;
+          if (lagg_resv_out < 0) fail("local aggregate larger than its reservation");
+          lagg_used += lines;
+          lagg_free_at[cyc+lagg_hold] += lines;
+          check_local(lagg_frame, int'(lagg.gid));
+          lagg_frame.delete();
+        end
+      end
+      if (lagg_free_at.exists(cyc)) begin
+        lagg_used -= lagg_free_at[cyc];
+        lagg_free_at.delete(cyc);
+      end
+      lagg_space <= (ReplLineW + 1)'(ReplCap - lagg_resv_out - lagg_used);
+      lagg_ready <= ($urandom_range(0, 99) < lagg_ready_pct);
+    end
+  end
+
+  function automatic void check_local(bytes_t f, int gid);
+    int q;
+    exp_frame e;
+    int d;
+    if (f[6] != MarkAgg) fail("local frame without the aggregate marker");
+    q = int'(f[7]);
+    if (q >= NQ || lagg_exp[q].size() == 0)
+      fail($sformatf("unexpected local aggregate of queue %0d", q));
+    e = lagg_exp[q].pop_front();
+    if (e.forbidden)
+      fail($sformatf("queue %0d slot %0d left although its completion failed", q, e.slot));
+    d = first_diff(f, e.bytes);
+    if (d >= 0)
+      fail($sformatf(
+           "local aggregate q%0d slot %0d differs at byte %0d (len %0d/%0d)",
+           q,
+           e.slot,
+           d,
+           f.size(),
+           e.bytes.size()
+           ));
+    if (gid != e.gid) fail($sformatf("local aggregate gid %0d, expected %0d", gid, e.gid));
+    lagg_sent[q]++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SOURCES
+  // ---------------------------------------------------------------------------
+  bytes_t pass_q[$];
+  bytes_t rpl_q[$];
+  pna_cpkt_t cpkt_q[$];
+  int pass_idx;
+  int rpl_idx;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_valid <= 1'b0;
+      pass_idx = 0;
+    end else begin
+      if (pass_valid && pass_ready) begin
+        pass_idx++;
+        if (pass_beat.last) begin
+          void'(pass_q.pop_front());
+          pass_idx = 0;
+        end
+      end
+      if (!(pass_valid && !pass_ready)) begin
+        if (pass_q.size() > 0 && ($urandom_range(0, 99) < pass_valid_pct)) begin
+          pass_valid <= 1'b1;
+          pass_beat  <= beat_of(pass_q[0], pass_idx);
+        end else begin
+          pass_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rpl_valid <= 1'b0;
+      rpl_idx = 0;
+    end else begin
+      if (rpl_valid && rpl_ready) begin
+        rpl_idx++;
+        if (rpl_beat.last) begin
+          void'(rpl_q.pop_front());
+          rpl_idx = 0;
+        end
+      end
+      if (!(rpl_valid && !rpl_ready)) begin
+        // Replicas have no gap inside a frame
+        if (rpl_q.size() > 0 && (rpl_idx > 0 || $urandom_range(0, 99) >= rpl_gap_pct)) begin
+          rpl_valid <= 1'b1;
+          rpl_beat  <= beat_of(rpl_q[0], rpl_idx);
+        end else begin
+          rpl_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpkt_valid <= 1'b0;
+    end else begin
+      if (cpkt_valid && cpkt_ready) void'(cpkt_q.pop_front());
+      if (!(cpkt_valid && !cpkt_ready)) begin
+        cpkt_valid <= (cpkt_q.size() > 0);
+        if (cpkt_q.size() > 0) cpkt <= cpkt_q[0];
+      end
+    end
+  end
+
+  task automatic add_pass(int len = -1);
+    bytes_t f;
+    if (len < 0) len = $urandom_range(14, 300);
+    f = rand_bytes(len);
+    f[6] = MarkPass;
+    pass_q.push_back(f);
+    pass_exp.push_back(f);
+  endtask
+
+  task automatic add_rpl(int len = -1);
+    bytes_t f;
+    if (len < 0) len = $urandom_range(64, 400);
+    f = rand_bytes(len);
+    f[6] = MarkRepl;
+    rpl_q.push_back(f);
+    rpl_exp.push_back(f);
+  endtask
+
+  task automatic add_cpkt(int q);
+    pna_cpkt_t c;
+    c.ret_sid = {$urandom(), $urandom(), $urandom(), $urandom()};
+    c.qid = QidW'(q);
+    c.epoch = 16'($urandom());
+    c.count = 16'($urandom_range(1, 128));
+    cpkt_q.push_back(c);
+    cpkt_exp.push_back(credit_frame(c, regs));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // EGRESS MONITOR AND SCOREBOARD
+  // ---------------------------------------------------------------------------
+  bytes_t mon_frame;
+  bit mon_started;
+  int mon_first_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mon_frame.delete();
+      mon_started = 1'b0;
+      m_tready <= 1'b0;
+    end else begin
+      if (m_tvalid && !mon_started) begin
+        mon_started = 1'b1;
+        mon_first_cycle = cyc;
+      end
+      if (m_tvalid && m_tready) begin
+        int len;
+        len = 0;
+        for (int i = 0; i < BeatBytes; i++) begin
+          if (m_tkeep[i]) len = i + 1;
+        end
+        for (int i = 0; i < BeatBytes; i++) begin
+          if (m_tkeep[i] != (i < len)) fail("tkeep is not a contiguous low mask");
+        end
+        if (!m_tlast && len != BeatBytes) fail("short beat before the last");
+        if (len == 0) fail("beat without bytes");
+        for (int i = 0; i < len; i++) mon_frame.push_back(m_tdata[8*i+:8]);
+        if (m_tlast) begin
+          check_frame(mon_frame, mon_first_cycle);
+          mon_frame.delete();
+          mon_started = 1'b0;
+        end
+      end
+      m_tready <= ($urandom_range(0, 99) < m_ready_pct);
+    end
+  end
+
+  // Nothing leaves in reset or before the initialization walk ends.
+  always @(posedge clk) begin
+    if ((!rst_n || !init_done) && m_tvalid) fail("m_axis valid in reset or before init_done");
+    if ((!rst_n || !init_done) && (pass_valid && pass_ready))
+      fail("pass-through beat taken before init_done");
+  end
+
+  // Generated frames leave without gaps: once the first beat is out, tvalid stays high.
+  always @(posedge clk) begin
+    if (rst_n && mon_started && !m_tvalid && mon_frame.size() > 6) begin
+      if (mon_frame[6] != MarkPass) fail("gap inside a generated frame");
+    end
+  end
+
+  function automatic void check_frame(bytes_t f, int first_cycle);
+    int d;
+    exp_frame e;
+    int q;
+    if (f.size() < 7) fail("frame too short to classify");
+    if (record_starts) frame_starts.push_back(int'(f[6]));
+    unique case (f[6])
+      MarkAgg: begin
+        q = int'(f[7]);
+        if (q >= NQ || agg_exp[q].size() == 0)
+          fail($sformatf("unexpected aggregate of queue %0d", q));
+        e = agg_exp[q].pop_front();
+        if (e.forbidden) fail($sformatf("queue %0d slot %0d left although it must not", q, e.slot));
+        if (int'(f[8]) != e.slot)
+          fail($sformatf("queue %0d sent slot %0d, expected slot %0d", q, f[8], e.slot));
+        d = first_diff(f, e.bytes);
+        if (d >= 0)
+          fail($sformatf(
+               "aggregate q%0d slot %0d differs at byte %0d (len %0d/%0d)",
+               q,
+               e.slot,
+               d,
+               f.size(),
+               e.bytes.size()
+               ));
+        agg_sent[q]++;
+        last_latency  = first_cycle - e.rel_cycle;
+        last_need_gap = first_cycle - e.need_cycle;
+      end
+      MarkPass: begin
+        if (pass_exp.size() == 0) fail("unexpected pass-through frame");
+        d = first_diff(f, pass_exp.pop_front());
+        if (d >= 0) fail($sformatf("pass-through frame differs at byte %0d", d));
+        pass_sent++;
+      end
+      MarkRepl: begin
+        if (rpl_exp.size() == 0) fail("unexpected replica");
+        d = first_diff(f, rpl_exp.pop_front());
+        if (d >= 0) fail($sformatf("replica differs at byte %0d", d));
+        rpl_sent++;
+      end
+      MarkCredit: begin
+        if (cpkt_exp.size() == 0) fail("unexpected credit packet");
+        d = first_diff(f, cpkt_exp.pop_front());
+        if (d >= 0) fail($sformatf("credit packet differs at byte %0d", d));
+        cpkt_sent++;
+      end
+      default: fail($sformatf("frame of unknown class %02x", f[6]));
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PRIORITY AT FRAME BOUNDARIES
+  // ---------------------------------------------------------------------------
+  // A frame may start only when no source of higher priority offers one (credit packets,
+  // aggregates, replicas, pass-through). The aggregate source's offer is internal.
+  bit pass_mid;
+  bit rpl_mid;
+  bit cpkt_mid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_mid = 1'b0;
+      rpl_mid  = 1'b0;
+      cpkt_mid = 1'b0;
+    end else begin
+      if (pass_valid && pass_ready && !pass_mid) begin
+        if (cpkt_valid || dut.agg_valid || rpl_valid)
+          fail("pass-through frame started over a higher class");
+      end
+      if (rpl_valid && rpl_ready && !rpl_mid) begin
+        if (cpkt_valid || dut.agg_valid) fail("replica started over a higher class");
+      end
+      if (dut.agg_valid && dut.agg_ready && dut.beat_first) begin
+        if (cpkt_valid && !cpkt_mid) fail("aggregate started over a credit packet");
+      end
+      if (pass_valid && pass_ready) pass_mid = !pass_beat.last;
+      if (rpl_valid && rpl_ready) rpl_mid = !rpl_beat.last;
+      if (cpkt_valid && dut.cred_ready) cpkt_mid = !cpkt_mid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SCENARIO COUNTS
+  // ---------------------------------------------------------------------------
+  // How often the scenarios a test aims at really happened (observed inside the unit).
+  int n_cut = 0;
+  int n_back = 0;
+  int n_order_block = 0;
+  int n_drop = 0;
+  int n_stall_in_frame = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_sched.cut_ok) n_cut++;
+      if (dut.u_sched.back_ok) n_back++;
+      if (dut.u_sched.queue_ok && dut.u_sched.rd_cut_q && (dut.u_sched.rd_slot_q != dut.u_sched.next_slot))
+        n_order_block++;
+      if (dut.u_ctl.drop) n_drop++;
+      if (dut.agg_valid && !dut.agg_ready && !dut.beat_first) n_stall_in_frame++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STATISTICS
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && stat_valid) begin
+      stat_cnt[stat.id][stat.qid_valid?int'(stat.qid) : NQ]++;
+    end
+  end
+
+  function automatic int stat_q(pna_cnt_e id, int q);
+    return stat_cnt[id][q];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TEST HELPERS
+  // ---------------------------------------------------------------------------
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic bit all_sent();
+    for (int q = 0; q < NQ; q++) begin
+      foreach (agg_exp[q][i]) if (!agg_exp[q][i].forbidden) return 1'b0;
+      foreach (lagg_exp[q][i]) if (!lagg_exp[q][i].forbidden) return 1'b0;
+    end
+    return (pass_exp.size() == 0) && (rpl_exp.size() == 0) && (cpkt_exp.size() == 0);
+  endfunction
+
+  task automatic drain(int limit = 20000);
+    int t;
+    t = 0;
+    while (!all_sent()) begin
+      @(negedge clk);
+      t++;
+      if (t > limit) begin
+        for (int q = 0; q < NQ; q++) begin
+          if (agg_exp[q].size() > 0)
+            $display(
+                "  queue %0d: %0d aggregates left, next slot %0d",
+                q,
+                agg_exp[q].size(),
+                agg_exp[q][0].slot
+            );
+          if (lagg_exp[q].size() > 0)
+            $display("  queue %0d: %0d local aggregates left", q, lagg_exp[q].size());
+        end
+        fail($sformatf(
+             "drain timed out: pass %0d, replica %0d, credit %0d left",
+             pass_exp.size(),
+             rpl_exp.size(),
+             cpkt_exp.size()
+             ));
+      end
+    end
+    wait_cycles(40);
+  endtask
+
+  // Every frame sent is counted once; a slot is freed once per aggregate that left; every parent
+  // credit taken was used by an aggregate that left or one dropped before it started.
+  task automatic check_counts();
+    for (int q = 0; q < NQ; q++) begin
+      if (stat_q(CntAggSent, q) != agg_sent[q])
+        fail($sformatf(
+             "AggSent of queue %0d is %0d, %0d aggregates seen",
+             q,
+             stat_q(
+                 CntAggSent, q
+             ),
+             agg_sent[q]
+             ));
+      if (stat_q(CntLocalAgg, q) != lagg_sent[q])
+        fail($sformatf(
+             "LocalAgg of queue %0d is %0d, %0d seen", q, stat_q(CntLocalAgg, q), lagg_sent[q]));
+      if (frees[q] != agg_sent[q] + lagg_sent[q])
+        fail($sformatf(
+             "queue %0d freed %0d slots for %0d aggregates", q, frees[q], agg_sent[q] + lagg_sent[q]
+             ));
+      if (q_dest[q] == DestUp && takes[q] != agg_sent[q] + stat_q(CntAggDropped, q))
+        fail($sformatf(
+             "queue %0d took %0d credits for %0d sent and %0d dropped",
+             q,
+             takes[q],
+             agg_sent[q],
+             stat_q(
+                 CntAggDropped, q
+             )
+             ));
+      if (q_dest[q] != DestUp && takes[q] != 0)
+        fail($sformatf("queue %0d without parent took credit", q));
+    end
+    if (stat_q(CntPassThrough, NQ) != pass_sent) fail("PassThrough count differs");
+    if (stat_q(CntReplicaSent, NQ) != rpl_sent) fail("ReplicaSent count differs");
+    if (lagg_resv_out != 0) fail($sformatf("%0d replica lines still reserved", lagg_resv_out));
+    begin
+      int c;
+      c = 0;
+      for (int q = 0; q < NQ; q++) c += stat_q(CntCreditSent, q);
+      if (c != cpkt_sent) fail($sformatf("CreditSent %0d, %0d credit packets seen", c, cpkt_sent));
+    end
+  endtask
+
+  task automatic clear_tb();
+    for (int q = 0; q < NQ; q++) begin
+      q_open[q] = 1'b0;
+      q_act[q] = 1'b0;
+      q_dest[q] = DestSink;
+      q_slots[q] = 1;
+      q_lines[q] = 1;
+      q_base[q] = 0;
+      q_gid[q] = 0;
+      q_next_slot[q] = 0;
+      q_inflight[q] = 0;
+      agg_exp[q].delete();
+      lagg_exp[q].delete();
+      agg_sent[q] = 0;
+      lagg_sent[q] = 0;
+      takes[q] = 0;
+      frees[q] = 0;
+      pcred[q] = 0;
+    end
+    for (int i = 0; i < NumCnt; i++) for (int q = 0; q <= NQ; q++) stat_cnt[i][q] = 0;
+    pass_exp.delete();
+    rpl_exp.delete();
+    cpkt_exp.delete();
+    pass_q.delete();
+    rpl_q.delete();
+    cpkt_q.delete();
+    pass_sent = 0;
+    rpl_sent  = 0;
+    cpkt_sent = 0;
+    rel_at.delete();
+    len_at.delete();
+    fwd_at.delete();
+    fwd_line_at.delete();
+    cmpl_at.delete();
+    latch_at.delete();
+    next_acc_free = 0;
+    last_rel = -10;
+    last_len = -10;
+    last_fwd = -10;
+    last_cmpl = -10;
+  endtask
+
+  task automatic do_reset(int init_delay = 5);
+    @(negedge clk);
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    qev_valid = 1'b0;
+    clear_tb();
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(init_delay);
+    init_done = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  `include "tb_emit_tests.svh"
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n = 1'b1;
+    init_done = 1'b0;
+    qev_valid = 1'b0;
+    qev = '0;
+    #2 rst_n = 1'b0;
+    regs = '{
+        src_addr: 128'h2001_0db8_0000_0001_0000_0000_0000_0001,
+        eth_dst: 48'h02_00_00_00_00_01,
+        eth_src: {MarkCredit, 40'h00_00_00_00_02},
+        hop_limit: 8'd64
+    };
+    cyc = 0;
+    serial = 0;
+    clear_tb();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "pack_cut";
+    void'($value$plusargs("fwd_lat=%d", fwd_lat));
+    void'($value$plusargs("hdr_lat=%d", hdr_lat));
+    do_reset();
+    run_test(test_name);
+    check_counts();
+    $display("COVER cut_through=%0d read_back=%0d order_block=%0d drop=%0d stall_in_frame=%0d",
+             n_cut, n_back, n_order_block, n_drop, n_stall_in_frame);
+    $display("PASS %s (%0d cycles, %0d aggregates, %0d local, %0d pass, %0d replicas, %0d credits)",
+             test_name, cyc, sum(agg_sent), sum(lagg_sent), pass_sent, rpl_sent, cpkt_sent);
+    $finish;
+  end
+
+  function automatic int sum(int a[NQ]);
+    int s;
+    s = 0;
+    foreach (a[i]) s += a[i];
+    return s;
+  endfunction
+
+endmodule

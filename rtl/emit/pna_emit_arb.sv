@@ -1,0 +1,151 @@
+// Output arbitration at frame boundaries and the registered m_axis stage.
+module pna_emit_arb
+  import pna_pkg::*;
+  import pna_emit_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+    input logic hold_i,       // start no new frame in this cycle
+
+    // Sources, highest priority first
+    input  logic      cred_valid_i,
+    output logic      cred_ready_o,
+    input  pna_beat_t cred_i,
+    input  logic      agg_valid_i,
+    output logic      agg_ready_o,
+    input  pna_beat_t agg_i,
+    input  logic      rpl_valid_i,
+    output logic      rpl_ready_o,
+    input  pna_beat_t rpl_i,
+    input  logic      pass_valid_i,
+    output logic      pass_ready_o,
+    input  pna_beat_t pass_i,
+
+    // Switch egress
+    output logic [    DataW-1:0] m_axis_tdata_o,
+    output logic [BeatBytes-1:0] m_axis_tkeep_o,
+    output logic                 m_axis_tlast_o,
+    output logic                 m_axis_tvalid_o,
+    input  logic                 m_axis_tready_i,
+
+    // Frame handed to the output stage
+    output logic          end_valid_o,
+    output pna_emit_src_e end_src_o
+);
+
+  `include "pna_assert.svh"
+
+  logic lock_q;
+  pna_emit_src_e src_q;
+  logic allow;
+  logic skid_ready;
+  logic skid_valid;
+  pna_beat_t skid_beat;
+  logic out_valid;
+  pna_beat_t out_beat;
+  logic [3:0] grant;
+  pna_emit_src_e grant_src;
+  logic take;
+
+  // ---------------------------------------------------------------------------
+  // GRANT
+  // ---------------------------------------------------------------------------
+  // Readies do not depend on the source's own valid, only on the higher-priority ones.
+  assign allow = init_done_i && !hold_i && !lock_q;
+
+  assign cred_ready_o = skid_ready && (lock_q ? (src_q == SrcCredit) : allow);
+  assign agg_ready_o = skid_ready && (lock_q ? (src_q == SrcAgg) : (allow && !cred_valid_i));
+  assign rpl_ready_o = skid_ready &&
+      (lock_q ? (src_q == SrcRepl) : (allow && !cred_valid_i && !agg_valid_i));
+  assign pass_ready_o = skid_ready &&
+      (lock_q ? (src_q == SrcPass) : (allow && !cred_valid_i && !agg_valid_i && !rpl_valid_i));
+
+  assign grant = {
+    pass_valid_i && pass_ready_o,
+    rpl_valid_i && rpl_ready_o,
+    agg_valid_i && agg_ready_o,
+    cred_valid_i && cred_ready_o
+  };
+
+  always_comb begin
+    skid_beat = pass_i;
+    grant_src = SrcPass;
+    unique case (1'b1)
+      grant[SrcCredit]: begin
+        skid_beat = cred_i;
+        grant_src = SrcCredit;
+      end
+      grant[SrcAgg]: begin
+        skid_beat = agg_i;
+        grant_src = SrcAgg;
+      end
+      grant[SrcRepl]: begin
+        skid_beat = rpl_i;
+        grant_src = SrcRepl;
+      end
+      default: ;
+    endcase
+  end
+
+  assign skid_valid = (grant != '0);
+  assign take = skid_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+      src_q  <= SrcCredit;
+    end else if (take) begin
+      lock_q <= !skid_beat.last;
+      src_q  <= grant_src;
+    end
+  end
+
+  assign end_valid_o = take && skid_beat.last;
+  assign end_src_o   = grant_src;
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT REGISTER
+  // ---------------------------------------------------------------------------
+  pna_skid #(
+      .Width($bits(pna_beat_t))
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (skid_valid),
+      .in_ready_o (skid_ready),
+      .in_data_i  (skid_beat),
+      .out_valid_o(out_valid),
+      .out_ready_i(m_axis_tready_i),
+      .out_data_o (out_beat)
+  );
+
+  always_comb begin
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      m_axis_tkeep_o[i] = (BeatBytesW'(i) <= out_beat.len_m1);
+    end
+  end
+
+  assign m_axis_tdata_o  = out_beat.data;
+  assign m_axis_tlast_o  = out_beat.last;
+  assign m_axis_tvalid_o = out_valid;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  // Generated frames have no gaps; pass-through frames follow their input.
+  `PNA_ASSERT(one_grant, $onehot0(grant))
+  `PNA_ASSERT(credit_no_gap, (lock_q && (src_q == SrcCredit) && skid_ready) |-> cred_valid_i)
+  `PNA_ASSERT(agg_no_gap, (lock_q && (src_q == SrcAgg) && skid_ready) |-> agg_valid_i)
+  `PNA_ASSERT(replica_no_gap, (lock_q && (src_q == SrcRepl) && skid_ready) |-> rpl_valid_i)
+  `PNA_ASSERT(quiet_before_init, !init_done_i |-> !m_axis_tvalid_o)
+  `PNA_ASSERT(full_beats_inside, (skid_valid && !skid_beat.last) |-> (skid_beat.len_m1 == '1))
+  `PNA_ASSERT(m_axis_hold, (m_axis_tvalid_o && !m_axis_tready_i) |=> (m_axis_tvalid_o && $stable
+                           (m_axis_tdata_o) && $stable(m_axis_tlast_o)))
+  `PNA_ASSERT_KNOWN(m_axis_ready_known, m_axis_tready_i)
+  `PNA_ASSERT_KNOWN(pass_valid_known, pass_valid_i)
+  `PNA_ASSERT_KNOWN(rpl_valid_known, rpl_valid_i)
+  `PNA_COVER(cover_credit_over_pass, grant[SrcCredit] && pass_valid_i)
+  `PNA_COVER(cover_agg_over_replica, grant[SrcAgg] && rpl_valid_i)
+
+endmodule

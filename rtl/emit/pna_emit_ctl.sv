@@ -1,0 +1,399 @@
+// Emit buffer ownership: fill by cut-through or read-back, start, drop and slot release.
+module pna_emit_ctl
+  import pna_pkg::*;
+  import pna_emit_pkg::*;
+#(
+    parameter  int unsigned NumQueues = 256,
+    localparam int unsigned QIdxW     = (NumQueues > 1) ? $clog2(NumQueues) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Scheduler
+    input  logic                          claim_valid_i,
+    input  pna_emit_claim_t               claim_i,
+    output logic                          buf_idle_o,
+    input  logic                          verdict_valid_i,
+    input  logic            [RelSeqW-1:0] verdict_seq_i,
+    input  logic                          verdict_ok_i,
+    output logic                          commit_valid_o,
+    output logic                          commit_readback_o,
+    output logic            [   QidW-1:0] commit_qid_o,
+    output logic            [  SlotW-1:0] commit_next_o,
+
+    // Accumulator
+    input  logic                      fwd_valid_i,
+    input  pna_acc_fwd_t              fwd_i,
+    input  logic                      cmpl_valid_i,
+    input  pna_acc_cmpl_t             cmpl_i,
+    output logic                      cmpl_staged_o,
+    output logic                      rb_req_valid_o,
+    input  logic                      rb_req_ready_i,
+    output logic          [LineW-1:0] rb_req_line_o,
+    input  logic                      rb_rsp_valid_i,
+    input  logic          [DataW-1:0] rb_rsp_i,
+
+    // Queue state
+    input logic                 qev_valid_i,
+    input logic [     QidW-1:0] qev_qid_i,
+    input logic [NumQueues-1:0] q_active_i,
+
+    // Emit buffer and packer
+    output logic                   store_clear_o,
+    output logic                   store_wr_valid_o,
+    output logic [    BufIdxW-1:0] store_wr_idx_o,
+    output logic [      DataW-1:0] store_wr_data_o,
+    input  logic [AggMaxLines-1:0] present_i,
+    input  logic [            1:0] head_full_i,
+    output logic                   run_o,
+    output logic                   go_o,
+    output logic [     LinesW-1:0] lines_o,
+    input  logic                   beat_take_i,
+    input  logic                   beat_first_i,
+    input  logic                   beat_last_i,
+
+    // Aggregate in the buffer
+    output logic            local_o,
+    output logic [QidW-1:0] qid_o,
+    output logic [GidW-1:0] gid_o,
+
+    // Slot release, transmit state, replica space, drops
+    output logic                  slot_free_valid_o,
+    output logic [      QidW-1:0] slot_free_qid_o,
+    output logic                  agg_tx_busy_o,
+    output logic [      QidW-1:0] agg_tx_qid_o,
+    output logic                  lagg_cancel_valid_o,
+    output logic [ResvLinesW-1:0] lagg_cancel_lines_o,
+    output logic                  drop_valid_o,
+    output logic [      QidW-1:0] drop_qid_o
+);
+
+  `include "pna_assert.svh"
+
+  typedef enum logic [1:0] {
+    RbIdle  = 2'd0,
+    RbMul   = 2'd1,  // slot times lines per slot
+    RbAdd   = 2'd2,  // plus the queue's line base
+    RbIssue = 2'd3
+  } rb_state_e;
+
+  // ---------------------------------------------------------------------------
+  // AGGREGATE STATE
+  // ---------------------------------------------------------------------------
+  logic alloc_q;
+  logic cut_q;
+  logic [QidW-1:0] qid_q;
+  logic [SlotW-1:0] slot_q;
+  pna_dest_e dest_q;
+  logic [GidW-1:0] gid_q;
+  logic [LinesW-1:0] lines_q;
+  logic [SlotsW-1:0] slots_q;
+  logic [LineW-1:0] line_base_q;
+  logic [RelSeqW-1:0] seq_q;
+  logic len_known_q;
+  logic len_ok_q;
+  logic [VerdictAgeW-1:0] verdict_age_q;  // cycles since the length verdict, saturating
+  logic cmpl_seen_q;
+  logic dropped_q;
+  logic started_q;
+  logic done_q;
+  logic freed_q;
+
+  // ---------------------------------------------------------------------------
+  // EVENTS
+  // ---------------------------------------------------------------------------
+  logic live;
+  logic qev_hit;
+  logic active;
+  logic verdict_hit;
+  logic len_good;
+  logic len_bad;
+  logic cmpl_hit;
+  logic whole;
+  logic drop;
+  logic commit;
+  logic finish;
+  logic release_buf;
+  logic slot_free_now;
+  logic settled;
+  logic [BufIdxW-1:0] last_idx;
+  logic [BufIdxW-1:0] rb_rsp_cnt_q;
+
+  assign live = alloc_q && !dropped_q;
+  assign qev_hit = qev_valid_i && alloc_q && (qev_qid_i == qid_q);
+  assign active = q_active_i[qid_q[QIdxW-1:0]];
+  assign last_idx = BufIdxW'(HdrLines) + BufIdxW'(lines_q) - 1'b1;
+
+  assign verdict_hit = verdict_valid_i && alloc_q && cut_q && !len_known_q &&
+      (verdict_seq_i == seq_q);
+  assign cmpl_hit = cmpl_valid_i && alloc_q && cut_q && !cmpl_seen_q && (cmpl_i.qid == qid_q) &&
+      (cmpl_i.slot == slot_q);
+  assign cmpl_staged_o = cmpl_hit;
+
+  assign len_good = (len_known_q && len_ok_q) || (verdict_hit && verdict_ok_i);
+  assign len_bad = (len_known_q && !len_ok_q) || (verdict_hit && !verdict_ok_i) ||
+      (cmpl_hit && !cmpl_i.ok);
+
+  // A read-back aggregate starts once every requested line is back
+  assign whole = (rb_rsp_cnt_q == last_idx + 1'b1);
+
+  // Before the verdict the contribution's beats may reach the accumulator with gaps; from the
+  // verdict on they come back to back. A cut-through start therefore waits until every line issued
+  // before the verdict has been forwarded (one forwarding latency), unless every line is in already.
+  assign settled = (!verdict_hit && (32'(verdict_age_q) >= AccFwdMaxLat - 1)) || present_i[last_idx] ||
+      (store_wr_valid_o && (store_wr_idx_o == last_idx));
+
+  // A staged aggregate that has not started is dropped when its queue stops or fails its length check.
+  assign drop = live && !started_q && (!active || qev_hit || (cut_q && len_bad));
+  assign go_o = live && !started_q && active && !qev_hit &&
+      (cut_q ? (len_good && !len_bad && settled) : whole);
+
+  assign commit = beat_take_i && beat_first_i;
+  assign finish = beat_take_i && beat_last_i;
+
+  assign run_o = live;
+  assign lines_o = lines_q;
+  assign local_o = (dest_q == DestLocal);
+  assign qid_o = qid_q;
+  assign gid_o = gid_q;
+  assign buf_idle_o = !alloc_q;
+
+  // ---------------------------------------------------------------------------
+  // READ-BACK
+  // ---------------------------------------------------------------------------
+  rb_state_e rb_state_q;
+  logic [LineW-1:0] rb_line_q;
+  logic [BufIdxW-1:0] rb_req_cnt_q;
+  logic rb_accept;
+  logic rb_last_req;
+  logic rb_quiet;
+
+  assign rb_req_valid_o = (rb_state_q == RbIssue);
+  assign rb_req_line_o = rb_line_q;
+  assign rb_accept = rb_req_valid_o && rb_req_ready_i;
+  assign rb_last_req = (rb_req_cnt_q == last_idx);
+  assign rb_quiet = (rb_state_q == RbIdle) && (rb_req_cnt_q == rb_rsp_cnt_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_state_q <= RbIdle;
+      rb_line_q <= '0;
+      rb_req_cnt_q <= '0;
+      rb_rsp_cnt_q <= '0;
+    end else begin
+      if (claim_valid_i) begin
+        rb_state_q   <= claim_i.cut ? RbIdle : RbMul;
+        rb_req_cnt_q <= '0;
+        rb_rsp_cnt_q <= '0;
+      end else begin
+        unique case (rb_state_q)
+          RbMul: begin
+            rb_line_q  <= LineW'(slot_q) * (LineW'(lines_q) + LineW'(HdrLines));
+            rb_state_q <= (dropped_q || drop) ? RbIdle : RbAdd;
+          end
+          RbAdd: begin
+            rb_line_q  <= rb_line_q + line_base_q;
+            rb_state_q <= (dropped_q || drop) ? RbIdle : RbIssue;
+          end
+          RbIssue: begin
+            // A request once offered stays until it is taken; a drop stops the ones after it.
+            if (rb_accept) begin
+              rb_line_q <= rb_line_q + 1'b1;
+              rb_req_cnt_q <= rb_req_cnt_q + 1'b1;
+              if (rb_last_req || dropped_q || drop) begin
+                rb_state_q <= RbIdle;
+              end
+            end
+          end
+          default: ;
+        endcase
+        if (rb_rsp_valid_i) begin
+          rb_rsp_cnt_q <= rb_rsp_cnt_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Response timing: exactly two cycles after acceptance
+  logic [1:0] rb_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_pipe_q <= '0;
+    end else begin
+      rb_pipe_q <= {rb_pipe_q[0], rb_accept};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BUFFER WRITES
+  // ---------------------------------------------------------------------------
+  logic fwd_hit;
+  logic fwd_hit_claim;
+
+  // Once the last line is in, the slot may already be free and refilled: lines of the next round
+  // of the same slot are not this aggregate's.
+  assign fwd_hit = fwd_valid_i && live && cut_q && !present_i[last_idx] && (fwd_i.qid == qid_q) &&
+      (fwd_i.slot == slot_q);
+  assign fwd_hit_claim = fwd_valid_i && claim_valid_i && claim_i.cut && (fwd_i.qid == claim_i.qid) &&
+      (fwd_i.slot == claim_i.slot);
+
+  always_comb begin
+    store_clear_o = claim_valid_i;
+    store_wr_valid_o = 1'b0;
+    store_wr_idx_o = BufIdxW'(fwd_i.idx);
+    store_wr_data_o = fwd_i.data;
+    if (fwd_hit || fwd_hit_claim) begin
+      store_wr_valid_o = 1'b1;
+    end else if (rb_rsp_valid_i && live && !cut_q) begin
+      store_wr_valid_o = 1'b1;
+      store_wr_idx_o   = rb_rsp_cnt_q;
+      store_wr_data_o  = rb_rsp_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OWNERSHIP
+  // ---------------------------------------------------------------------------
+  // A cut-through aggregate keeps the buffer until its completion is seen, so that completion is
+  // never counted as a delayed slot; a read-back keeps it until every response is in.
+  assign release_buf = alloc_q && (done_q || dropped_q) &&
+      (cut_q ? (cmpl_seen_q || cmpl_hit || qev_hit) : rb_quiet);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      cut_q <= 1'b0;
+      qid_q <= '0;
+      slot_q <= '0;
+      dest_q <= DestSink;
+      gid_q <= '0;
+      lines_q <= '0;
+      slots_q <= '0;
+      line_base_q <= '0;
+      seq_q <= '0;
+      len_known_q <= 1'b0;
+      len_ok_q <= 1'b0;
+      verdict_age_q <= '0;
+      cmpl_seen_q <= 1'b0;
+      dropped_q <= 1'b0;
+      started_q <= 1'b0;
+      done_q <= 1'b0;
+      freed_q <= 1'b0;
+    end else if (claim_valid_i) begin
+      alloc_q <= 1'b1;
+      cut_q <= claim_i.cut;
+      qid_q <= claim_i.qid;
+      slot_q <= claim_i.slot;
+      dest_q <= claim_i.dest;
+      gid_q <= claim_i.gid;
+      lines_q <= claim_i.lines;
+      slots_q <= claim_i.slots;
+      line_base_q <= claim_i.line_base;
+      seq_q <= claim_i.seq;
+      len_known_q <= claim_i.len_known;
+      len_ok_q <= claim_i.len_ok;
+      verdict_age_q <= claim_i.len_old ? VerdictAgeW'(2) : VerdictAgeW'(claim_i.len_known);
+      cmpl_seen_q <= 1'b0;
+      dropped_q <= 1'b0;
+      started_q <= 1'b0;
+      done_q <= 1'b0;
+      freed_q <= 1'b0;
+    end else begin
+      if (release_buf) begin
+        alloc_q <= 1'b0;
+      end
+      if (verdict_hit) begin
+        len_known_q <= 1'b1;
+        len_ok_q <= verdict_ok_i;
+      end
+      if ((len_known_q || verdict_hit) && (verdict_age_q != '1)) begin
+        verdict_age_q <= verdict_age_q + 1'b1;
+      end
+      if (cmpl_hit) begin
+        cmpl_seen_q <= 1'b1;
+      end
+      if (drop) begin
+        dropped_q <= 1'b1;
+      end
+      if (commit) begin
+        started_q <= 1'b1;
+      end
+      if (finish) begin
+        done_q <= 1'b1;
+      end
+      if (slot_free_now) begin
+        freed_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // START, SLOT RELEASE AND REPLICA SPACE
+  // ---------------------------------------------------------------------------
+  // The slot is released once the aggregate has started and its last line is in the buffer, so a
+  // dropped aggregate never returns credits to the producers of a queue that is going to restart.
+  logic [SlotW-1:0] next_slot;
+
+  assign slot_free_now = live && !freed_q && (started_q || commit) && present_i[last_idx];
+  assign next_slot = (SlotsW'(slot_q) + 1'b1 == slots_q) ? '0 : slot_q + 1'b1;
+
+  assign commit_valid_o = commit;
+  assign commit_readback_o = !cut_q;
+  assign commit_qid_o = qid_q;
+  assign commit_next_o = next_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_valid_o <= 1'b0;
+      slot_free_qid_o <= '0;
+      agg_tx_busy_o <= 1'b0;
+      agg_tx_qid_o <= '0;
+      lagg_cancel_valid_o <= 1'b0;
+      lagg_cancel_lines_o <= '0;
+      drop_valid_o <= 1'b0;
+      drop_qid_o <= '0;
+    end else begin
+      slot_free_valid_o <= slot_free_now;
+      slot_free_qid_o <= qid_q;
+      agg_tx_busy_o <= (agg_tx_busy_o || commit) && !finish;
+      if (commit) begin
+        agg_tx_qid_o <= qid_q;
+      end
+      // The reservation assumed three header lines; a header of two returns one line at the start.
+      lagg_cancel_valid_o <= (dest_q == DestLocal) && (drop || (commit && (head_full_i == 2'd1)));
+      lagg_cancel_lines_o <= drop ? ResvLinesW'(lines_q) + ResvLinesW'(HdrLines) : ResvLinesW'(1);
+      drop_valid_o <= drop;
+      drop_qid_o <= qid_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `PNA_ASSERT(claim_when_idle, claim_valid_i |-> !alloc_q)
+  `PNA_ASSERT(go_drop_exclusive, !(go_o && drop))
+  `PNA_ASSERT(commit_needs_go, commit |-> go_o)
+  `PNA_ASSERT(no_qev_on_started,
+              (qev_valid_i && alloc_q && started_q && !done_q) |-> (qev_qid_i != qid_q))
+  `PNA_ASSERT(fwd_in_range, fwd_hit |-> (fwd_i.idx <= 6'(last_idx)))
+  `PNA_ASSERT(fwd_last_matches, fwd_hit |-> (fwd_i.last == (fwd_i.idx == 6'(last_idx))))
+  `PNA_ASSERT(fwd_starts_at_zero, fwd_hit_claim |-> (fwd_i.idx == '0))
+  `PNA_ASSERT(fwd_line_once, fwd_hit |-> !present_i[fwd_i.idx])
+  `PNA_ASSERT(cut_cmpl_ok_after_start, (cmpl_hit && started_q) |-> cmpl_i.ok)
+  `PNA_ASSERT(rb_rsp_expected, rb_rsp_valid_i |-> rb_pipe_q[1])
+  `PNA_ASSERT(rb_rsp_on_time, rb_pipe_q[1] |-> rb_rsp_valid_i)
+  `PNA_ASSERT(rb_req_stable, (rb_req_valid_o && !rb_req_ready_i) |=> (rb_req_valid_o && $stable
+                             (rb_req_line_o)))
+  `PNA_ASSERT(rb_rsp_bounded, rb_rsp_valid_i |-> (rb_rsp_cnt_q < rb_req_cnt_q))
+  `PNA_ASSERT(busy_matches, agg_tx_busy_o |-> alloc_q && started_q)
+  `PNA_ASSERT_KNOWN(claim_known, claim_valid_i)
+  `PNA_ASSERT_KNOWN(fwd_known, fwd_valid_i)
+  `PNA_ASSERT_KNOWN(rb_ready_known, rb_req_ready_i)
+  `PNA_ASSERT_KNOWN(rb_rsp_known, rb_rsp_valid_i)
+  `PNA_COVER(cover_drop_cut, drop && cut_q)
+  `PNA_COVER(cover_drop_readback, drop && !cut_q)
+  `PNA_COVER(cover_cut_done_before_cmpl, alloc_q && cut_q && done_q && !cmpl_seen_q)
+  `PNA_COVER(cover_cut_start_before_last_line, commit && cut_q && !present_i[last_idx])
+
+endmodule

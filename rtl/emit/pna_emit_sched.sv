@@ -1,0 +1,397 @@
+// Per-queue aggregate bookkeeping, cut-through staging and the round robin over delayed aggregates.
+module pna_emit_sched
+  import pna_pkg::*;
+  import pna_emit_pkg::*;
+#(
+    parameter  int unsigned NumQueues = 256,
+    localparam int unsigned QIdxW     = (NumQueues > 1) ? $clog2(NumQueues) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Completing contributions
+    input logic cmpl_rel_valid_i,
+    input pna_cmpl_rel_t cmpl_rel_i,
+    input logic cmpl_len_valid_i,
+    input logic cmpl_len_ok_i,
+    input logic cmpl_valid_i,
+    input logic [QidW-1:0] cmpl_qid_i,
+    input logic cmpl_ok_i,
+    input logic cmpl_staged_i,  // this completion belongs to the staged aggregate
+
+    // Queue state
+    input logic                     qev_valid_i,
+    input pna_qev_t                 qev_i,
+    input logic     [NumQueues-1:0] q_active_i,
+    input logic     [NumQueues-1:0] pcred_avail_i,
+    input logic     [  ReplLineW:0] lagg_space_i,
+
+    // Emit buffer
+    input  logic                          buf_idle_i,
+    output logic                          claim_valid_o,
+    output pna_emit_claim_t               claim_o,
+    input  logic                          commit_valid_i,
+    input  logic                          commit_readback_i,
+    input  logic            [   QidW-1:0] commit_qid_i,
+    input  logic            [  SlotW-1:0] commit_next_i,
+    output logic                          verdict_valid_o,
+    output logic            [RelSeqW-1:0] verdict_seq_o,
+    output logic                          verdict_ok_o,
+
+    // Credit and replica space taken at staging
+    output logic                  pcred_take_valid_o,
+    output logic [      QidW-1:0] pcred_take_qid_o,
+    output logic                  lagg_resv_valid_o,
+    output logic [ResvLinesW-1:0] lagg_resv_lines_o
+);
+
+  `include "pna_assert.svh"
+
+  // Configuration kept in the descriptor RAM
+  typedef struct packed {
+    logic [LineW-1:0]  line_base;
+    logic [LinesW-1:0] lines;
+    logic [SlotsW-1:0] slots;
+    logic [GidW-1:0]   gid;
+  } qdesc_t;
+
+  localparam int unsigned QdescW = $bits(qdesc_t);
+
+  // ---------------------------------------------------------------------------
+  // PER-QUEUE STATE
+  // ---------------------------------------------------------------------------
+  logic [ReadyW-1:0] ready_q[NumQueues];  // complete in the pool, length ok, not yet sent
+  logic [NumQueues-1:0] failed_q;  // a completion came back with a length error
+  logic [NumQueues-1:0] next_known_q;  // next-slot RAM entry written since the last qev
+  pna_dest_e dest_q[NumQueues];
+
+  logic [QIdxW-1:0] ev_q;
+  logic [QIdxW-1:0] cmpl_q;
+  logic [QIdxW-1:0] commit_q;
+  logic ready_inc;
+  logic ready_dec;
+
+  assign ev_q = qev_i.qid[QIdxW-1:0];
+  assign cmpl_q = cmpl_qid_i[QIdxW-1:0];
+  assign commit_q = commit_qid_i[QIdxW-1:0];
+  assign ready_inc = cmpl_valid_i && cmpl_ok_i && !cmpl_staged_i;
+  assign ready_dec = commit_valid_i && commit_readback_i;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    logic ev_hit;
+    logic inc_hit;
+    logic dec_hit;
+
+    assign ev_hit  = qev_valid_i && (ev_q == QIdxW'(q));
+    assign inc_hit = ready_inc && (cmpl_q == QIdxW'(q));
+    assign dec_hit = ready_dec && (commit_q == QIdxW'(q));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q[q] <= '0;
+        failed_q[q] <= 1'b0;
+        next_known_q[q] <= 1'b0;
+        dest_q[q] <= DestSink;
+      end else if (ev_hit) begin
+        ready_q[q] <= '0;
+        failed_q[q] <= 1'b0;
+        next_known_q[q] <= 1'b0;
+        if (qev_i.kind == QevOpen) begin
+          dest_q[q] <= qev_i.cfg.dest;
+        end
+      end else begin
+        if (inc_hit != dec_hit) begin
+          ready_q[q] <= ready_q[q] + (inc_hit ? ReadyW'(1) : '1);
+        end
+        if (cmpl_valid_i && !cmpl_ok_i && (cmpl_q == QIdxW'(q))) begin
+          failed_q[q] <= 1'b1;
+        end
+        if (commit_valid_i && (commit_q == QIdxW'(q))) begin
+          next_known_q[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DESCRIPTOR AND NEXT-SLOT RAMS
+  // ---------------------------------------------------------------------------
+  logic rd_en;
+  logic [QIdxW-1:0] rd_addr;
+  qdesc_t desc_wr;
+  qdesc_t desc_rd;
+  logic [SlotW-1:0] next_rd;
+
+  assign desc_wr = '{
+          line_base: qev_i.cfg.line_base,
+          lines: qev_i.cfg.lines,
+          slots: qev_i.cfg.slots,
+          gid: qev_i.cfg.local_gid
+      };
+
+  pna_ram_1r1w #(
+      .Depth(NumQueues),
+      .Width(QdescW)
+  ) u_desc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (qev_valid_i && (qev_i.kind == QevOpen)),
+      .waddr_i(ev_q),
+      .wdata_i(desc_wr),
+      .re_i   (rd_en),
+      .raddr_i(rd_addr),
+      .rdata_o(desc_rd)
+  );
+
+  pna_ram_1r1w #(
+      .Depth(NumQueues),
+      .Width(SlotW)
+  ) u_next (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (commit_valid_i),
+      .waddr_i(commit_q),
+      .wdata_i(commit_next_i),
+      .re_i   (rd_en),
+      .raddr_i(rd_addr),
+      .rdata_o(next_rd)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RELEASES AND LENGTH VERDICTS
+  // ---------------------------------------------------------------------------
+  // Verdicts arrive in release order, so a release number ties each verdict to its release.
+  logic [RelSeqW-1:0] rel_cnt_q;
+  logic [RelSeqW-1:0] len_cnt_q;
+  logic rel_len_known_q;
+  logic rel_len_ok_q;
+
+  assign verdict_valid_o = cmpl_len_valid_i;
+  assign verdict_seq_o   = len_cnt_q;
+  assign verdict_ok_o    = cmpl_len_ok_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_cnt_q <= '0;
+      len_cnt_q <= '0;
+      rel_len_known_q <= 1'b0;
+      rel_len_ok_q <= 1'b0;
+    end else begin
+      if (cmpl_rel_valid_i) begin
+        rel_cnt_q <= rel_cnt_q + 1'b1;
+        rel_len_known_q <= cmpl_len_valid_i && (len_cnt_q == rel_cnt_q);
+        rel_len_ok_q <= cmpl_len_ok_i;
+      end
+      if (cmpl_len_valid_i) begin
+        len_cnt_q <= len_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROUND ROBIN OVER DELAYED AGGREGATES
+  // ---------------------------------------------------------------------------
+  logic [NumQueues-1:0] eligible;
+  logic lagg_room_max;
+  logic pick_valid;
+  logic [QIdxW-1:0] pick_idx;
+  logic pick_take;
+  logic pick_pend_q;
+  logic [QIdxW-1:0] pick_qid_q;
+  logic rd_valid_q;
+  logic rd_cut_q;
+
+  assign lagg_room_max = (lagg_space_i >= (ReplLineW + 1)'(AggMaxLines));
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      logic has_credit;
+      unique case (dest_q[q])
+        DestUp:    has_credit = pcred_avail_i[q];
+        DestLocal: has_credit = lagg_room_max;
+        default:   has_credit = 1'b1;
+      endcase
+      eligible[q] = (ready_q[q] != '0) && q_active_i[q] && !failed_q[q] && has_credit &&
+          !(qev_valid_i && (ev_q == QIdxW'(q)));
+    end
+  end
+
+  pna_emit_rr #(
+      .Width(NumQueues)
+  ) u_rr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (eligible),
+      .take_i (pick_take),
+      .valid_o(pick_valid),
+      .idx_o  (pick_idx)
+  );
+
+  assign pick_take = buf_idle_i && !pick_pend_q && !(rd_valid_q && !rd_cut_q) && pick_valid;
+
+  // ---------------------------------------------------------------------------
+  // DESCRIPTOR READ
+  // ---------------------------------------------------------------------------
+  // A release owns the read port in its own cycle; a waiting pick reads in the next free one.
+  logic [QIdxW-1:0] rd_qid_q;
+  logic [SlotW-1:0] rd_slot_q;
+  logic [RelSeqW-1:0] rd_seq_q;
+  logic pick_read;
+
+  assign pick_read = pick_pend_q && !cmpl_rel_valid_i;
+  assign rd_en = cmpl_rel_valid_i || pick_read;
+  assign rd_addr = cmpl_rel_valid_i ? cmpl_rel_i.qid[QIdxW-1:0] : pick_qid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_pend_q <= 1'b0;
+      pick_qid_q <= '0;
+      rd_valid_q <= 1'b0;
+      rd_cut_q <= 1'b0;
+      rd_qid_q <= '0;
+      rd_slot_q <= '0;
+      rd_seq_q <= '0;
+    end else begin
+      if (pick_take) begin
+        pick_pend_q <= 1'b1;
+        pick_qid_q  <= pick_idx;
+      end else if (pick_read) begin
+        pick_pend_q <= 1'b0;
+      end
+      rd_valid_q <= rd_en;
+      if (rd_en) begin
+        rd_cut_q  <= cmpl_rel_valid_i;
+        rd_qid_q  <= rd_addr;
+        rd_slot_q <= cmpl_rel_i.slot;
+        rd_seq_q  <= rel_cnt_q;
+      end
+    end
+  end
+
+  // Forward a next-slot write of the read cycle, which the RAM does not return
+  logic fwd_next_valid_q;
+  logic [QIdxW-1:0] fwd_next_qid_q;
+  logic [SlotW-1:0] fwd_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_next_valid_q <= 1'b0;
+      fwd_next_qid_q <= '0;
+      fwd_next_q <= '0;
+    end else begin
+      fwd_next_valid_q <= commit_valid_i;
+      fwd_next_qid_q <= commit_q;
+      fwd_next_q <= commit_next_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CLAIM
+  // ---------------------------------------------------------------------------
+  logic [SlotW-1:0] next_slot;
+  logic [ResvLinesW-1:0] resv_lines;
+  logic room_ok;
+  logic credit_ok;
+  logic queue_ok;
+  logic len_known;
+  logic len_ok;
+  logic cut_ok;
+  logic back_ok;
+  logic rr_turn_q;
+
+  always_comb begin
+    if (fwd_next_valid_q && (fwd_next_qid_q == rd_qid_q)) begin
+      next_slot = fwd_next_q;
+    end else if (next_known_q[rd_qid_q]) begin
+      next_slot = next_rd;
+    end else begin
+      next_slot = '0;
+    end
+  end
+
+  assign resv_lines = ResvLinesW'(desc_rd.lines) + ResvLinesW'(HdrLines);
+  assign room_ok = (lagg_space_i >= (ReplLineW + 1)'(resv_lines));
+
+  always_comb begin
+    unique case (dest_q[rd_qid_q])
+      DestUp:    credit_ok = pcred_avail_i[rd_qid_q];
+      DestLocal: credit_ok = room_ok;
+      default:   credit_ok = 1'b1;
+    endcase
+  end
+
+  assign queue_ok = rd_valid_q && buf_idle_i && q_active_i[rd_qid_q] && !failed_q[rd_qid_q] &&
+      credit_ok && !(qev_valid_i && (ev_q == rd_qid_q));
+
+  assign len_known = rel_len_known_q || (cmpl_len_valid_i && (len_cnt_q == rd_seq_q));
+  assign len_ok = rel_len_known_q ? rel_len_ok_q : cmpl_len_ok_i;
+
+  // Cut-through only for the oldest unsent slot of its queue, so slots leave in order.
+  assign cut_ok = queue_ok && rd_cut_q && !rr_turn_q && (rd_slot_q == next_slot) &&
+      !(len_known && !len_ok);
+  assign back_ok = queue_ok && !rd_cut_q && (ready_q[rd_qid_q] != '0);
+
+  assign claim_valid_o = cut_ok || back_ok;
+  assign claim_o = '{
+          cut: rd_cut_q,
+          qid: QidW'(rd_qid_q),
+          slot: rd_cut_q ? rd_slot_q : next_slot,
+          dest: dest_q[rd_qid_q],
+          gid: desc_rd.gid,
+          lines: desc_rd.lines,
+          slots: desc_rd.slots,
+          line_base: desc_rd.line_base,
+          seq: rd_seq_q,
+          len_known: len_known,
+          len_old: rel_len_known_q,
+          len_ok: len_ok
+      };
+
+  assign pcred_take_valid_o = claim_valid_o && (dest_q[rd_qid_q] == DestUp);
+  assign pcred_take_qid_o = QidW'(rd_qid_q);
+  assign lagg_resv_valid_o = claim_valid_o && (dest_q[rd_qid_q] == DestLocal);
+  assign lagg_resv_lines_o = resv_lines;
+
+  // A pick that loses the buffer to a cut-through gets the next contest.
+  logic rr_waiting;
+
+  assign rr_waiting = pick_pend_q || (rd_valid_q && !rd_cut_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_turn_q <= 1'b0;
+    end else if (back_ok || (!rr_waiting && !pick_valid)) begin
+      rr_turn_q <= 1'b0;
+    end else if (cut_ok && rr_waiting) begin
+      rr_turn_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  logic [RelSeqW-1:0] pending_verdicts;
+
+  assign pending_verdicts = rel_cnt_q - len_cnt_q;
+
+  `PNA_ASSERT(verdict_has_release,
+              cmpl_len_valid_i |-> (pending_verdicts != '0) || cmpl_rel_valid_i)
+  `PNA_ASSERT(verdicts_bounded, 32'(pending_verdicts) < SeqMaxPending)
+  `PNA_ASSERT(ready_no_overflow, ready_inc |-> (ready_q[cmpl_q] != '1))
+  `PNA_ASSERT(ready_no_underflow,
+              ready_dec |-> (ready_q[commit_q] != '0) || (ready_inc && (cmpl_q == commit_q)))
+  `PNA_ASSERT(release_in_range, cmpl_rel_valid_i |-> (32'(cmpl_rel_i.qid) < NumQueues))
+  `PNA_ASSERT(cmpl_in_range, cmpl_valid_i |-> (32'(cmpl_qid_i) < NumQueues))
+  `PNA_ASSERT(commit_in_range, commit_valid_i |-> (32'(commit_qid_i) < NumQueues))
+  `PNA_ASSERT(qev_in_range, qev_valid_i |-> (32'(qev_i.qid) < NumQueues))
+  `PNA_ASSERT(take_has_credit, pcred_take_valid_o |-> pcred_avail_i[rd_qid_q])
+  `PNA_ASSERT(one_claim_per_idle, claim_valid_o |=> !claim_valid_o)
+  `PNA_ASSERT_KNOWN(release_known, cmpl_rel_valid_i)
+  `PNA_ASSERT_KNOWN(verdict_known, cmpl_len_valid_i)
+  `PNA_ASSERT_KNOWN(cmpl_known, cmpl_valid_i)
+  `PNA_ASSERT_KNOWN(qev_known, qev_valid_i)
+  `PNA_COVER(cover_cut_claim, cut_ok)
+  `PNA_COVER(cover_back_claim, back_ok)
+  `PNA_COVER(cover_rr_turn, cut_ok && rr_waiting)
+
+endmodule

@@ -1,0 +1,179 @@
+// Emit buffer for one aggregate, with the header fields the packer needs.
+module pna_emit_store
+  import pna_pkg::*;
+  import pna_emit_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Fill
+    input logic               clear_i,
+    input logic               wr_valid_i,
+    input logic [BufIdxW-1:0] wr_idx_i,
+    input logic [  DataW-1:0] wr_data_i,
+
+    // Packer read, data one cycle later
+    input  logic               rd_en_i,
+    input  logic [BufIdxW-1:0] rd_idx_i,
+    output logic [  DataW-1:0] rd_data_o,
+
+    // Line presence and header fields
+    output logic [AggMaxLines-1:0] present_o,      // written in an earlier cycle
+    output logic                   head_valid_o,
+    output logic [            1:0] head_full_o,    // full header beats, H div 64
+    output logic [    HdrRotW-1:0] head_rot_o,     // H mod 64 = 8 * rot + 6
+    output logic [      DataW-1:0] head_rewrite_o
+);
+
+  `include "pna_assert.svh"
+
+  localparam int unsigned NumSegs = MaxSegLeft;  // Segment List[0] to [6] can become the DA
+
+  // ---------------------------------------------------------------------------
+  // LINE RAM
+  // ---------------------------------------------------------------------------
+  // Header line 0 is held in flops for the rewrite, so the RAM holds lines 1 to 34.
+  logic ram_we;
+  logic [DataW-1:0] ram_rdata;
+  logic bypass_q;
+  logic [DataW-1:0] bypass_data_q;
+  logic bypass_hit;
+
+  assign ram_we = wr_valid_i && (wr_idx_i != '0);
+
+  pna_ram_1r1w #(
+      .Depth(BufRamLines),
+      .Width(DataW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we),
+      .waddr_i(BufRamAddrW'(wr_idx_i - 1'b1)),
+      .wdata_i(wr_data_i),
+      .re_i   (rd_en_i),
+      .raddr_i(BufRamAddrW'(rd_idx_i - 1'b1)),
+      .rdata_o(ram_rdata)
+  );
+
+  // A read of the line written in the same cycle takes the write data, because the RAM returns the
+  // old word. Both the RAM output and this path hold their value while no read is issued.
+  assign bypass_hit = rd_en_i && ram_we && (wr_idx_i == rd_idx_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= 1'b0;
+    end else if (rd_en_i) begin
+      bypass_q <= bypass_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bypass_hit) begin
+      bypass_data_q <= wr_data_i;
+    end
+  end
+
+  assign rd_data_o = bypass_q ? bypass_data_q : ram_rdata;
+
+  // ---------------------------------------------------------------------------
+  // PRESENCE
+  // ---------------------------------------------------------------------------
+  logic [AggMaxLines-1:0] present_q;
+  logic [AggMaxLines-1:0] wr_onehot;
+
+  always_comb begin
+    wr_onehot = '0;
+    if (wr_valid_i) begin
+      wr_onehot[wr_idx_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      present_q <= '0;
+    end else if (clear_i) begin
+      present_q <= wr_onehot;
+    end else begin
+      present_q <= present_q | wr_onehot;
+    end
+  end
+
+  assign present_o = present_q;
+
+  // ---------------------------------------------------------------------------
+  // HEADER LINE 0
+  // ---------------------------------------------------------------------------
+  logic [DataW-1:0] head_q;
+  logic [7:0] ext_len;
+  logic [7:0] seg_left;
+  logic [4:0] head_words;  // H div 8 = 7 + hdr ext len; H mod 8 is always 6
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i && (wr_idx_i == '0)) begin
+      head_q <= wr_data_i;
+    end
+  end
+
+  assign head_valid_o = present_q[0];
+  assign ext_len = head_q[8*HdrExtLenOffset+:8];
+  assign seg_left = head_q[8*SegLeftOffset+:8];
+  assign head_words = 5'd7 + ext_len[4:0];
+  assign head_full_o = head_words[4:3];
+  assign head_rot_o = head_words[2:0];
+
+  // ---------------------------------------------------------------------------
+  // NEXT SEGMENT
+  // ---------------------------------------------------------------------------
+  // Segment List[SL-1] starts at byte 46 + 16 * SL and can straddle header lines, so its bytes are
+  // picked up from each header line as it is written. Header lines arrive in order, line 0 first.
+  logic [SidW-1:0] da_q;
+  logic [SidW-1:0] da_d;
+  logic [7:0] wr_seg_left;
+
+  assign wr_seg_left = (wr_idx_i == '0) ? wr_data_i[8*SegLeftOffset+:8] : seg_left;
+
+  always_comb begin
+    da_d = da_q;
+    for (int unsigned s = 0; s < NumSegs; s++) begin
+      for (int unsigned j = 0; j < SidBytes; j++) begin
+        // Frame byte of byte j of Segment List[s]; byte 0 is the most significant
+        automatic int unsigned pos = SegListOffset + SidBytes * s + j;
+        if (wr_valid_i && (wr_seg_left == 8'(s + 1)) && (32'(wr_idx_i) == (pos >> BeatBytesW))) begin
+          da_d[8*(SidBytes-1-j)+:8] = wr_data_i[8*(pos&(BeatBytes-1))+:8];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    da_q <= da_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // REWRITE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    head_rewrite_o = head_q;
+    for (int unsigned j = 0; j < SidBytes; j++) begin
+      head_rewrite_o[8*(DaOffset+j)+:8] = da_q[8*(SidBytes-1-j)+:8];
+    end
+    head_rewrite_o[8*SegLeftOffset+:8] = seg_left - 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `PNA_ASSERT(write_in_range, wr_valid_i |-> (32'(wr_idx_i) < AggMaxLines))
+  `PNA_ASSERT(read_in_range, rd_en_i |-> (rd_idx_i != '0) && (32'(rd_idx_i) < AggMaxLines))
+  `PNA_ASSERT(read_present,
+              rd_en_i |-> present_q[rd_idx_i] || (wr_valid_i && (wr_idx_i == rd_idx_i)))
+  `PNA_ASSERT(
+      header_in_order,
+      (wr_valid_i && (wr_idx_i != '0) && (wr_idx_i < BufIdxW'(HdrLines))) |-> (present_q[0] && !clear_i))
+  `PNA_ASSERT(header_length_legal, head_valid_o |-> (ext_len <= 8'd16) && (ext_len >= 8'd2))
+  `PNA_ASSERT(segments_left_legal,
+              head_valid_o |-> (seg_left >= 8'd1) && (seg_left <= 8'(MaxSegLeft)))
+  `PNA_ASSERT_KNOWN(write_known, wr_valid_i)
+  `PNA_ASSERT_KNOWN(read_known, rd_en_i)
+
+endmodule

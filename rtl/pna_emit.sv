@@ -1,0 +1,385 @@
+// Aggregate staging, header rewrite, packer and output arbitration.
+module pna_emit
+  import pna_pkg::*;
+  import pna_emit_pkg::*;
+#(
+    parameter int unsigned NumQueues = 256,
+    parameter int unsigned PoolLines = 4096
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // Switch egress
+    output logic [    DataW-1:0] m_axis_tdata_o,
+    output logic [BeatBytes-1:0] m_axis_tkeep_o,
+    output logic                 m_axis_tlast_o,
+    output logic                 m_axis_tvalid_o,
+    input  logic                 m_axis_tready_i,
+
+    // Pass-through frames (pna_parse)
+    input  logic      pass_valid_i,
+    output logic      pass_ready_o,
+    input  pna_beat_t pass_i,
+
+    // Replicas (pna_repl)
+    input  logic      rpl_valid_i,
+    output logic      rpl_ready_o,
+    input  pna_beat_t rpl_i,
+
+    // Credit packets (pna_credit)
+    input  logic      cpkt_valid_i,
+    output logic      cpkt_ready_o,
+    input  pna_cpkt_t cpkt_i,
+    input  pna_regs_t regs_i,
+
+    // Completing contributions released (pna_parse)
+    input logic          cmpl_rel_valid_i,
+    input pna_cmpl_rel_t cmpl_rel_i,
+    input logic          cmpl_len_valid_i,
+    input logic          cmpl_len_ok_i,
+
+    // Accumulator
+    input  logic                      fwd_valid_i,
+    input  pna_acc_fwd_t              fwd_i,
+    input  logic                      cmpl_valid_i,
+    input  pna_acc_cmpl_t             cmpl_i,
+    output logic                      rb_req_valid_o,
+    input  logic                      rb_req_ready_i,
+    output logic          [LineW-1:0] rb_req_line_o,
+    input  logic                      rb_rsp_valid_i,
+    input  logic          [DataW-1:0] rb_rsp_i,
+
+    // Queue state (pna_ctx)
+    input  logic                     qev_valid_i,
+    input  pna_qev_t                 qev_i,
+    input  logic     [NumQueues-1:0] q_active_i,
+    output logic                     agg_tx_busy_o,
+    output logic     [     QidW-1:0] agg_tx_qid_o,
+
+    // Credits (pna_credit)
+    input  logic [NumQueues-1:0] pcred_avail_i,
+    output logic                 pcred_take_valid_o,
+    output logic [     QidW-1:0] pcred_take_qid_o,
+    output logic                 slot_free_valid_o,
+    output logic [     QidW-1:0] slot_free_qid_o,
+
+    // Local aggregates (pna_repl)
+    input  logic           [ReplLineW:0] lagg_space_i,
+    output logic                         lagg_resv_valid_o,
+    output logic           [        5:0] lagg_resv_lines_o,
+    output logic                         lagg_cancel_valid_o,
+    output logic           [        5:0] lagg_cancel_lines_o,
+    output logic                         lagg_valid_o,
+    input  logic                         lagg_ready_i,
+    output pna_lagg_beat_t               lagg_o,
+
+    // Statistics
+    output logic         stat_valid_o,
+    output pna_stat_ev_t stat_o
+);
+
+  `include "pna_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // SCHEDULER
+  // ---------------------------------------------------------------------------
+  logic claim_valid;
+  pna_emit_claim_t claim;
+  logic buf_idle;
+  logic commit_valid;
+  logic commit_readback;
+  logic [QidW-1:0] commit_qid;
+  logic [SlotW-1:0] commit_next;
+  logic verdict_valid;
+  logic [RelSeqW-1:0] verdict_seq;
+  logic verdict_ok;
+  logic cmpl_staged;
+
+  pna_emit_sched #(
+      .NumQueues(NumQueues)
+  ) u_sched (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cmpl_rel_valid_i  (cmpl_rel_valid_i),
+      .cmpl_rel_i        (cmpl_rel_i),
+      .cmpl_len_valid_i  (cmpl_len_valid_i),
+      .cmpl_len_ok_i     (cmpl_len_ok_i),
+      .cmpl_valid_i      (cmpl_valid_i),
+      .cmpl_qid_i        (cmpl_i.qid),
+      .cmpl_ok_i         (cmpl_i.ok),
+      .cmpl_staged_i     (cmpl_staged),
+      .qev_valid_i       (qev_valid_i),
+      .qev_i             (qev_i),
+      .q_active_i        (q_active_i),
+      .pcred_avail_i     (pcred_avail_i),
+      .lagg_space_i      (lagg_space_i),
+      .buf_idle_i        (buf_idle),
+      .claim_valid_o     (claim_valid),
+      .claim_o           (claim),
+      .commit_valid_i    (commit_valid),
+      .commit_readback_i (commit_readback),
+      .commit_qid_i      (commit_qid),
+      .commit_next_i     (commit_next),
+      .verdict_valid_o   (verdict_valid),
+      .verdict_seq_o     (verdict_seq),
+      .verdict_ok_o      (verdict_ok),
+      .pcred_take_valid_o(pcred_take_valid_o),
+      .pcred_take_qid_o  (pcred_take_qid_o),
+      .lagg_resv_valid_o (lagg_resv_valid_o),
+      .lagg_resv_lines_o (lagg_resv_lines_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // EMIT BUFFER CONTROL
+  // ---------------------------------------------------------------------------
+  logic store_clear;
+  logic store_wr_valid;
+  logic [BufIdxW-1:0] store_wr_idx;
+  logic [DataW-1:0] store_wr_data;
+  logic [AggMaxLines-1:0] present;
+  logic head_valid;
+  logic [1:0] head_full;
+  logic [HdrRotW-1:0] head_rot;
+  logic [DataW-1:0] head_rewrite;
+  logic run;
+  logic go;
+  logic [LinesW-1:0] lines;
+  logic beat_valid;
+  logic beat_ready;
+  pna_beat_t beat;
+  logic beat_first;
+  logic beat_take;
+  logic agg_local;
+  logic [QidW-1:0] agg_qid;
+  logic [GidW-1:0] agg_gid;
+  logic drop_valid;
+  logic [QidW-1:0] drop_qid;
+
+  pna_emit_ctl #(
+      .NumQueues(NumQueues)
+  ) u_ctl (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .claim_valid_i      (claim_valid),
+      .claim_i            (claim),
+      .buf_idle_o         (buf_idle),
+      .verdict_valid_i    (verdict_valid),
+      .verdict_seq_i      (verdict_seq),
+      .verdict_ok_i       (verdict_ok),
+      .commit_valid_o     (commit_valid),
+      .commit_readback_o  (commit_readback),
+      .commit_qid_o       (commit_qid),
+      .commit_next_o      (commit_next),
+      .fwd_valid_i        (fwd_valid_i),
+      .fwd_i              (fwd_i),
+      .cmpl_valid_i       (cmpl_valid_i),
+      .cmpl_i             (cmpl_i),
+      .cmpl_staged_o      (cmpl_staged),
+      .rb_req_valid_o     (rb_req_valid_o),
+      .rb_req_ready_i     (rb_req_ready_i),
+      .rb_req_line_o      (rb_req_line_o),
+      .rb_rsp_valid_i     (rb_rsp_valid_i),
+      .rb_rsp_i           (rb_rsp_i),
+      .qev_valid_i        (qev_valid_i),
+      .qev_qid_i          (qev_i.qid),
+      .q_active_i         (q_active_i),
+      .store_clear_o      (store_clear),
+      .store_wr_valid_o   (store_wr_valid),
+      .store_wr_idx_o     (store_wr_idx),
+      .store_wr_data_o    (store_wr_data),
+      .present_i          (present),
+      .head_full_i        (head_full),
+      .run_o              (run),
+      .go_o               (go),
+      .lines_o            (lines),
+      .beat_take_i        (beat_take),
+      .beat_first_i       (beat_first),
+      .beat_last_i        (beat.last),
+      .local_o            (agg_local),
+      .qid_o              (agg_qid),
+      .gid_o              (agg_gid),
+      .slot_free_valid_o  (slot_free_valid_o),
+      .slot_free_qid_o    (slot_free_qid_o),
+      .agg_tx_busy_o      (agg_tx_busy_o),
+      .agg_tx_qid_o       (agg_tx_qid_o),
+      .lagg_cancel_valid_o(lagg_cancel_valid_o),
+      .lagg_cancel_lines_o(lagg_cancel_lines_o),
+      .drop_valid_o       (drop_valid),
+      .drop_qid_o         (drop_qid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // EMIT BUFFER AND PACKER
+  // ---------------------------------------------------------------------------
+  logic rd_en;
+  logic [BufIdxW-1:0] rd_idx;
+  logic [DataW-1:0] rd_data;
+
+  pna_emit_store u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (store_clear),
+      .wr_valid_i    (store_wr_valid),
+      .wr_idx_i      (store_wr_idx),
+      .wr_data_i     (store_wr_data),
+      .rd_en_i       (rd_en),
+      .rd_idx_i      (rd_idx),
+      .rd_data_o     (rd_data),
+      .present_o     (present),
+      .head_valid_o  (head_valid),
+      .head_full_o   (head_full),
+      .head_rot_o    (head_rot),
+      .head_rewrite_o(head_rewrite)
+  );
+
+  pna_emit_pack u_pack (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (store_clear),
+      .run_i         (run),
+      .go_i          (go),
+      .lines_i       (lines),
+      .present_i     (present),
+      .wr_valid_i    (store_wr_valid),
+      .wr_idx_i      (store_wr_idx),
+      .head_valid_i  (head_valid),
+      .head_full_i   (head_full),
+      .head_rot_i    (head_rot),
+      .head_rewrite_i(head_rewrite),
+      .rd_en_o       (rd_en),
+      .rd_idx_o      (rd_idx),
+      .rd_data_i     (rd_data),
+      .beat_valid_o  (beat_valid),
+      .beat_ready_i  (beat_ready),
+      .beat_o        (beat),
+      .first_o       (beat_first)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LOCAL AGGREGATES
+  // ---------------------------------------------------------------------------
+  // An aggregate of a local queue goes to the replica buffer and never competes for m_axis.
+  logic agg_valid;
+  logic agg_ready;
+
+  assign agg_valid = beat_valid && !agg_local;
+  assign lagg_valid_o = beat_valid && agg_local;
+  assign lagg_o = '{beat: beat, gid: agg_gid};
+  assign beat_ready = agg_local ? lagg_ready_i : agg_ready;
+  assign beat_take = beat_valid && beat_ready;
+
+  // ---------------------------------------------------------------------------
+  // CREDIT PACKETS
+  // ---------------------------------------------------------------------------
+  logic cred_valid;
+  logic cred_ready;
+  pna_beat_t cred_beat;
+
+  pna_emit_cpkt u_cpkt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cpkt_valid_i(cpkt_valid_i),
+      .cpkt_ready_o(cpkt_ready_o),
+      .cpkt_i      (cpkt_i),
+      .regs_i      (regs_i),
+      .beat_valid_o(cred_valid),
+      .beat_ready_i(cred_ready),
+      .beat_o      (cred_beat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT
+  // ---------------------------------------------------------------------------
+  logic stat_hold_q;
+  logic end_valid;
+  pna_emit_src_e end_src;
+
+  pna_emit_arb u_arb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done_i),
+      .hold_i         (stat_hold_q),
+      .cred_valid_i   (cred_valid),
+      .cred_ready_o   (cred_ready),
+      .cred_i         (cred_beat),
+      .agg_valid_i    (agg_valid),
+      .agg_ready_o    (agg_ready),
+      .agg_i          (beat),
+      .rpl_valid_i    (rpl_valid_i),
+      .rpl_ready_o    (rpl_ready_o),
+      .rpl_i          (rpl_i),
+      .pass_valid_i   (pass_valid_i),
+      .pass_ready_o   (pass_ready_o),
+      .pass_i         (pass_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tkeep_o (m_axis_tkeep_o),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .end_valid_o    (end_valid),
+      .end_src_o      (end_src)
+  );
+
+  // ---------------------------------------------------------------------------
+  // STATISTICS
+  // ---------------------------------------------------------------------------
+  // One event per cycle leaves the port. An m_axis frame end goes straight out; a local aggregate
+  // or a drop waits in a one-entry holding register, and while it waits no new m_axis frame
+  // starts, so the register is free again before the next such event (at least three cycles on).
+  logic side_valid;
+  pna_stat_ev_t side_ev;
+  pna_stat_ev_t out_ev;
+  pna_stat_ev_t stat_hold_ev_q;
+
+  assign side_valid = drop_valid || (lagg_valid_o && lagg_ready_i && beat.last);
+  assign side_ev = drop_valid ?
+      '{id: CntAggDropped, qid_valid: 1'b1, qid: drop_qid} :
+      '{id: CntLocalAgg, qid_valid: 1'b1, qid: agg_qid};
+
+  always_comb begin
+    unique case (end_src)
+      SrcCredit: out_ev = '{id: CntCreditSent, qid_valid: 1'b1, qid: cpkt_i.qid};
+      SrcAgg:    out_ev = '{id: CntAggSent, qid_valid: 1'b1, qid: agg_qid};
+      SrcRepl:   out_ev = '{id: CntReplicaSent, qid_valid: 1'b0, qid: '0};
+      default:   out_ev = '{id: CntPassThrough, qid_valid: 1'b0, qid: '0};
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_valid_o <= 1'b0;
+      stat_o <= '{id: CntFramesIn, qid_valid: 1'b0, qid: '0};
+      stat_hold_q <= 1'b0;
+      stat_hold_ev_q <= '{id: CntFramesIn, qid_valid: 1'b0, qid: '0};
+    end else begin
+      stat_valid_o <= end_valid || stat_hold_q || side_valid;
+      if (end_valid) begin
+        stat_o <= out_ev;
+        if (side_valid) begin
+          stat_hold_q <= 1'b1;
+          stat_hold_ev_q <= side_ev;
+        end
+      end else if (stat_hold_q) begin
+        stat_o <= stat_hold_ev_q;
+        stat_hold_q <= side_valid;
+        stat_hold_ev_q <= side_ev;
+      end else begin
+        stat_o <= side_ev;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `PNA_ASSERT(no_lost_event, (side_valid && stat_hold_q) |-> !end_valid)
+  `PNA_ASSERT(drop_not_local_end, !(drop_valid && lagg_valid_o && lagg_ready_i && beat.last))
+  `PNA_ASSERT(lagg_resv_fits,
+              lagg_resv_valid_o |-> (lagg_space_i >= (ReplLineW + 1)'(lagg_resv_lines_o)))
+  `PNA_ASSERT(read_back_in_pool, rb_req_valid_o |-> (32'(rb_req_line_o) < PoolLines))
+  `PNA_ASSERT(no_output_before_init, !init_done_i |-> !m_axis_tvalid_o)
+  `PNA_ASSERT_KNOWN(lagg_ready_known, lagg_ready_i)
+  `PNA_ASSERT_KNOWN(init_done_known, init_done_i)
+
+endmodule
