@@ -18,8 +18,11 @@ CONFIGS    := small medium full
 
 params = -GNumQueues=$(word 1,$(CFG_$(1))) -GPoolLines=$(word 2,$(CFG_$(1))) -GMaxFanin=$(word 3,$(CFG_$(1)))
 
+# Unit testbenches build without C++ optimization: their runs are short and some testbench classes
+# expand into very large C++ files that take many minutes to optimize.
 VFLAGS_SIM := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
-              -Wno-fatal -Wno-lint -Wno-style $(VLT)
+              -Wno-fatal -Wno-lint -Wno-style $(VLT) \
+              -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: all ci lint lint-one elab test test-units test-top unit mutants model clean
 

@@ -10,6 +10,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
+SURVIVORS = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
 TIMEOUT = 1800  # seconds of wall clock per mutant, build included
 
 # Fixed operator list, tried in this order on a drawn line; the first that applies is used.
@@ -158,8 +159,26 @@ def run(args):
             errors.append(f"{mid}: {where}")
     print(f"mutants: {len(rows)} run, {len(rows) - len(survivors) - len(errors)} killed, "
           f"{len(survivors)} survived, {len(errors)} not run")
-    waived = set(args.waive or [])
-    bad = [s for s in survivors if s not in waived]
+    # dv/mutants/survivors.txt: "<id> waived <reason>" (equivalent, at most two) or "<id> open <reason>"
+    # (a known issue that still needs a test); an unlisted survivor fails the run.
+    listed = {}
+    if os.path.exists(SURVIVORS):
+        with open(SURVIVORS) as fh:
+            for line in fh:
+                if line.strip() and not line.startswith("#"):
+                    mid, kind, reason = line.rstrip("\n").split(" ", 2)
+                    listed[mid] = (kind, reason)
+    waived = [m for m, (k, _) in listed.items() if k == "waived"]
+    if len(waived) > 2:
+        print(f"mutants: FAIL, {len(waived)} waivers listed, at most two are allowed")
+        sys.exit(1)
+    for mid in survivors:
+        if mid in listed:
+            print(f"  {mid} survives, listed as {listed[mid][0]}: {listed[mid][1]}")
+    for mid, (kind, _) in listed.items():
+        if mid not in survivors and any(r[0] == mid for r in results):
+            print(f"  {mid} is listed as a survivor but was killed")
+    bad = [m for m in survivors if m not in listed]
     if bad or errors:
         print("mutants: FAIL " + " ".join(bad + [e.split(":")[0] for e in errors]))
         sys.exit(1)
@@ -175,7 +194,6 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--build", default="build")
     r.add_argument("--only", nargs="*")
-    r.add_argument("--waive", nargs="*")
     r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     draw(args) if args.cmd == "draw" else run(args)
