@@ -5,7 +5,7 @@ module tb_credit;
   import credit_model_pkg::*;
 
   localparam int unsigned NQ = 256;
-  localparam int unsigned Watchdog = 120000;
+  localparam int unsigned Watchdog = 400000;
 
   // DUT PORTS
   logic                       clk_i;
@@ -382,7 +382,7 @@ module tb_credit;
     end
     p_cpkt_ready  = 60;
     p_child_ready = 70;
-    repeat (8000) begin
+    repeat (30000) begin
       if (chance(35)) begin
         int unsigned q;
         q = qs[$urandom%qs.size()];
@@ -571,6 +571,37 @@ module tb_credit;
       end
       cycles(urand(0, 4));
     end
+
+    // Close or replay while a queue of fan-in 1 still has batches waiting, so that the qev meets the
+    // job service at every step of taking a batch.
+    q = 9;
+    c = random_cfg(epoch);
+    c.fanin = 1;
+    c.credit_batch = 1;
+    c.slots = 64;
+    open_queue(q, c);
+    p_cpkt_ready  = 100;
+    p_child_ready = 100;
+    for (int unsigned round = 0; round < 80; round++) begin
+      for (int unsigned i = 0; i < 5; i++) begin
+        slot_free_valid = 1'b1;
+        slot_free_qid   = QidW'(q);
+        cycle();
+      end
+      cycles(urand(0, 16));
+      epoch++;
+      c.epoch = EpochW'(epoch);
+      if (chance(50)) begin
+        set_qev(QevClose, q, c);
+        cycle();
+        cycles(urand(0, 12));
+        open_queue(q, c);
+      end else begin
+        set_qev(QevReplay, q, c);
+        cycle();
+      end
+      cycles(urand(0, 3));
+    end
     drain(20000);
     if (m.pkts_cancelled == 0) fail("no credit packet was cancelled");
   endtask
@@ -628,7 +659,7 @@ module tb_credit;
     end
     p_cpkt_ready  = 70;
     p_child_ready = 70;
-    repeat (12000) begin
+    repeat (60000) begin
       int unsigned q;
       q = pool[$urandom%pool.size()];
       if (chance(2)) begin

@@ -1,0 +1,1647 @@
+// TESTS
+typedef class hitless_gen;
+class tb_tests;
+
+  static function tb_qcfg qcfg(int qid, int fanin, int slots, int bytes, int op = OpSum,
+                               int typ = TypeS32, bit sat = 0, int dest = DestSink, int cbatch = 1,
+                               int epoch = 1);
+    tb_qcfg c = new;
+    c.qid = qid;
+    c.fanin = fanin;
+    c.slots = slots;
+    c.bytes = bytes;
+    c.op = op;
+    c.typ = typ;
+    c.sat = sat;
+    c.dest = dest;
+    c.cbatch = cbatch;
+    c.epoch = epoch;
+    if (dest == DestUp) begin
+      c.up_prefix = {64'hfc00_000a_0009_0000 | 64'(qid), 64'h0};
+      c.up_plen = 64;
+      c.up_credits = slots;
+    end
+    return c;
+  endfunction
+
+  // Pass-through only: nothing is looked up or matched.
+  static task automatic smoke_pass(tb_env e);
+    e.wait_init();
+    e.expect_reg(RegId, IdValue);
+    e.ing.gap_pct = 20;
+    e.ing.idle_pct = 20;
+    e.egr.ready_pct = 70;
+    e.w_reduce = 0;
+    e.w_pass = 1;
+    e.traffic_on = 1;
+    e.tick(6000);
+    e.traffic_on = 0;
+    e.finish();
+  endtask
+
+  // Registers, command framing and parameter checks
+  static task automatic regs(tb_env e);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    e.axil.skew = 1;
+    e.axil.bready_pct = 50;
+    e.axil.rready_pct = 50;
+    e.expect_reg(RegStatus, 32'h1, 32'h1);
+    e.wait_init();
+    e.expect_reg(RegId, IdValue);
+    e.expect_reg(RegParam, e.model.num_queues | ($clog2(e.model.pool_lines
+                 ) << 9) | (e.model.max_fanin << 13));
+    e.expect_reg(RegStatus, 32'h0, 32'hb);
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+    e.expect_reg(RegResCount, 0);
+    e.expect_reg(RegResHdr, 0, 32'h8000_0000);
+    e.expect_reg(RegVersion, 0);
+    e.expect_reg(RegHopLimit, 64, 32'hff);
+    e.expect_reg(RegIrqStatus, 32'h10, 32'h10);
+    // read and write of every RW register
+    begin
+      bit [11:0] rw_regs[6] = '{
+          RegSrcAddr0,
+          RegSrcAddr1,
+          RegSrcAddr2,
+          RegSrcAddr3,
+          RegEthDstHi,
+          RegScratch
+      };
+      foreach (rw_regs[i]) begin
+        e.wr(rw_regs[i], 32'ha5a5_0000 + i);
+        e.expect_reg(rw_regs[i], 32'ha5a5_0000 + i);
+      end
+    end
+    e.wr(RegEthDstLo, 32'h1234);
+    e.expect_reg(RegEthDstLo, 32'h1234, 32'hffff);
+    e.wr(RegHopLimit, 32'h21);
+    e.expect_reg(RegHopLimit, 32'h21, 32'hff);
+    // all-zero strobes do nothing
+    e.axil_write(RegScratch, 32'hdead_beef, resp, 4'h0);
+    e.expect_reg(RegScratch, 32'ha5a5_0005);
+    // unmapped addresses
+    e.axil_read(12'h7f0, data, resp);
+    if (data != 0 || resp != 0)
+      e.error($sformatf("unmapped read gives 0x%08x resp %0d", data, resp));
+    e.axil_write(12'h7f0, 32'h1, resp);
+    if (resp != 0) e.error("unmapped write is not OKAY");
+    // interrupt: reject, write one to clear
+    e.wr(RegIrqStatus, 32'h1f);
+    e.wr(RegIrqEnable, 32'h2);
+    if (e.model.num_queues < 256)
+      e.cmd_($sformatf("queue_open qid=%0d fanin=2 slots=4 bytes=64", e.model.num_queues));
+    e.cmd_("queue_open qid=1 fanin=0 slots=4 bytes=64");
+    e.cmd_("queue_open qid=1 fanin=2 slots=4 bytes=64 credit_batch=3");
+    e.cmd_("queue_open qid=1 fanin=2 slots=1 bytes=64");
+    e.cmd_("queue_open qid=1 fanin=2 slots=4 bytes=64 op=MIN type=S32_SAT");
+    e.cmd_("queue_open qid=1 fanin=2 slots=4 bytes=64 line_base=2");
+    e.cmd_($sformatf(
+           "queue_open qid=1 fanin=2 slots=4 bytes=64 line_base=%0d", e.model.pool_lines - 12));
+    e.cmd_("queue_open qid=1 fanin=2 slots=4 bytes=64 ret_base=2047");
+    e.cmd_("stat_read global=1 id=31");
+    e.cmd_("group_set gid=3 base=2047 child=fc00:1:: child=fc00:2::");
+    e.cmd_("sid_add fc00:a:2::/15 behav=LOCATOR arg=none");
+    e.cmd_("sid_add fc00:a:2:1::/56 behav=LOCATOR arg=none");
+    e.cmd_("sid_add fc00:a:2::/64 behav=REDUCE arg=qid:8,pid:5,seq:16");
+    e.cmd_("sid_del fc00:a:3::/64");
+    e.cmd_("queue_close qid=3");
+    e.cmd_("queue_replay qid=3 epoch=2");
+    e.cmd_("commit len=3");
+    e.cmd_("stat_read qid=0 id=0 opcode=15 len=2");
+    e.cmd_("stat_read qid=0 id=0 opcode=0 len=1");
+    e.sync();
+    e.tick(4);
+    if (e.vif.irq !== 1'b1) e.error("irq_o low with REJECT pending and enabled");
+    e.expect_reg(RegIrqStatus, 32'h2, 32'h2);
+    e.wr(RegIrqStatus, 32'h2);
+    e.expect_reg(RegIrqStatus, 32'h0, 32'h2);
+    e.tick(2);
+    if (e.vif.irq !== 1'b0) e.error("irq_o high after REJECT was cleared");
+    e.wr(RegIrqEnable, 32'h0);
+    // accepted commands leave the version alone until commit
+    e.cmd_("sid_add fc00:a:2::/64 behav=LOCATOR arg=none");
+    e.cmd_("sid_add fc00:a:2::/64 behav=LOCATOR arg=none");
+    e.cmd_("sid_del fc00:a:2::/64");
+    e.cmd_("commit");
+    e.cmd_("commit");
+    e.sync();
+    e.expect_reg(RegVersion, 2);
+    cmd_overflow(e);
+    e.finish();
+  endtask
+
+  // Results are not popped, so execution stops and the command FIFO fills.
+  static task automatic cmd_overflow(tb_env e);
+    bit [1:0] resp;
+    bit [31:0] data;
+    int written = 0;
+    int results = 0;
+    e.sync();
+    e.wr(RegIrqStatus, 32'h1f);
+    for (int i = 0; i < CmdFifoWords + ResFifoEntries + 64; i++) begin
+      e.axil_write(RegCmdFifo, 32'hf001_0000 | i, resp);
+      if (resp == 2'b10) break;
+      if (resp != 2'b00) e.error($sformatf("CMD_FIFO write returned %0d", resp));
+      written++;
+    end
+    if (written < CmdFifoWords)
+      e.error($sformatf("command FIFO overflowed after %0d words", written));
+    if (written > CmdFifoWords + ResFifoEntries + 8) e.error("command FIFO never overflowed");
+    e.expect_reg(RegStatus, 32'h8, 32'h8);
+    e.expect_reg(RegCmdSpace, 0);
+    e.expect_reg(RegIrqStatus, 32'h4, 32'h4);
+    // every accepted word is an unknown opcode: one result each
+    for (int guard = 0; guard < 40000 && results < written; guard++) begin
+      e.rd(RegResHdr, data);
+      if (data[31]) begin
+        if (data[23:16] != StatusBadOpcode || data[15:0] != 16'(results))
+          e.error($sformatf("overflow result %0d reads 0x%08x", results, data));
+        results++;
+      end else e.tick(2);
+    end
+    if (results != written)
+      e.error($sformatf("%0d results for %0d command words", results, written));
+    e.tick(50);
+    e.expect_reg(RegResHdr, 0, 32'h8000_0000);
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+    e.wr(RegIrqStatus, 32'h1f);
+  endtask
+
+  // HELPERS
+  // contribution of a producer with chosen fields; the producer's own state is not advanced
+  static function bytes_t craft(tb_env e, tb_producer p, int seq, int tag, int pay_bytes,
+                                int length_delta = 0);
+    tb_srv6 s = new;
+    bit [127:0] d = p.sid;
+    d[63:56] = 8'(p.qid);
+    d[55:50] = 6'(p.pid);
+    d[49:34] = 16'(seq);
+    s.sa = p.sa;
+    s.segs.push_back(p.next_sid);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    s.tag = 16'(tag);
+    for (int i = 0; i < pay_bytes; i++) s.payload.push_back(e.rng.next8());
+    s.length_delta = length_delta;
+    return s.build();
+  endfunction
+
+  // malformed variants of a contribution (contract A4)
+  static function bytes_t malformed(tb_env e, tb_producer p, int kind);
+    tb_srv6 s = new;
+    bytes_t f;
+    bit [127:0] d = p.da();
+    s.sa = p.sa;
+    s.segs.push_back(p.next_sid);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    s.tag = 16'(p.epoch);
+    for (int i = 0; i < p.cfg.bytes; i++) s.payload.push_back(e.rng.next8());
+    case (kind)
+      0: s.last_entry = 8;
+      1: begin
+        s.segments_left = 2;
+        s.da_from_list = 0;
+        s.da = d;
+      end
+      2: s.hdr_ext_len = 2;
+      3: begin
+        while (s.segs.size() < 8) s.segs.push_front(p.next_sid);
+        s.segments_left = 7;
+        s.segs[7] = d;
+        s.tlv_bytes = 16;
+      end
+      4: s.length_delta = -(s.payload.size() + 8);
+      5: begin
+        f = s.build();
+        while (f.size() > 80) void'(f.pop_back());
+        return f;
+      end
+      6: begin
+        s.da_from_list = 0;
+        s.da = d;
+        s.segs[1] = d ^ 128'h1;
+      end
+      default: begin
+        s.segs.delete();
+        s.segs.push_back(d);
+        s.segments_left = 0;
+      end
+    endcase
+    return s.build();
+  endfunction
+
+  static task automatic wait_producers_done(tb_env e, int qid, int timeout = 200000);
+    longint unsigned start = e.cycle;
+    forever begin
+      bit busy = 0;
+      foreach (e.producers[i]) if (e.producers[i].qid == qid && e.producers[i].can_send()) busy = 1;
+      if (!busy) break;
+      if (e.cycle - start > timeout) begin
+        e.error($sformatf("q%0d producers still sending after %0d cycles", qid, timeout));
+        break;
+      end
+      e.tick(16);
+    end
+  endtask
+
+  // waits until nothing of one queue is pending: frames, aggregates, credit deliveries
+  static task automatic wait_queue_quiet(tb_env e, int qid, int timeout = 100000);
+    longint unsigned start = e.cycle;
+    longint unsigned quiet_since = e.cycle;
+    forever begin
+      bit busy = 0;
+      foreach (e.model.queues[qid].agg_q[i]) if (!e.model.queues[qid].agg_q[i].optional) busy = 1;
+      foreach (e.deliveries[i]) if (e.deliveries[i].producer.qid == qid) busy = 1;
+      foreach (e.producers[i])
+      if (e.producers[i].qid == qid && e.producers[i].can_send() && e.traffic_on) busy = 1;
+      foreach (e.tx_q[i]) busy = 1;
+      if (busy) quiet_since = e.cycle;
+      if (e.cycle - quiet_since > 400) break;
+      if (e.cycle - start > timeout) begin
+        e.error($sformatf("q%0d did not settle in %0d cycles", qid, timeout));
+        break;
+      end
+      e.tick(8);
+    end
+  endtask
+
+  static function void enable_queue(tb_env e, int qid, bit on);
+    foreach (e.producers[i]) if (e.producers[i].qid == qid) e.producers[i].enabled = on;
+  endfunction
+
+  static function void set_limit(tb_env e, int qid, int limit);
+    foreach (e.producers[i])
+    if (e.producers[i].qid == qid)
+      e.producers[i].limit = (limit < 0) ? -1 : e.producers[i].sent + limit;
+  endfunction
+
+  static function void vary_headers(tb_env e, bit on);
+    foreach (e.producers[i]) e.producers[i].vary_hdr = on;
+  endfunction
+
+  static function void value_mode(tb_env e, int qid, int mode);
+    foreach (e.producers[i]) if (e.producers[i].qid == qid) e.producers[i].value_mode = mode;
+  endfunction
+
+  // children of a group, placed by the allocator
+  static task automatic group(tb_env e, int gid, int count, bit [127:0] first_child);
+    string text = $sformatf("group_set gid=%0d", gid);
+    for (int i = 0; i < count; i++)
+      text = {text, " child=", ip6_str(first_child + (128'(i) << 64))};
+    e.cmd_(text);
+  endtask
+
+  // Random queues within the pool, guard and context limits; local_gid >= 0 allows local destinations
+  static task automatic random_queues(tb_env e, int count, int contribs, int max_bytes = 512,
+                                      int local_gid = -1);
+    int lines_left = e.model.pool_lines;
+    int guard_left = GuardLines;
+    int qids[$];
+    for (int q = 0; q < e.model.num_queues; q++) qids.push_back(q);
+    qids.shuffle();
+    for (int i = 0; i < count && i < qids.size(); i++) begin
+      tb_qcfg c;
+      int fanin = e.rng.range(1, (e.model.max_fanin < 12) ? e.model.max_fanin : 12);
+      int slots = e.rng.range(2, 8);
+      int bytes = 64 * e.rng.range(1, max_bytes / 64);
+      int op = e.rng.range(0, 5);
+      int typ = e.rng.range(0, 3);
+      bit sat = (op == OpSum) && e.rng.chance(50);
+      int dest = e.rng.chance(50) ? DestUp : DestSink;
+      int cbatch;
+      int epoch = e.rng.range(1, 60000);
+      int need;
+      if (local_gid >= 0 && e.rng.chance(20)) dest = DestLocal;
+      if (e.rng.chance(30)) fanin = 2;
+      need = (slots * (3 + bytes / 64) + 3) / 4 * 4;
+      if (need > lines_left) begin
+        slots = 2;
+        bytes = 64;
+        need  = 8;
+      end
+      if (need > lines_left) break;
+      if (sat && (typ == TypeS32 || typ == TypeS16) && slots * bytes / 64 > guard_left) sat = 0;
+      cbatch = e.rng.range(1, slots / 2);
+      c = qcfg(qids[i], fanin, slots, bytes, op, typ, sat, dest, cbatch, epoch);
+      if (dest == DestUp) c.up_credits = e.rng.range(1, 2 * slots);
+      if (dest == DestLocal) c.local_gid = local_gid;
+      lines_left -= need;
+      if (c.signed_sat()) guard_left -= slots * bytes / 64;
+      e.open_queue_(c, contribs);
+      value_mode(e, c.qid, e.rng.range(0, 5));
+    end
+  endtask
+
+  // TESTS
+  // One queue at fan-in 2, producers in order
+  static task automatic reduce_basic(tb_env e);
+    e.setup_engine();
+    e.open_queue_(qcfg(3, 2, 4, 64), 16);
+    e.run_traffic(100000);
+    e.finish();
+  endtask
+
+  // Random queues, pass-through and Replicate frames, parent credits, gaps and backpressure
+  static task automatic rand_mix(tb_env e);
+    int nq = (e.model.num_queues < 24) ? e.model.num_queues : 24;
+    int contribs = 12;
+    void'($value$plusargs("queues=%d", nq));
+    void'($value$plusargs("contribs=%d", contribs));
+    e.setup_engine();
+    group(e, 1, 3, 128'hfc00_000d_0001_0000_0000_0000_0000_0000);
+    group(e, 2, 1, 128'hfc00_000d_0002_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    e.repl_gids = '{1, 2};
+    random_queues(e, nq, contribs, (e.model.pool_lines >= 1024) ? 512 : 128, 1);
+    vary_headers(e, 1);
+    e.ing.gap_pct = 10;
+    e.ing.idle_pct = 10;
+    e.egr.ready_pct = 80;
+    void'($value$plusargs("out_ready=%d", e.egr.ready_pct));
+    void'($value$plusargs("in_gap=%d", e.ing.gap_pct));
+    e.w_reduce = 80;
+    e.w_pass = 10;
+    e.w_repl = 5;
+    e.run_traffic(300000);
+    e.w_pass = 0;
+    e.w_repl = 0;
+    e.finish();
+  endtask
+
+  // Heavy backpressure on both streams
+  static task automatic backpressure(tb_env e);
+    e.setup_engine();
+    group(e, 1, 4, 128'hfc00_000d_0001_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    e.repl_gids = '{1};
+    random_queues(e, 8, 10, 256);
+    vary_headers(e, 1);
+    e.ing.gap_pct = 30;
+    e.ing.idle_pct = 30;
+    e.egr.ready_pct = 25;
+    e.w_reduce = 70;
+    e.w_pass = 20;
+    e.w_repl = 10;
+    e.burst_len = 3;
+    e.run_traffic(400000);
+    e.w_pass = 0;
+    e.w_repl = 0;
+    e.finish();
+  endtask
+
+  // Every op and type, random arrival order, values biased to the lane limits
+  static task automatic ops_all(tb_env e);
+    int qid = 0;
+    int fanin_max = e.model.max_fanin;
+    int fanin_fixed = 0;
+    int contribs = 8;
+    void'($value$plusargs("fanin=%d", fanin_fixed));
+    if (fanin_fixed > 0) contribs = 4;
+    e.setup_engine();
+    for (int op = 0; op < 6; op++)
+      for (int typ = 0; typ < 4; typ++)
+        for (int sat = 0; sat < ((op == OpSum) ? 2 : 1); sat++) begin
+          int fanin = (fanin_fixed > 0) ? fanin_fixed : e.rng.range(2, fanin_max);
+          tb_qcfg c = qcfg(
+              qid, fanin, 2, (fanin_fixed > 0) ? 64 : 128, op, typ, sat, DestSink, 1, qid + 1
+          );
+          e.open_queue_(c, contribs);
+          value_mode(e, qid, 1);
+          qid++;
+        end
+    vary_headers(e, 1);
+    // lanes at one limit for every producer: carries of +fanin and -fanin
+    if (fanin_fixed > 0) begin
+      value_mode(e, 1, 2);
+      value_mode(e, 3, 3);
+      value_mode(e, 5, 2);
+      value_mode(e, 7, 3);
+    end
+    e.run_traffic(600000);
+    e.finish();
+  endtask
+
+  // Each error class that does not latch, injected between good contributions
+  static task automatic err_nonlatch(tb_env e);
+    tb_producer p;
+    tb_producer r;
+    bit few_queues = e.model.num_queues < 256;
+    e.setup_engine();
+    group(e, 1, 2, 128'hfc00_000d_0001_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    e.open_queue_(qcfg(1, 2, 4, 64), 40);
+    e.open_queue_(qcfg(2, 2, 4, 128, OpMax, TypeS16, 0, DestUp, 2), 40);
+    e.w_pass = 10;
+    e.traffic_on = 1;
+    p = e.producer(1, 0);
+    r = e.producer(2, 1);
+    for (int k = 0; k < 128; k++) begin
+      bytes_t f;
+      tb_srv6 s = new;
+      e.tick(e.rng.range(10, 150));
+      case (k % 8)
+        0: f = malformed(e, (k % 16 < 8) ? p : r, (k / 8) % 8);
+        1: begin
+          s.segs.push_back(128'hfc00_000a_0001_0055_0000_0000_0000_0001);
+          s.segments_left = 0;
+          for (int i = 0; i < 40; i++) s.payload.push_back(8'(i));
+          f = s.build();
+        end
+        2: f = craft(e, p, p.seq, p.epoch + 1, 64);
+        3: begin
+          tb_producer x = new;
+          x.qid = 9;
+          x.pid = 0;
+          x.sid = e.reduce_sid;
+          x.next_sid = p.next_sid;
+          x.sa = p.sa;
+          f = craft(e, x, 0, 1, 64);
+        end
+        4: begin
+          tb_producer x = new;
+          x.qid = 1;
+          x.pid = 5;
+          x.sid = e.reduce_sid;
+          x.next_sid = p.next_sid;
+          x.sa = p.sa;
+          f = craft(e, x, 0, 1, 64);
+        end
+        5: begin
+          tb_producer x = new;
+          x.qid = few_queues ? 200 : 9;
+          x.pid = 0;
+          x.sid = e.reduce_sid;
+          x.next_sid = p.next_sid;
+          x.sa = p.sa;
+          f = craft(e, x, 0, 1, 64);
+        end
+        6: begin
+          // CREDIT frames with one fault each
+          case ((k / 8) % 8)
+            0: f = e.credit_frame(2, 7, 1, e.model.queues[2].cfg.up_prefix);
+            1: f = e.credit_frame(2, 1, 1, 128'h2001_0db8_00aa_0000_0000_0000_0000_0000);
+            2: begin
+              f = e.credit_frame(2, 1, 1, e.model.queues[2].cfg.up_prefix);
+              put16(f, 78, 3);
+            end
+            3: begin
+              f = e.credit_frame(2, 1, 1, e.model.queues[2].cfg.up_prefix);
+              put16(f, 80, 9);
+            end
+            4: begin
+              f = e.credit_frame(2, 1, 1, e.model.queues[2].cfg.up_prefix);
+              f.push_back(8'h0);
+            end
+            5: begin
+              f = e.credit_frame(2, 1, 1, e.model.queues[2].cfg.up_prefix);
+              for (int i = 0; i < 8; i++) f.push_back(8'h0);
+              put16(f, 18, get16(f, 18) + 8);
+            end
+            6: f = e.credit_frame(few_queues ? 100 : 3, 1, 1, e.model.queues[2].cfg.up_prefix);
+            default: begin
+              f = e.credit_frame(2, 1, 1, e.model.queues[2].cfg.up_prefix);
+              f[57] = 8'd1;
+            end
+          endcase
+        end
+        default: begin
+          case ((k / 8) % 3)
+            0: f = e.credit_frame(1, 1, 1, e.model.queues[2].cfg.up_prefix);
+            1: begin
+              // Replicate to an empty group
+              bit [127:0] d = e.repl_sid;
+              d[63:56] = 8'd77;
+              s.segs.push_back(d);
+              s.segments_left = 0;
+              for (int i = 0; i < 100; i++) s.payload.push_back(8'(i));
+              f = s.build();
+            end
+            default: begin
+              // Replicate with SL above Last Entry
+              bit [127:0] d = e.repl_sid;
+              d[63:56] = 8'd1;
+              s.segs.push_back(d);
+              s.segments_left = 3;
+              s.da_from_list = 0;
+              s.da = d;
+              for (int i = 0; i < 100; i++) s.payload.push_back(8'(i));
+              f = s.build();
+            end
+          endcase
+        end
+      endcase
+      e.send(f);
+    end
+    e.run_traffic(200000);
+    e.w_pass = 0;
+    e.finish();
+  endtask
+
+  // Each latching error class in turn on one queue, then a replay, while another queue runs
+  static task automatic err_latch(tb_env e);
+    int epoch = 1;
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 2, 4, 64), -1);
+    e.open_queue_(qcfg(2, 2, 4, 128, OpXor, TypeU32, 0, DestUp, 2), -1);
+    e.expect_reg(RegIrqStatus, 32'h0, 32'h8);
+    e.traffic_on = 1;
+    for (int cls = 0; cls < 6; cls++) begin
+      tb_producer p0 = e.producer(1, 0);
+      tb_producer p1 = e.producer(1, 1);
+      // the last class starts from the empty slots left by the replay
+      if (cls == 5) enable_queue(e, 1, 0);
+      e.tick(e.rng.range(200, 600));
+      enable_queue(e, 1, 0);
+      e.note($sformatf("err_latch: class %0d", cls));
+      // a late length error needs a contribution that passes the decision, so p0 must hold a credit
+      if (cls >= 3) begin
+        wait_queue_quiet(e, 1);
+        while (p0.used >= p0.credits && p1.used < p1.credits) begin
+          e.send(p1.make(e.rng));
+          wait_queue_quiet(e, 1);
+        end
+      end
+      case (cls)
+        0: e.send(craft(e, p0, p0.seq + 2, p0.epoch, 64));
+        1: begin
+          // p0 alone uses every credit, so the granted count is known exactly
+          p0.enabled = 1;
+          wait_producers_done(e, 1);
+          e.note("err_latch: p0 out of credits");
+          wait_queue_quiet(e, 1);
+          e.send(craft(e, p0, p0.seq, p0.epoch, 64));
+        end
+        2: e.send(craft(e, p0, p0.seq, p0.epoch, 128));
+        3: e.send(craft(e, p0, p0.seq, p0.epoch, 128, -64));
+        4: e.send(craft(e, p0, p0.seq, p0.epoch, 32, 32));
+        default: begin
+          // the late error completes a slot: it is never emitted
+          if (e.model.queues[1].ptr[0] != e.model.queues[1].ptr[1] || p1.used >= p1.credits)
+            e.error("TB: err_latch could not line up p0 and p1 on one slot");
+          e.send(p1.make(e.rng));
+          e.send(craft(e, p0, p0.seq, p0.epoch, 192, -128));
+        end
+      endcase
+      e.tick(e.rng.range(0, 3));
+      e.send(p1.make(e.rng));
+      e.send(craft(e, p0, p0.seq + 1, p0.epoch, 64));
+      wait_queue_quiet(e, 1);
+      e.expect_reg(RegIrqStatus, 32'h8, 32'h8);
+      e.wr(RegIrqStatus, 32'h8);
+      epoch++;
+      e.replay(1, epoch);
+    end
+    e.tick(3000);
+    set_limit(e, 1, 0);
+    set_limit(e, 2, 0);
+    e.finish();
+  endtask
+
+  // An over-long contribution into the last slot of a queue whose neighbour is active
+  static task automatic err_overlong(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 2, 64);
+    tb_qcfg b = qcfg(2, 2, 2, 64, OpSum, TypeU32);
+    tb_producer a0;
+    tb_producer a1;
+    tb_producer b0;
+    tb_producer b1;
+    e.setup_engine();
+    a.line_base = 0;
+    b.line_base = 8;
+    e.open_queue_(a, 0);
+    e.open_queue_(b, 0);
+    a0 = e.producer(1, 0);
+    a1 = e.producer(1, 1);
+    b0 = e.producer(2, 0);
+    b1 = e.producer(2, 1);
+    for (int round = 0; round < 4; round++) begin
+      e.send(b0.make(e.rng));
+      e.send(a0.make(e.rng));
+      e.send(a1.make(e.rng));
+      // slot 1 of queue a is its last: the extra lines would land in queue b's slot 0
+      e.send(craft(e, a0, a0.seq, a0.epoch, 64 + 64 * (round + 1), -64 * (round + 1)));
+      e.send(b1.make(e.rng));
+      e.send(b0.make(e.rng));
+      e.send(b1.make(e.rng));
+      e.drain(400);
+      e.replay(1, round + 2);
+    end
+    e.finish();
+  endtask
+
+  // Reset in mid-traffic, then an access on every port in the first cycle after it ends
+  static task automatic reset_mid(tb_env e);
+    for (int round = 0; round < 2; round++) begin
+      tb_cmd c = new;
+      tb_axil_req first_read = new;
+      tb_axil_req first_write = new;
+      bytes_t first_frame;
+      longint unsigned start;
+      e.setup_engine();
+      e.open_queue_(qcfg(1, 2, 4, 128), -1);
+      e.open_queue_(qcfg(2, 2, 2, 64, OpMin, TypeS32, 0, DestUp, 1), -1);
+      e.w_pass = 40;
+      e.egr.ready_pct = 50;
+      e.traffic_on = 1;
+      e.tick(e.rng.range(1500, 3000));
+      // a table batch and a commit still executing when reset comes
+      for (int i = 0; i < 8; i++)
+      e.cmd_($sformatf("sid_add fc00:e:%0d:%0x::/64 behav=LOCATOR arg=none", round, i));
+      e.cmd_("commit");
+      // cut a frame on both streams
+      start = e.cycle;
+      while (!(e.ing.beat > 0 && e.egr.in_frame) && e.cycle - start < 5000) e.tick();
+      if (!(e.ing.beat > 0 && e.egr.in_frame))
+        e.error("reset_mid: no frame in progress on both streams");
+      // register accesses still in flight when reset comes
+      begin
+        tb_axil_req w = new;
+        tb_axil_req r = new;
+        w.write = 1;
+        w.addr  = RegScratch;
+        w.data  = 32'h1234_5678;
+        r.addr  = RegId;
+        e.axil.wq.push_back(w);
+        e.axil.rq.push_back(r);
+        e.tick(round + 1);
+      end
+      @(negedge e.vif.clk);
+      e.vif.rst_n = 1'b0;
+      e.tick(8);
+      // armed accesses start in the first cycle after reset
+      c.parse("commit");
+      c.tag = e.cmd_tag;
+      e.cmd_tag++;
+      e.model.issue_cmd(c);
+      c.encode();
+      first_write.write = 1;
+      first_write.addr  = RegCmdFifo;
+      first_write.data  = c.words[0];
+      e.armed_w.push_back(first_write);
+      first_read.addr = RegStatus;
+      e.armed_r.push_back(first_read);
+      e.outstanding.push_back(c);
+      first_frame = plain_frame(e.rng, 200, 16'h0800, 32'hfeed_0000 + round);
+      e.send(first_frame);
+      @(negedge e.vif.clk);
+      e.vif.rst_n = 1'b1;
+      while (!first_read.done || !first_write.done) e.tick();
+      if (first_write.start_cycle != e.reset_end_cycle || first_read.start_cycle != e.reset_end_cycle)
+        e.error("TB: first accesses did not start in the first cycle after reset");
+      if (first_write.resp != 0)
+        e.error($sformatf("write in the first cycle after reset returned %0d", first_write.resp));
+      if (!first_read.rdata[0]) e.error("STATUS.INIT_BUSY is 0 right after reset");
+      e.wait_init();
+      e.expect_reg(RegIrqStatus, 32'h10, 32'h10);
+      e.expect_reg(RegId, IdValue);
+      e.sync();
+      e.expect_reg(RegVersion, 1);
+      e.tick(500);
+    end
+    // reset again while the initialization walk runs
+    @(negedge e.vif.clk);
+    e.vif.rst_n = 1'b0;
+    e.tick(4);
+    @(negedge e.vif.clk);
+    e.vif.rst_n = 1'b1;
+    e.tick(30);
+    @(negedge e.vif.clk);
+    e.vif.rst_n = 1'b0;
+    e.tick(4);
+    @(negedge e.vif.clk);
+    e.vif.rst_n = 1'b1;
+    e.expect_reg(RegStatus, 32'h1, 32'h1);
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 2, 4, 128), 10);
+    e.run_traffic(100000);
+    e.finish();
+  endtask
+
+  // Completion latency, one contribution at a time with a parent credit held and the output idle
+  static task automatic latency(tb_env e);
+    int sizes[2] = '{64, 512};
+    e.setup_engine();
+    foreach (sizes[k]) begin
+      tb_qcfg c = qcfg(k + 1, 2, 4, sizes[k], OpSum, TypeS32, 0, DestUp, 1);
+      c.up_credits = 1000;
+      e.open_queue_(c, 0);
+    end
+    e.parent_on = 0;
+    foreach (sizes[k]) begin
+      longint unsigned worst = 0;
+      tb_producer p0 = e.producer(k + 1, 0);
+      tb_producer p1 = e.producer(k + 1, 1);
+      for (int rep = 0; rep < 6; rep++) begin
+        int seen_before = e.model.queues[k+1].agg_seen;
+        longint unsigned start;
+        e.send(p0.make(e.rng));
+        e.drain(300);
+        e.send(p1.make(e.rng));
+        start = e.cycle;
+        while (e.model.queues[k+1].agg_seen == seen_before && e.cycle - start < 2000) e.tick();
+        if (e.model.queues[k+1].agg_seen == seen_before)
+          e.error($sformatf("latency: no aggregate at %0d bytes", sizes[k]));
+        else begin
+          e.note($sformatf("latency: %0d bytes, rep %0d: %0d cycles", sizes[k], rep, e.last_latency
+                 ));
+          if (e.last_latency > worst) worst = e.last_latency;
+        end
+        e.drain(300);
+      end
+      $display("LATENCY bytes=%0d cycles=%0d", sizes[k], worst);
+      if (worst > 24)
+        e.error($sformatf("completion latency %0d cycles at %0d bytes, over 24", worst, sizes[k]));
+    end
+    e.finish();
+  endtask
+
+  // Intake: 512-byte contributions to 64 queues at fan-in 8, output never stalled
+  static task automatic intake(tb_env e);
+    int window = 200000;
+    real pct;
+    int sample_q[$];
+    void'($value$plusargs("window=%d", window));
+    e.setup_engine();
+    for (int q = 0; q < 64; q++) begin
+      // signed saturating lanes on as many queues as the guard memory holds
+      tb_qcfg c = qcfg(q, 8, 5, 512, OpSum, TypeS32, q < 25, DestSink, 2, q + 1);
+      e.open_queue_(c, -1);
+      if (q % 16 == 0) sample_q.push_back(q);
+    end
+    e.queues_used = sample_q;
+    e.traffic_on  = 1;
+    e.tick(5000);
+    e.ing.count_stalls = 1;
+    e.tick(window);
+    e.ing.count_stalls = 0;
+    pct = (e.ing.offered == 0) ? 0.0 : 100.0 * real'(e.ing.accepted) / real'(e.ing.offered);
+    $display("INTAKE accepted_pct=%0.2f offered=%0d accepted=%0d", pct, e.ing.offered,
+             e.ing.accepted);
+    if (pct < 99.0) e.error($sformatf("intake %0.2f%% of offered beats accepted, under 99%%", pct));
+    foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
+    e.finish();
+  endtask
+
+  // Hitless update: 64-command batch under full-rate lookups
+  static task automatic hitless(tb_env e);
+    hitless_gen g = new;
+    longint unsigned start;
+    longint unsigned stop;
+    real pct;
+    int bad;
+    int batches = 1;
+    void'($value$plusargs("batches=%d", batches));
+    e.setup_engine();
+    // a populated table: random /40 to /64 prefixes under 64 locators
+    for (int i = 0; i < 300; i++) begin
+      int plen = e.rng.range(40, 64);
+      bit [127:0] pfx = {16'hfc00, 16'h00f0, 8'(e.rng.range(
+          0, 63
+      )), 24'(e.rng.next32()), 64'h0} & prefix_mask(
+          plen
+      );
+      if (!e.model.sid_pend.exists(pfx[127:64], plen))
+        e.cmd_($sformatf("sid_add %s/%0d behav=LOCATOR arg=none", ip6_str(pfx), plen));
+    end
+    for (int i = 0; i < 32; i++)
+      e.cmd_($sformatf("sid_add fc00:e:0:%0x::/64 behav=LOCATOR arg=none", i));
+    e.cmd_("commit");
+    e.sync();
+    e.gen = g;
+    e.traffic_on = 1;
+    e.tick(3000);
+    for (int b = 0; b < batches; b++) begin
+      // batch: 32 deletes, 31 adds, commit; the sets swap roles on every batch
+      int del_set = b % 2;
+      e.ing.count_stalls = 1;
+      start = e.cycle;
+      for (int i = 0; i < 32; i++) e.cmd_($sformatf("sid_del fc00:e:%0d:%0x::/64", del_set, i));
+      for (int i = 0; i < 31; i++)
+      e.cmd_($sformatf("sid_add fc00:e:%0d:%0x::/64 behav=LOCATOR arg=none", 1 - del_set, i));
+      e.cmd_("commit");
+      e.sync();
+      stop = e.cycle;
+      e.ing.count_stalls = 0;
+      // the 32nd entry of the added set is put back outside the measured batch
+      e.cmd_($sformatf("sid_add fc00:e:%0d:1f::/64 behav=LOCATOR arg=none", 1 - del_set));
+      e.cmd_("commit");
+      e.sync();
+      e.tick(2000);
+    end
+    e.traffic_on = 0;
+    e.gen = null;
+    e.drain();
+    pct = (e.ing.offered == 0) ? 100.0 : 100.0 * real'(e.ing.stalled) / real'(e.ing.offered);
+    bad = e.model.misrouted() + e.model.repl_misrouted();
+    $display("HITLESS lost_pct=%0.2f misrouted=%0d window_cycles=%0d ambiguous=%0d", pct,
+             bad + e.model.errors, stop - start, e.model.amb_q.size());
+    if (bad > 0) begin
+      e.model.print_commits();
+      e.error($sformatf("%0d packets used the old table after one used the new", bad));
+    end
+    if (pct > 2.0)
+      e.error($sformatf("%0.2f%% of lookup slots lost during the batch, over 2%%", pct));
+    e.finish();
+  endtask
+
+  // Reduce then replicate at the root: the aggregate goes to the replica buffer
+  static task automatic root_local(tb_env e);
+    tb_qcfg c = qcfg(1, 8, 8, 256, OpSum, TypeU32, 1, DestLocal, 2);
+    real pct;
+    e.setup_engine();
+    group(e, 7, 8, 128'hfc00_000d_0007_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    c.local_gid = 7;
+    e.open_queue_(c, 40);
+    e.ing.count_stalls = 1;
+    e.run_traffic(300000);
+    e.ing.count_stalls = 0;
+    pct = (e.ing.offered == 0) ? 0.0 : 100.0 * real'(e.stall_out_idle) / real'(e.ing.offered);
+    $display("ROOT stall_out_idle=%0d offered=%0d accepted=%0d", e.stall_out_idle, e.ing.offered,
+             e.ing.accepted);
+    if (pct > 1.0)
+      e.error($sformatf("input stalled in %0d cycles with the output idle", e.stall_out_idle));
+    e.finish();
+  endtask
+
+  // Replicate frames, and one engine's replica fed back to a Replicate SID
+  static task automatic repl_two_level(tb_env e);
+    bit [127:0] second = e.repl_sid;
+    second[63:56] = 8'd6;
+    e.setup_engine();
+    e.cmd_($sformatf("group_set gid=5 child=%s child=fc00:d:5:1::", ip6_str(second)));
+    group(e, 6, 3, 128'hfc00_000d_0006_0000_0000_0000_0000_0000);
+    group(e, 9, 64, 128'hfc00_000d_0009_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    e.loopback_repl = 1;
+    e.egr.ready_pct = 70;
+    e.ing.gap_pct   = 10;
+    for (int i = 0; i < 60; i++) begin
+      tb_srv6 s = new;
+      bit [127:0] d = e.repl_sid;
+      d[63:56] = (i % 10 == 9) ? 8'd9 : 8'd5;
+      d[31:0]  = 32'(i);
+      s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+      s.segs.push_back(d);
+      s.segments_left = 1;
+      for (int k = 0; k < e.rng.range(1, 1400); k++) s.payload.push_back(e.rng.next8());
+      e.send(s.build());
+      if (i % 8 == 0) e.tick(e.rng.range(0, 400));
+    end
+    e.finish();
+  endtask
+
+  // A queue latches while its aggregate is staged behind a long credit burst; other queues keep emitting.
+  // Per iteration: queue 2 completes a slot (its aggregate frees the slot, which sends sixteen credit
+  // packets to a slow output), a dropped filler frame spaces the input, queue 1 completes a 2,048-byte slot
+  // whose aggregate is staged behind the burst, and a sequence error of queue 1 follows.
+  static task automatic latch_staged(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 2048, OpSum, TypeS32, 0, DestUp, 1);
+    int epoch = 1;
+    int iters = 8;
+    int not_sent = 0;
+    a.up_credits = 200;
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.open_queue_(qcfg(2, 16, 4, 64, OpOr, TypeU32, 0, DestSink, 1), 0);
+    e.open_queue_(qcfg(3, 2, 4, 128, OpSum, TypeU16, 1, DestSink, 2), -1);
+    for (int iter = 0; iter < iters; iter++) begin
+      tb_producer p0 = e.producer(1, 0);
+      tb_producer p1 = e.producer(1, 1);
+      tb_srv6 filler = new;
+      int sent_before;
+      e.traffic_on = 1;
+      e.tick(e.rng.range(300, 900));
+      e.traffic_on = 0;
+      e.drain(200);
+      e.send(p0.make(e.rng));
+      for (int p = 0; p < 15; p++) e.send(e.producer(2, p).make(e.rng));
+      e.drain(200);
+      sent_before = e.model.queues[1].agg_seen;
+      e.egr.ready_pct = 30;
+      e.send(e.producer(2, 15).make(e.rng));
+      filler.segs.push_back(128'hfc00_000a_0001_0066_0000_0000_0000_0001);
+      for (int i = 0; i < 560 + 64 * (iter % 3); i++) filler.payload.push_back(8'(i));
+      e.send(filler.build());
+      e.send(p1.make(e.rng));
+      e.send(craft(e, p0, p0.seq + 3, p0.epoch, 2048));
+      e.tick(1500);
+      e.egr.ready_pct = 100;
+      if (e.model.queues[1].agg_seen == sent_before) not_sent++;
+      epoch++;
+      e.replay(1, epoch);
+    end
+    e.traffic_on = 1;
+    e.tick(2000);
+    set_limit(e, 3, 0);
+    begin
+      tb_cmd c;
+      e.cmd("stat_read qid=1 id=AggDropped", c);
+      e.sync();
+      $display("STAGED_DROPS aggregates_dropped=%0d held_at_latch=%0d of %0d", c.got_data,
+               not_sent, iters);
+      if (c.got_data == 0)
+        e.error("latch_staged: no staged aggregate was ever dropped, the case was not reached");
+    end
+    e.finish();
+  endtask
+
+  // Parent credits at zero with every slot full; the input keeps flowing
+  static task automatic parent_zero(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 2);
+    longint unsigned stalled;
+    a.up_credits = 0;
+    e.setup_engine();
+    e.open_queue_(a, 8);
+    e.open_queue_(qcfg(2, 2, 2, 64), 10);
+    e.parent_hold[1] = 1;
+    e.w_pass = 20;
+    e.traffic_on = 1;
+    wait_producers_done(e, 1);
+    e.ing.count_stalls = 1;
+    e.tick(3000);
+    e.ing.count_stalls = 0;
+    if (e.model.queues[1].completed != 4 || e.model.queues[1].agg_seen != 0)
+      e.error($sformatf(
+              "parent_zero: %0d slots complete, %0d aggregates sent",
+              e.model.queues[1].completed,
+              e.model.queues[1].agg_seen
+              ));
+    if (e.ing.stalled * 20 > e.ing.offered)
+      e.error($sformatf(
+              "input stalled %0d of %0d cycles with one queue full", e.ing.stalled, e.ing.offered));
+    e.parent_hold[1] = 0;
+    e.prio_q.push_back(e.wrap(e.credit_frame(1, 1, 4, a.up_prefix)));
+    e.run_traffic(100000);
+    e.w_pass = 0;
+    e.finish();
+  endtask
+
+  // Fan-in 1: every contribution completes its slot
+  static task automatic fanin1(tb_env e);
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 1, 2, 64), 30);
+    e.open_queue_(qcfg(2, 1, 4, 256, OpMax, TypeS16, 0, DestUp, 2), 30);
+    e.egr.ready_pct = 70;
+    e.run_traffic(200000);
+    e.finish();
+  endtask
+
+  // A replay while a credit packet is still on its way to a producer
+  static task automatic replay_inflight(tb_env e);
+    int epoch = 1;
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 4, 4, 64, OpSum, TypeU32, 0, DestSink, 2), -1);
+    e.open_queue_(qcfg(2, 2, 4, 64), -1);
+    e.credit_delay = 300;
+    e.traffic_on   = 1;
+    for (int iter = 0; iter < 6; iter++) begin
+      longint unsigned start;
+      bit found = 0;
+      e.tick(e.rng.range(800, 2500));
+      start = e.cycle;
+      while (!found && e.cycle - start < 20000) begin
+        foreach (e.deliveries[i]) if (e.deliveries[i].producer.qid == 1) found = 1;
+        if (!found) e.tick();
+      end
+      if (!found) e.error("replay_inflight: no credit in flight to queue 1");
+      enable_queue(e, 1, 0);
+      epoch++;
+      e.replay(1, epoch);
+    end
+    set_limit(e, 1, 8);
+    set_limit(e, 2, 0);
+    e.finish();
+  endtask
+
+  // Back-to-back contributions of one producer while the others lag (fan-in 2 and 3)
+  static task automatic back_to_back(tb_env e);
+    tb_producer p;
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 2, 4, 64), 0);
+    e.open_queue_(qcfg(2, 3, 4, 128, OpMin, TypeU16), 0);
+    e.open_queue_(qcfg(3, 3, 8, 64, OpSum, TypeS32, 1), 0);
+    for (int round = 0; round < 3; round++) begin
+      for (int q = 1; q <= 2; q++) begin
+        int fanin = e.model.queues[q].cfg.fanin;
+        for (int pid = 0; pid < fanin; pid++) begin
+          p = e.producer(q, pid);
+          for (int k = 0; k < 4; k++) e.send(p.make(e.rng));
+        end
+        e.drain(300);
+      end
+    end
+    set_limit(e, 1, 24);
+    set_limit(e, 2, 24);
+    set_limit(e, 3, 24);
+    e.burst_len = 6;
+    e.run_traffic(200000);
+    e.finish();
+  endtask
+
+  // Close with contributions in flight, then reopen on the same resources
+  static task automatic close_reopen(tb_env e);
+    tb_qcfg a = qcfg(1, 3, 4, 128, OpAnd, TypeU32);
+    tb_cmd  c;
+    e.setup_engine();
+    a.line_base  = 0;
+    a.ctx_base   = 0;
+    a.ret_base   = 0;
+    e.next_line  = 64;
+    e.next_ctx   = 64;
+    e.next_child = 64;
+    e.open_queue_(a, -1);
+    e.open_queue_(qcfg(2, 2, 4, 64, OpXor, TypeS16), -1);
+    e.cmd($sformatf(
+          "queue_open qid=1 fanin=3 slots=4 bytes=128 line_base=%0d ctx_base=%0d ret_base=%0d",
+          200,
+          200,
+          200
+          ), c);
+    e.sync();
+    e.traffic_on = 1;
+    for (int iter = 0; iter < 4; iter++) begin
+      e.tick(e.rng.range(500, 2000));
+      enable_queue(e, 1, 0);
+      e.cmd_("queue_close qid=1");
+      e.sync();
+      e.cmd_("queue_close qid=1");
+      e.sync();
+      e.tick(e.rng.range(0, 200));
+      a.epoch = iter + 2;
+      a.op = (iter % 2) ? OpMax : OpSum;
+      e.open_queue_(a, -1);
+    end
+    set_limit(e, 1, 8);
+    set_limit(e, 2, 0);
+    e.finish();
+  endtask
+
+  // An older pass-through frame ahead of a completing contribution, with a slow output
+  static task automatic sr_pass_ahead(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1);
+    a.up_credits = 2;
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.egr.ready_pct = 40;
+    for (int i = 0; i < 30; i++) begin
+      tb_producer p0 = e.producer(1, 0);
+      tb_producer p1 = e.producer(1, 1);
+      e.send(plain_frame(e.rng, e.rng.range(1000, 1500), 16'h0800, i));
+      if (p0.can_send() && p1.can_send()) begin
+        e.send(p0.make(e.rng));
+        e.send(p1.make(e.rng));
+      end
+      e.tick(e.rng.range(0, 100));
+    end
+    e.finish();
+  endtask
+
+  // A parent credit arrives as the next slot completes: slots still leave in order
+  static task automatic sr_order(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1);
+    a.up_credits = 0;
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.parent_on = 0;
+    for (int iter = 0; iter < 12; iter++) begin
+      tb_producer p0 = e.producer(1, 0);
+      tb_producer p1 = e.producer(1, 1);
+      e.send(p0.make(e.rng));
+      e.send(p1.make(e.rng));
+      e.drain(300);
+      e.send(p0.make(e.rng));
+      e.tick(e.rng.range(0, 30));
+      if (iter % 2 == 0) begin
+        e.send(e.credit_frame(1, 1, 2, a.up_prefix));
+        e.send(p1.make(e.rng));
+      end else begin
+        e.send(p1.make(e.rng));
+        e.tick(iter % 5);
+        e.send(e.credit_frame(1, 1, 2, a.up_prefix));
+      end
+      e.drain(400);
+      e.note($sformatf(
+             "sr_order: iteration %0d, p0 %0d/%0d p1 %0d/%0d",
+             iter,
+             p0.used,
+             p0.credits,
+             p1.used,
+             p1.credits
+             ));
+      // producers learn their credits from the credit packets
+      while (!(p0.used < p0.credits && p1.used < p1.credits)) e.tick(50);
+    end
+    e.finish();
+  endtask
+
+  // Old-epoch contributions around a replay are never accepted into the new epoch
+  static task automatic sr_old_epoch(tb_env e);
+    int epoch = 1;
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 2, 2, 64), -1);
+    e.traffic_on = 1;
+    for (int iter = 0; iter < 5; iter++) begin
+      tb_producer p0 = e.producer(1, 0);
+      tb_producer p1 = e.producer(1, 1);
+      int old_epoch = epoch;
+      e.tick(e.rng.range(500, 1500));
+      enable_queue(e, 1, 0);
+      epoch++;
+      e.cmd_($sformatf("queue_replay qid=1 epoch=%0d", epoch));
+      for (int k = 0; k < 6; k++) begin
+        e.send(craft(e, (k % 2) ? p1 : p0, k / 2, old_epoch, 64));
+        e.tick(e.rng.range(0, 20));
+      end
+      e.sync();
+      foreach (e.producers[i])
+      if (e.producers[i].qid == 1) begin
+        e.producers[i].restart(epoch);
+        e.producers[i].enabled = 1;
+      end
+      for (int k = 0; k < 6; k++) begin
+        e.send(craft(e, (k % 2) ? p1 : p0, 0, old_epoch, 64));
+        e.tick(e.rng.range(0, 60));
+      end
+    end
+    set_limit(e, 1, 6);
+    e.finish();
+  endtask
+
+  // Replicate frames with a false IPv6 length never block the input
+  static task automatic sr_repl_len(tb_env e);
+    e.setup_engine();
+    group(e, 3, 2, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    for (int i = 0; i < 40; i++) begin
+      tb_srv6 s = new;
+      bit [127:0] d = e.repl_sid;
+      d[63:56] = 8'd3;
+      d[31:0]  = 32'(i);
+      s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+      s.segs.push_back(d);
+      s.segments_left = 1;
+      for (int k = 0; k < e.rng.range(100, 3000); k++) s.payload.push_back(e.rng.next8());
+      case (i % 4)
+        1: s.length_delta = 40000;
+        2: s.length_delta = 64;
+        3: s.length_delta = -64;
+        default: ;
+      endcase
+      e.send(s.build());
+    end
+    e.finish();
+  endtask
+
+  // group_set and commit under Replicate traffic
+  static task automatic sr_group_commit(tb_env e);
+    int bad;
+    e.setup_engine();
+    group(e, 4, 2, 128'hfc00_000d_0004_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    e.repl_gids = '{4};
+    e.w_reduce = 0;
+    e.w_repl = 1;
+    e.traffic_on = 1;
+    for (int iter = 0; iter < 8; iter++) begin
+      e.tick(e.rng.range(300, 1200));
+      group(e, 4, e.rng.range(1, 5),
+            128'hfc00_000d_0004_0000_0000_0000_0000_0000 + (128'(iter + 1) << 80));
+      e.cmd_("commit");
+      e.sync();
+    end
+    e.traffic_on = 0;
+    e.drain();
+    bad = e.model.repl_misrouted();
+    $display("GROUP_COMMIT misrouted=%0d inside_commit=%0d", bad, e.model.repl_amb_q.size());
+    if (bad > 0) begin
+      e.model.print_commits();
+      e.error($sformatf("%0d Replicate frames used the old group after one used the new", bad));
+    end
+    e.finish();
+  endtask
+
+  // commands beside a pcap stimulus, one per line in the requirement's text form
+  static function int read_cmds(string pcap_path, ref string lines[$]);
+    string path = {pcap_path.substr(0, pcap_path.len() - 6), ".cmds"};
+    int fd = $fopen(path, "r");
+    string line;
+    if (fd == 0) return -1;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      while (line.len() > 0 && (line.getc(
+          line.len() - 1
+      ) == "\n" || line.getc(
+          line.len() - 1
+      ) == "\r"))
+      line = line.substr(0, line.len() - 2);
+      if (line.len() > 0) lines.push_back(line);
+    end
+    $fclose(fd);
+    return lines.size();
+  endfunction
+
+  // Stimulus and commands written by the Scapy generator
+  static task automatic pcap_case(tb_env e);
+    string  path;
+    bytes_t frames[$];
+    string  lines [$];
+    if (!$value$plusargs("pcap_in=%s", path)) e.finish_fail("pcap_case needs +pcap_in");
+    if (pcap_read(path, frames) <= 0) e.finish_fail({"cannot read ", path});
+    if (read_cmds(path, lines) <= 0) e.finish_fail({"cannot read the commands beside ", path});
+    e.setup_engine();
+    foreach (lines[i]) begin
+      tb_cmd c;
+      e.cmd(lines[i], c);
+      if (c.opcode == OpcQueueOpen) e.queues_used.push_back(c.cfg.qid);
+    end
+    e.sync();
+    e.ing.gap_pct = 10;
+    foreach (frames[i]) e.send(frames[i]);
+    e.finish();
+  endtask
+
+  // The reference model alone on the same stimulus; its expected output goes to the Python checker
+  static task automatic model_check(tb_env e);
+    string  path;
+    bytes_t frames[$];
+    string  lines [$];
+    if (!$value$plusargs("pcap_in=%s", path)) e.finish_fail("model_check needs +pcap_in");
+    if (e.pcap == null) e.finish_fail("model_check needs +pcap_out");
+    if (pcap_read(path, frames) <= 0) e.finish_fail({"cannot read ", path});
+    if (read_cmds(path, lines) <= 0) e.finish_fail({"cannot read the commands beside ", path});
+    e.model.reg_src_addr = e.engine_src;
+    e.model.reg_eth_dst  = 48'h0200_5e00_00aa;
+    e.model.reg_eth_src  = 48'h0200_5e00_00bb;
+    lines.push_front("commit");
+    lines.push_front($sformatf("sid_add %s/48 behav=LOCATOR arg=none", ip6_str(e.locator)));
+    lines.push_front($sformatf(
+                     "sid_add %s/64 behav=REDUCE arg=qid:8,pid:6,seq:16", ip6_str(e.reduce_sid)));
+    foreach (lines[i]) begin
+      tb_cmd cmd = new;
+      cmd.parse(lines[i]);
+      e.fill_defaults(cmd);
+      e.model.issue_cmd(cmd);
+      if (cmd.exp_status != StatusOk) e.error({"model_check: set-up command rejected: ", lines[i]});
+      cmd.got_status = StatusOk;
+      e.model.cmd_done(cmd);
+    end
+    foreach (frames[i]) begin
+      tb_in_frame in = e.wrap(frames[i]);
+      in.index = i;
+      in.first_cycle = 1000 + 20 * i;
+      in.last_cycle = in.first_cycle + 10;
+      e.model.ingress(in);
+    end
+    foreach (e.model.pass_q[i]) e.pcap.write(e.model.pass_q[i].frame, i);
+    for (int q = 0; q < e.model.num_queues; q++) begin
+      tb_queue mq = e.model.queues[q];
+      if (!mq.open) continue;
+      foreach (mq.agg_q[i]) begin
+        e.pcap.write(mq.agg_q[i].frame, 100 + i);
+        mq.frees++;
+        if (mq.frees % mq.cfg.cbatch == 0)
+          for (int p = 0; p < mq.cfg.fanin; p++)
+          e.pcap.write(e.model.credit_packet(q, mq.ret_sid[p], mq.epoch, mq.cfg.cbatch), 200 + i);
+      end
+    end
+    e.pcap.close();
+    if (e.model.errors > 0) e.finish_fail("model errors");
+    $display("PASS %s", e.test_name);
+  endtask
+
+  // ACL rule moved to a free index under traffic, a busy index rejected, a deny rule
+  static task automatic acl_move(tb_env e);
+    tb_producer p;
+    e.model.acl_on = 1;
+    e.setup_engine();
+    e.cmd_("acl_add prio=10 src=2001:db8:0:40::/64 qid=1 pid=0-1 permit");
+    e.cmd_("acl_add prio=5 src=2001:db8:0:41::/64 qid=0-255 pid=0-63 deny");
+    e.cmd_("commit");
+    e.sync();
+    e.open_queue_(qcfg(1, 2, 4, 64), 60);
+    e.open_queue_(qcfg(2, 2, 4, 64, OpMax, TypeU32), 40);
+    e.cmd_("acl_add prio=10 src=::/0 qid=0-255 pid=0-63 deny");
+    e.sync();
+    e.traffic_on = 1;
+    p = e.producer(2, 1);
+    for (int iter = 0; iter < 4; iter++) begin
+      bytes_t f;
+      e.tick(e.rng.range(200, 800));
+      e.cmd_($sformatf("acl_add prio=%0d src=2001:db8:0:40::/64 qid=1 pid=0-1 permit", 11 + iter));
+      e.cmd_($sformatf("acl_del prio=%0d", 10 + iter));
+      e.cmd_("commit");
+      e.sync();
+      f = craft(e, p, p.seq, p.epoch, 64);
+      put128(f, 22, 128'h2001_0db8_0000_0041_0000_0000_0000_0001);
+      e.send(f);
+    end
+    e.run_traffic(200000);
+    e.finish();
+  endtask
+
+  // Largest contributions (2,048 bytes, 35-line aggregates) to a parent, to a local group and to a sink
+  static task automatic big_frames(tb_env e);
+    tb_qcfg a = qcfg(1, 4, 2, 2048, OpSum, TypeS32, 1, DestUp, 1);
+    tb_qcfg b = qcfg(2, 3, 2, 2048, OpMax, TypeU16, 0, DestLocal, 1);
+    tb_qcfg c = qcfg(3, 2, 4, 1024, OpXor, TypeU32, 0, DestSink, 2);
+    e.setup_engine();
+    group(e, 7, 3, 128'hfc00_000d_0007_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    b.local_gid = 7;
+    e.open_queue_(a, 12);
+    e.open_queue_(b, 12);
+    e.open_queue_(c, 12);
+    value_mode(e, 1, 1);
+    e.egr.ready_pct = 70;
+    e.ing.gap_pct   = 5;
+    e.run_traffic(300000);
+    e.finish();
+  endtask
+
+  // 256 slots, a credit batch of 128, and slot pointers that wrap
+  static task automatic slots256(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 256, 64, OpSum, TypeU32, 0, DestSink, 128);
+    e.setup_engine();
+    a.line_base = 0;
+    e.next_line = 1024;
+    e.open_queue_(a, 600);
+    e.run_traffic(300000);
+    e.finish();
+  endtask
+
+  // A full SID table: the storage benchmark's prefixes, then one more, then lookups of nested prefixes
+  static task automatic table_full(tb_env e);
+    bit [127:0] locs[256];
+    bit [127:0] added[$];
+    int lens[$];
+    int want = NumPrefixes - 4;
+    int count = 0;
+    void'($value$plusargs("prefixes=%d", want));
+    e.setup_engine();
+    group(e, 0, 1, 128'hfc00_000d_0000_0000_0000_0000_0000_0000);
+    // 256 random /40 locators inside one /24 block
+    for (int i = 0; i < 256; i++) locs[i] = {24'hfc00ab, 16'(e.rng.next32()), 88'h0};
+    while (count < want) begin
+      int plen = e.rng.range(40, 64);
+      bit [127:0] pfx = (locs[e.rng.range(
+          0, 255
+      )] | {40'h0, 24'(e.rng.next32()), 64'h0}) & prefix_mask(
+          plen
+      );
+      if (e.model.sid_pend.exists(pfx[127:64], plen)) continue;
+      // odd lengths replicate to group 0, even lengths are locators: a wrong longest match shows
+      if (plen % 2)
+        e.cmd_($sformatf("sid_add %s/%0d behav=REPLICATE arg=gid:8", ip6_str(pfx), plen));
+      else e.cmd_($sformatf("sid_add %s/%0d behav=LOCATOR arg=none", ip6_str(pfx), plen));
+      added.push_back(pfx);
+      lens.push_back(plen);
+      count++;
+    end
+    e.cmd_("sid_add fc00:ab99:9900::/40 behav=LOCATOR arg=none");
+    e.cmd_("commit");
+    e.sync();
+    $display("TABLE prefixes=%0d", e.model.sid_live.behav.size());
+    // addresses inside random prefixes, some of them nested, and beside them
+    for (int i = 0; i < 600; i++) begin
+      tb_srv6 f = new;
+      int k = e.rng.range(0, added.size() - 1);
+      bit [127:0] d = added[k] | ({64'(e.rng.next64()), 64'h0} & ~prefix_mask(
+          lens[k] + e.rng.range(0, 8)
+      ));
+      d[63:0] = {8'h0, 24'(i), 32'h0};
+      f.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+      f.segs.push_back(d);
+      f.segments_left = 1;
+      for (int b = 0; b < 40; b++) f.payload.push_back(8'(b));
+      e.send(f.build());
+    end
+    e.finish();
+  endtask
+
+  // A parent credit record above 65,535 saturates the parent credit count instead of wrapping
+  static task automatic credit_big(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 2);
+    a.up_credits = 0;
+    e.setup_engine();
+    e.open_queue_(a, 20);
+    e.parent_on = 0;
+    e.send(e.credit_frame(1, 1, 0, a.up_prefix));
+    e.send(e.credit_frame(1, 1, 32'h0001_0000, a.up_prefix));
+    e.send(e.credit_frame(1, 1, 32'hffff_ffff, a.up_prefix));
+    e.run_traffic(100000);
+    e.finish();
+  endtask
+
+  // More than 65,536 contributions of one producer: seq and the granted count wrap
+  static task automatic seq_wrap(tb_env e);
+    int count = 66000;
+    void'($value$plusargs("contribs=%d", count));
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 1, 64, 64, OpXor, TypeU32, 0, DestSink, 32), count);
+    e.run_traffic(2000000);
+    e.finish();
+  endtask
+
+  // Everything at once: random queues with every destination, background frames, and random events
+  // (replays, latching errors, table batches, group changes, output speed)
+  static task automatic chaos(tb_env e);
+    int nq = (e.model.num_queues < 32) ? e.model.num_queues : 32;
+    int events = 40;
+    int next_gid = 10;
+    int latched[$];
+    void'($value$plusargs("events=%d", events));
+    e.setup_engine();
+    group(e, 1, 3, 128'hfc00_000d_0001_0000_0000_0000_0000_0000);
+    group(e, 2, 2, 128'hfc00_000d_0002_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    e.repl_gids = '{1, 2};
+    e.axil.skew = 1;
+    e.axil.bready_pct = 70;
+    e.axil.rready_pct = 70;
+    random_queues(e, nq, -1, (e.model.pool_lines >= 1024) ? 512 : 128, 1);
+    vary_headers(e, 1);
+    e.w_reduce = 80;
+    e.w_pass = 10;
+    e.w_repl = 5;
+    e.ing.gap_pct = 5;
+    e.egr.ready_pct = 80;
+    e.burst_len = 2;
+    e.traffic_on = 1;
+    for (int ev = 0; ev < events; ev++) begin
+      int qid = e.queues_used[e.rng.range(0, e.queues_used.size() - 1)];
+      tb_producer p = e.producer(qid, 0);
+      e.tick(e.rng.range(100, 1500));
+      case (e.rng.range(0, 5))
+        0: begin
+          e.note($sformatf("chaos: replay q%0d", qid));
+          enable_queue(e, qid, 0);
+          e.replay(qid, e.rng.range(1, 60000));
+          for (int i = latched.size() - 1; i >= 0; i--) if (latched[i] == qid) latched.delete(i);
+        end
+        1: begin
+          e.note($sformatf("chaos: sequence error on q%0d", qid));
+          e.send(craft(e, p, p.seq + 1 + e.rng.range(0, 3), p.epoch, p.cfg.bytes));
+          latched.push_back(qid);
+        end
+        2: begin
+          e.note($sformatf("chaos: stale and malformed frames to q%0d", qid));
+          e.send(craft(e, p, p.seq, p.epoch + 1, p.cfg.bytes));
+          e.send(malformed(e, p, e.rng.range(0, 7)));
+        end
+        3: begin
+          e.note("chaos: table batch");
+          for (int i = 0; i < 6; i++) begin
+            bit [127:0] pfx = {64'hfc00_000e_0002_0000 | 64'(e.rng.range(0, 15)), 64'h0};
+            if (e.model.sid_pend.exists(pfx[127:64], 64))
+              e.cmd_($sformatf("sid_del %s/64", ip6_str(pfx)));
+            else e.cmd_($sformatf("sid_add %s/64 behav=LOCATOR arg=none", ip6_str(pfx)));
+          end
+          e.cmd_("commit");
+          e.sync();
+        end
+        4: begin
+          e.note("chaos: group change");
+          group(e, next_gid, e.rng.range(1, 4), 128'hfc00_000d_0100_0000_0000_0000_0000_0000 +
+                                                     (128'(next_gid) << 80));
+          e.cmd_("commit");
+          e.sync();
+          e.repl_gids.push_back(next_gid);
+          next_gid++;
+        end
+        default: e.egr.ready_pct = e.rng.range(30, 100);
+      endcase
+    end
+    e.egr.ready_pct = 100;
+    foreach (latched[i]) begin
+      enable_queue(e, latched[i], 0);
+      e.replay(latched[i], e.rng.range(1, 60000));
+    end
+    foreach (e.queues_used[i]) set_limit(e, e.queues_used[i], 6);
+    e.finish();
+  endtask
+
+  // Replays at random moments while aggregates wait for a slow output: a slot freed around the replay
+  // must not grant a credit in the new epoch (the protocol model's slot_free against queue event finding)
+  static task automatic replay_race(tb_env e);
+    int epoch = 1;
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 2, 2, 128, OpSum, TypeS32, 0, DestSink, 1), -1);
+    e.open_queue_(qcfg(2, 3, 4, 64, OpXor, TypeU16, 0, DestUp, 1), -1);
+    e.open_queue_(qcfg(3, 2, 4, 64), -1);
+    e.egr.ready_pct = 25;
+    e.traffic_on = 1;
+    for (int iter = 0; iter < 16; iter++) begin
+      int qid = 1 + iter % 2;
+      e.tick(e.rng.range(100, 700));
+      enable_queue(e, qid, 0);
+      epoch++;
+      e.replay(qid, epoch);
+    end
+    e.egr.ready_pct = 100;
+    set_limit(e, 1, 6);
+    set_limit(e, 2, 6);
+    set_limit(e, 3, 0);
+    e.finish();
+  endtask
+
+  // A frame sent right after a replay or open result is accepted in the new state
+  static task automatic reopen_first(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 2, 64, OpSum, TypeS32, 0, DestUp, 1);
+    int epoch = 1;
+    e.setup_engine();
+    e.parent_on = 0;
+    for (int iter = 0; iter < 8; iter++) begin
+      tb_producer p0;
+      tb_producer p1;
+      if (iter == 0) e.open_queue_(a, 0);
+      else begin
+        epoch++;
+        e.replay(1, epoch);
+      end
+      // in the cycles right after the result: a credit record, then both contributions of a slot
+      p0 = e.producer(1, 0);
+      p1 = e.producer(1, 1);
+      if (iter % 2) e.send(e.credit_frame(1, epoch, 1, a.up_prefix));
+      e.send(p0.make(e.rng));
+      e.send(p1.make(e.rng));
+      if (iter % 2 == 0) e.send(e.credit_frame(1, epoch, 1, a.up_prefix));
+      e.drain(300);
+    end
+    e.finish();
+  endtask
+
+  static task automatic run(tb_env e, string name);
+    case (name)
+      "smoke_pass": smoke_pass(e);
+      "regs": regs(e);
+      "reduce_basic": reduce_basic(e);
+      "rand_mix": rand_mix(e);
+      "backpressure": backpressure(e);
+      "ops_all": ops_all(e);
+      "err_nonlatch": err_nonlatch(e);
+      "err_latch": err_latch(e);
+      "err_overlong": err_overlong(e);
+      "reset_mid": reset_mid(e);
+      "latency": latency(e);
+      "intake": intake(e);
+      "hitless": hitless(e);
+      "root_local": root_local(e);
+      "repl_two_level": repl_two_level(e);
+      "latch_staged": latch_staged(e);
+      "parent_zero": parent_zero(e);
+      "fanin1": fanin1(e);
+      "replay_inflight": replay_inflight(e);
+      "back_to_back": back_to_back(e);
+      "close_reopen": close_reopen(e);
+      "sr_pass_ahead": sr_pass_ahead(e);
+      "sr_order": sr_order(e);
+      "sr_old_epoch": sr_old_epoch(e);
+      "sr_repl_len": sr_repl_len(e);
+      "sr_group_commit": sr_group_commit(e);
+      "pcap_case": pcap_case(e);
+      "model_check": model_check(e);
+      "acl_move": acl_move(e);
+      "big_frames": big_frames(e);
+      "slots256": slots256(e);
+      "table_full": table_full(e);
+      "credit_big": credit_big(e);
+      "seq_wrap": seq_wrap(e);
+      "chaos": chaos(e);
+      "replay_race": replay_race(e);
+      "reopen_first": reopen_first(e);
+      default: e.finish_fail({"unknown test ", name});
+    endcase
+  endtask
+endclass
+
+// Full-rate two-beat frames at prefixes that a batch adds or deletes, and at transit addresses
+class hitless_gen extends tb_gen;
+  int n = 0;
+  virtual function bytes_t next(tb_env env);
+    tb_srv6 s = new;
+    int pick = env.rng.range(0, 9);
+    bit [127:0] d;
+    n++;
+    if (pick < 4) d = {64'hfc00_000e_0000_0000 | 64'(env.rng.range(0, 31)), 32'(n), 32'h0};
+    else if (pick < 8) d = {64'hfc00_000e_0001_0000 | 64'(env.rng.range(0, 31)), 32'(n), 32'h0};
+    else d = {64'h2001_0db8_0099_0000, 32'(n), 32'h0};
+    s.segs.push_back(128'h2001_0db8_00ff_0000_0000_0000_0000_0001);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    for (int i = 0; i < env.rng.range(1, 64 - 32); i++) s.payload.push_back(env.rng.next8());
+    return s.build();
+  endfunction
+endclass
