@@ -1,0 +1,801 @@
+Architecture
+============
+
+Panaro-INA is one synchronous block on a single 600 MHz clock with one active-low asynchronous reset. It
+takes every frame of the switch ingress stream, looks up frames that carry an SRH in a local-SID table,
+runs the Reduce and Replicate behaviors of packet-carried collective programs (Collectives Are Network
+Programs, Sections 3 and 4), returns credits to producers, and passes every other frame through untouched.
+What is seen at the ports and registers is fixed by the interface specification. These notes describe how
+the RTL does it, where the hazards are, and what has been measured.
+
+The block is built from nine units. Every unit is a module ``pna_<unit>`` with its sub-modules in
+``rtl/<unit>/`` and its own file list. Memories are instantiated only through the wrappers in
+``rtl/common`` (``pna_ram_sp``, ``pna_ram_1r1w``), and queues of flops through ``pna_fifo`` and
+``pna_skid``.
+
+.. code-block:: text
+
+                              +-------------+
+                 +----------->| pna_sid_lpm |------------+
+                 | lookup     +-------------+  result    |
+                 |                                       v
+          +------+------+  lookup, header report   +-----------+   G    +------------+
+ s_axis ->|  pna_parse  |------------------------->|  pna_ctx  |<-------| pna_credit |
+          |             |<------ decision ---------|           |        +------------+
+          |  ingress    |                          +-----------+          ^         |
+          |  FIFO       |                                ^ done           |         | credit
+          +-------------+                                |                |         | packets
+            |   |   |   |  contributions           +-----------+  lines   |         v
+            |   |   |   +------------------------->| pna_accum |----------+------->+----------+
+            |   |   |                              |           |<---------+--------|          |
+            |   |   |  credit records              +-----------+ read-back|        |          |
+            |   |   +-----------------------------------------------------+        | pna_emit |--> m_axis
+            |   |  Replicate frames             +-----------+  copies              |          |
+            |   +------------------------------>| pna_repl  |--------------------->|          |
+            |                                   |           |<-- local aggregates -|          |
+            |  pass-through frames              +-----------+                      |          |
+            +--------------------------------------------------------------------->|          |
+                                                                                   +----------+
+
+ s_axil --> pna_csr <--> pna_tblmgr --> SID commands, queue commands, group and child writes, versions
+            counters <-- events from pna_parse, pna_ctx, pna_emit, pna_credit and pna_repl
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Unit
+     - Job
+   * - ``pna_parse``
+     - Input register, frame classification, lookup issue, SRH checks, the ingress FIFO of raw beats, and
+       release of the head frame to its target once its decision is known, with the payload realigned for
+       the accumulator.
+   * - ``pna_sid_lpm``
+     - Local-SID table, a pipelined multibit trie over DA bits 127:64 with copy-on-write updates into the
+       pending version and one lookup every two cycles.
+   * - ``pna_ctx``
+     - Queue descriptors, producer contexts and slot counts. Makes one decision per lookup, in lookup order,
+       and runs queue_open, queue_close and queue_replay with their drain.
+   * - ``pna_accum``
+     - Slot-pool read-modify-write on two single-port banks, the two-stage lane ALU and the guard memory of
+       the signed saturating sums.
+   * - ``pna_emit``
+     - Staging of aggregates (cut-through or read back from the pool), header rewrite, the packer, credit
+       packet assembly and the output arbiter.
+   * - ``pna_credit``
+     - Grant coalescing, the granted count G per queue, parent credits, credit jobs and credit-packet intake.
+   * - ``pna_repl``
+     - 32 KB replica buffer, versioned group table, child SID table, copy engine.
+   * - ``pna_tblmgr``
+     - Command decoder and checker, dispatch to the units, table versions and the commit drain.
+   * - ``pna_csr``
+     - AXI4-Lite registers, command and result FIFOs, statistics counters in SRAM, interrupts, and the
+       end of initialization.
+
+The ACL unit (``pna_acl``) is not built yet. Until it is, ``acl_add`` and ``acl_del`` return UNSUPPORTED,
+and a contribution is denied only by the qid and pid range checks.
+
+Packet path
+-----------
+
+A beat is accepted on ``s_axis`` into the input register of ``pna_parse``. On beat 0 the parser classifies
+the frame. A frame that is looked up issues its lookup one cycle after beat 0 was accepted, carrying DA,
+the SA prefix, the SRH Tag and the table version live at that moment. The same request goes to
+``pna_sid_lpm`` and to ``pna_ctx``, which starts reading the queue descriptor and the producer context at
+once, using the fixed REDUCE argument layout. The header checks that need beats 1 and 2 (the segment list
+against the DA, the header length) follow as a header report, at most three cycles after the header's
+last beat. Every beat, looked up or not, is written into the ingress FIFO as it arrives.
+
+``pna_ctx`` joins the three inputs of a lookup (its own reads, the header report and the SID result), runs
+the checks in the order of the specification, and returns one decision per lookup to ``pna_parse``, in
+lookup order and without backpressure. The decision names the steer (accumulate, pass, replicate, credit
+or drop), and for a contribution its slot, line and guard addresses, the first-arrival and completing
+flags, and the queue's operation and type.
+
+The FIFO releases its head frame once the frame's decision is known, or at once for a frame that was not
+looked up:
+
+- A contribution goes to ``pna_accum`` as header beats followed by realigned data beats, one beat per
+  cycle, and never waits.
+- A Replicate frame goes to ``pna_repl`` as raw beats, and waits if the replica buffer has no room.
+- A CREDIT frame is reduced to its 16-byte record, which goes to ``pna_credit`` at the frame's last beat.
+- A pass-through frame (not looked up, or no SID match) goes raw to ``pna_emit``.
+- A dropped frame is discarded.
+
+The length of the frame against its IPv6 header is known only at ``tlast``. Because the verdict travels
+with the last beat, a contribution can be released before its tail has arrived (cut-through) and still have
+every beat past its stated length marked as not to be written.
+
+``pna_accum`` combines each data beat into its slot line. For a completing contribution it also forwards
+the header beats and every final data line to ``pna_emit``. If the queue can send at that moment, the
+emitter has already staged the aggregate at the release and builds the output frame from the forwarded
+lines. Otherwise the slot stays complete in the pool, and the emitter reads it back later. ``pna_emit``
+rewrites the header (SL minus one, DA set to the new active segment), packs header and payload into beats,
+and arbitrates at frame boundaries among credit packets, aggregates, replicas and pass-through frames. The
+aggregate of a ``local`` queue is written into the replica buffer instead of ``m_axis``.
+
+When an aggregate's last line is in the emit buffer (and the aggregate has started), the emitter frees the
+slot. ``pna_credit`` adds one pending grant per freed slot, and every credit_batch grants it raises G and
+queues a credit job, which sends one credit packet to each producer of the queue through the output arbiter.
+
+Unit pipelines
+--------------
+
+Cycle numbers below count from the event named in each table. All figures are from the RTL or from the
+unit testbenches.
+
+pna_parse
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work (cycle 0 is the ``s_axis`` handshake of a beat)
+   * - 0
+     - ``s_axis_tready_o`` comes from a flop
+   * - 1
+     - Input register. Beat 0 is classified and issues the lookup request. Every beat has its keep turned
+       into a length and is written to the FIFO. Beats 1 and 2 each go through four 128-bit segment
+       compares, and the last beat gets its length verdict.
+   * - 2
+     - Header report (registered) when the header's last beat was in the register in cycle 1. Earliest
+       FIFO read of the beat.
+   * - 3
+     - FIFO output register holds the head beat. The release fires it when its frame is decided and the
+       target can take it.
+   * - 4
+     - Registered outputs to the accumulator, the credit unit, the emitter and the statistics. Pass-through
+       and replica beats leave through a shared two-entry skid buffer.
+
+The segment list is never searched. Segment j of beats 1 and 2 starts at byte 16 j - 2 of its beat. The last
+two bytes of the previous beat and the current beat therefore hold four whole segments, and four comparators
+per beat cover segments 0 to 7. The DA match is delivered apart from the malformed flag, so that ``pna_ctx``
+can skip it for REPLICATE.
+
+Because H is 54 plus a multiple of 8, payload byte 0 sits at byte 8 m + 6 of its beat. One eight-way mux in
+64-bit steps over two raw beats (120 bytes) builds every data beat at release. H is never a multiple of 64,
+so a data beat always spans two raw beats. A frame whose length differs from the stated one gives one
+accumulator beat per raw beat, and the final one carries ``last`` and the length error.
+
+The input ready is registered. It is high when initialization has ended, the FIFO (with the write in progress
+and one more possible beat) is below 64 words, and the frame queue holds at most 28 entries. Backpressure
+arises only behind a pass-through or Replicate frame that its target does not take, because the accumulator,
+credit and drop paths never wait.
+
+pna_ctx
+~~~~~~~
+
+Cycles count from the lookup request at L. F is the cycle in which the decision stage fires for the lookup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - L
+     - Descriptor read (qid = DA[63:56]), skipped when qid is at or above ``NumQueues``
+   * - L+1
+     - Compares of pid with fanin, Tag with epoch, the destination and SA with the up prefix, and the
+       context address ctx_base + pid
+   * - L+2
+     - Producer-context read, never delayed by other traffic
+   * - L+3
+     - Context registered
+   * - L+4
+     - Slot line and guard line (one 8 x 7 multiply-add), record pushed into the 12-entry record queue
+   * - F-1
+     - Record at the head, G of the queue and the group entry requested
+   * - F
+     - Fire. Record, header report and SID result joined, context forwarded from older decisions, every
+       check in order, slot-count read.
+   * - F+1
+     - First and complete flags from the count, slot count, context and forwarding entry written, latch
+       set
+   * - F+2
+     - Decision and statistics event registered
+
+F is the latest of L+6, the SID result's arrival, the header report's arrival plus one, and the previous F
+plus two. With the SID result at L+15 the decision leaves at L+17, which is 18 cycles after beat 0, the
+budget exactly. Decisions are at least two cycles apart.
+
+The slot pointer is kept as a slot index. The slot line (line_base + slot (3 + lines)) and guard line
+(guard_base + slot lines) are computed once per lookup after the context read and afterwards stepped by one
+add per accepted contribution.
+
+pna_accum
+~~~~~~~~~
+
+The accumulator is a fixed five-stage pipeline with no backpressure and no stall.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work (cycle 0 is the accumulator beat from ``pna_parse``)
+   * - S1 (1)
+     - Input register. A data beat that is not a first arrival reads its pool line (bank = line bit 0) and,
+       for a signed saturating queue, its guard entry.
+   * - S2 (2)
+     - RAM word, replaced by the bank's deferred write when that holds the same address, registered as the
+       operand
+   * - S3 (3)
+     - Operate, with one 32-bit adder per lane word (carry cut at bit 16 for 16-bit types), 16-bit
+       compares, AND, OR and XOR
+   * - S4 (4)
+     - Saturate or select, signed carry-count update and final clamp. The result is written to its bank, or
+       deferred. A final line of a completing contribution leaves for ``pna_emit`` in the same cycle.
+   * - out (5)
+     - Completion and done events registered
+
+The read of a beat (S1) and its write (S4) are three cycles apart, an odd number, so a payload stream that
+alternates banks uses each bank exactly once per cycle. First arrivals and header beats pass through the ALU
+unchanged and write without reading. Beats past the stated length never touch either memory.
+
+A signed saturating sum keeps the wrapped sum in the pool and a 7-bit carry count per 16-bit lane position
+in the guard memory (32-bit lanes use the even positions). Every add moves the count by one on signed
+overflow, and the completing contribution clamps by the sign of the count. The count spans -32 to +32, which
+is the exact sum at fan-in 64 with every lane at one limit. Unsigned saturating sums saturate at each step,
+which is order-free.
+
+pna_emit
+~~~~~~~~
+
+A completing contribution is announced at its release from the FIFO (cycle t). The emitter reads the
+queue's descriptor and next slot at t and decides at t+1 whether to stage the aggregate for cut-through.
+It stages when the emit buffer is idle, the released slot is the queue's next slot to send, the queue is
+active and not failed, and the credit is there (a parent credit for ``up``, lines + 3 lines of replica
+space for ``local``, nothing for a sink). The parent credit is taken, or the replica space reserved, in that
+same cycle.
+
+Forwarded lines are written into the emit buffer from the claim cycle on. Header line 0 is kept in flops,
+and its bytes 55 and 57 give H, the rotation and the offset of Segment List[SL-1], whose bytes are captured
+as header lines 0 to 2 go by. Beat 0 is offered when the length verdict is good and settled, the partial
+header line is in the carry, and the line of beat 1 is present. For a header of two full beats (H of 134 or
+more) data line 0 must also be present. Beat 0 reaches ``m_axis`` one cycle after the last line it needs is
+forwarded.
+
+The packer has one 64-byte rotator and a carry register. Because H mod 64 is never 0, every aggregate ends
+with a short beat and has floor(H / 64) + lines + 1 beats.
+
+A slot that is not staged waits in the pool. Delayed queues are served round robin when the buffer is idle.
+The emitter takes the credit at the start of the read-back, computes the slot's line address over two
+cycles, requests the three header lines and the data lines in order, and starts the aggregate only when
+every line is in, which keeps gaps out of output frames. A pick that loses the buffer to a cut-through
+gets the next contest, and a stream of cut-throughs therefore cannot starve delayed queues.
+
+pna_credit
+~~~~~~~~~~
+
+Each pipeline stage of ``pna_credit`` holds at most one of a 256:1 read, an adder, or a write into the 256
+per-queue entries. A first version that read, added and wrote back in one cycle came to about 4.5 ns on the
+parent-credit path, which is why the updates are spread over stages with forwarding between them.
+
+- **Slot free.** F0 registers the free and drops it if its queue gets a queue event in that cycle or is
+  closed. F1 reads the pending count and batch size (forwarded from F2). F2 increments pending, writes it and
+  detects a full batch. G1 reads G (forwarded from G3), G2 adds credit_batch, and G3 writes G and counts one
+  more waiting batch for the queue.
+- **Parent-credit take.** Each queue decrements its own count and recomputes its availability bit locally,
+  so ``pcred_avail`` is exact in the cycle after any take, including takes in consecutive cycles.
+- **Parent-credit add.** A record goes from the four-entry intake FIFO through a configuration read (at most
+  every other cycle) and the record check. A1 reads the count (forwarded from A3), A2 forms the sums for no
+  take and for one take, and A3 writes the chosen saturated value and its zero test.
+- **Credit jobs.** A registered round-robin choice over the queues with waiting batches is checked again,
+  takes one batch and reads the queue's configuration word. The job then requests one return SID per cycle
+  from the child table for producers 0 to fanin - 1, collects the responses in order in a four-entry ring,
+  and loads the ring head into the packet register towards ``pna_emit``, which holds valid and data until
+  the packet is taken.
+
+A queue event drops the queue's events in every stage, because the event rewrites all their effects.
+
+pna_repl
+~~~~~~~~
+
+The replica buffer is a ring of 512 lines of 64 bytes in two single-port banks interleaved by line bit 0.
+Frames are stored raw and whole, one line per beat. The writer takes one frame at a time, a Replicate frame
+from the FIFO or a local aggregate from the emitter, picked at frame boundaries and alternating when both
+wait. At a frame's last beat a record (beats, last-beat length, group entry, version tag, ingress flag) goes
+into a 32-entry record FIFO.
+
+The copy engine loads a record, then reads the frame line by line once per child. On beat 0 of every copy it
+reads the child SID in the same cycle, replaces bytes 38 to 53, and pushes the beat into a three-entry
+output FIFO. It issues a read only when that FIFO has room, and a copy stream waits on nothing but the
+output. The next record is loaded in the cycle the last read of a frame issues, which leaves no bubble
+between copies or frames. A Replicate frame waits at the FIFO head until its lines fit. From an idle engine
+the first replica beat leaves 4 cycles after the frame's last beat went in.
+
+pna_sid_lpm
+~~~~~~~~~~~
+
+The trie splits the 64-bit key into a 9-bit root index and eleven levels of stride 5. The root table holds
+one 512-entry copy per version. An entry is empty, a level-1 node, or a bucket of one or two leaves. A node
+gives each of its 32 branches a two-bit code (empty, bucket of one leaf, bucket of two leaves, child node)
+held as two 32-bit planes, and carries a pointer to its child block, a pointer to its leaf block, the
+fallback (the longest internal prefix of its parent that covers it) and two copy-on-write flags. The child
+block holds the children in branch order and then the node's internal word, which keeps the prefixes that
+end inside the node. The leaf block holds the buckets in branch order, and a leaf word keeps the prefix
+bits below the root index, the length and the behavior. A prefix whose subtree holds at most two prefixes
+stays in a bucket, so a node exists only where three or more prefixes share a subtree.
+
+Each level has its own single-port node bank, a twelfth bank holds the internal words of level-11 nodes,
+and the leaves live in two leaf banks that every level shares. Blocks are powers of two aligned to their
+size. An index is merged into a block base with an OR, and a buddy allocator per bank keeps its free
+lists inside the free blocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Work (cycle 0 is the lookup request)
+   * - 0
+     - Root table read at the lookup's version and key bits 63:55
+   * - 1
+     - Root entry gives the level-1 node address or the leaf bucket
+   * - 2 to 12
+     - Node of level k on its bank's read port in cycle k + 1. The child address is the popcount of the
+       child plane below the branch, ORed into the block base. Otherwise the internal word is addressed.
+       The fallback is taken and the bucket position counted.
+   * - 12
+     - Both words of a bucket read from the leaf banks in one cycle, and the internal word of a level-11 node
+   * - 13
+     - Leaf words compared with the key, internal word decoded
+   * - 14
+     - Result selected
+   * - 15
+     - Result out, in issue order
+
+The latency is exactly 15 cycles (assertion ``result_latency``). A lookup uses each bank at most once in
+two cycles, which leaves every bank a free cycle in two. The update engine takes a bank only in a cycle in
+which no lookup stage can read it, as predicted from the stage-valid flops, and never delays a lookup.
+
+An update walks the pending version one node per level, finds duplicates, absent prefixes and the
+4,096-prefix limit before any write, and builds the change bottom-up into new blocks, copying the path up to
+the root. The pending version changes only when its new root entry is written. Every block taken or
+replaced is noted in a journal. Replaced blocks that were written in the same batch are freed at once, and
+the others wait in a deferred list until the reclaim that follows the old version's drain. The reclaim then
+copies the live root table into the pending one (512 entries, about 2,000 cycles at full lookup rate). With
+the deferred frees of a 64-command batch the longest reclaim in the storage test took 4,052 cycles, and the
+4,096 inserts of that test took about 570 cycles each, commits included. If blocks run out, the taken blocks
+are freed and the command returns TABLE_FULL without any visible change.
+
+pna_tblmgr and pna_csr
+~~~~~~~~~~~~~~~~~~~~~~
+
+``pna_tblmgr`` runs one command at a time, in FIFO order, and only after initialization has ended and while
+the result FIFO has room. A command goes through four phases:
+
+1. Header. Opcode, length and tag are latched. A wrong length or an unknown opcode consumes the
+   command's words and posts its status.
+2. Collect. The words after the header go into a nine-word register file.
+3. Check. Two pipeline stages form the placement products and then compare the sums with their limits.
+4. Dispatch to the unit and post one result.
+
+Each command word takes one cycle, the check two cycles and the post one cycle, and group_set takes five
+cycles per child.
+
+``pna_csr`` takes an AXI4-Lite transfer one cycle after it sees its valid, which keeps every path from an
+input to an output registered. One write and one read can be in flight at once. The command FIFO is 512 words
+on a 1R1W memory with a three-entry flop stage at its output and delivers one word per cycle. The result FIFO
+holds 32 results in flops.
+
+Reset and initialization
+------------------------
+
+``rst_ni`` is released through ``pna_rst_sync``, and every unit resets its control state. Nothing relies on
+memory contents after reset. Three units clear what they need by walks that start when reset ends:
+
+- ``pna_ctx`` writes every queue descriptor to zero (256 cycles at full size). A queue that was never
+  opened then reads as closed. Producer contexts and slot counts are cleared by queue_open instead.
+- ``pna_sid_lpm`` clears both root tables and threads each bank's free list through its largest blocks
+  (1,196 cycles).
+- ``pna_csr`` writes every counter to zero, one address per cycle in each memory (NumQueues x 8 cycles,
+  2,048 at full size).
+
+``pna_csr`` raises ``init_done`` once its own walk has finished and the other two report idle. Until then
+``pna_parse`` holds ``s_axis_tready_o`` low, ``pna_emit`` grants nothing, and ``pna_tblmgr`` takes no
+command. The group table reads as empty for every entry never written, because its valid flags are flops.
+
+Memories
+--------
+
+The table lists every memory wrapper instance of the full build (256 queues, 4,096 pool lines, fan-in 64),
+as elaborated from the RTL. In the ASAP7 build the wrappers tile every array above 4,096 bits onto the
+platform's single-port (fakeram7) or 1R1W (fakeregfile) macros, and arrays of 4,096 bits or less are built
+from flops.
+
+.. list-table:: Memories at full size
+   :header-rows: 1
+   :widths: 14 30 10 26 20
+
+   * - Unit
+     - Memory
+     - Kind
+     - Organization (words x bits)
+     - Bits
+   * - ``pna_parse``
+     - ingress FIFO (beat, length, last, length error)
+     - 1R1W
+     - 64 x 520
+     - 33,280
+   * - ``pna_sid_lpm``
+     - root table, one half per version
+     - SP
+     - 1,024 x 16
+     - 16,384
+   * - ``pna_sid_lpm``
+     - node banks, one per level and one for the internal words of level 11
+     - SP
+     - 12 banks of 32, 32, 32, 32, 128, 704, 448, 704, 256, 128, 64, 32 words x 94
+     - 243,648
+   * - ``pna_sid_lpm``
+     - leaf banks
+     - SP
+     - 2 x 2,880 x 64
+     - 368,640
+   * - ``pna_sid_lpm``
+     - release journal and deferred release list
+     - SP
+     - 64 x 22, 256 x 20
+     - 6,528
+   * - ``pna_ctx``
+     - queue descriptors
+     - SP
+     - 256 x 194
+     - 49,664
+   * - ``pna_ctx``
+     - producer contexts (expected seq, slot pointer)
+     - SP
+     - 4,096 x 24
+     - 98,304
+   * - ``pna_ctx``
+     - slot counts, indexed by the slot's first line / 4
+     - SP
+     - 1,024 x 6
+     - 6,144
+   * - ``pna_accum``
+     - slot pool, interleaved by line bit 0
+     - SP
+     - 2 x 2,048 x 512
+     - 2,097,152
+   * - ``pna_accum``
+     - guard memory (32 carry counts of 7 bits)
+     - SP
+     - 2 x 512 x 224
+     - 229,376
+   * - ``pna_credit``
+     - queue configuration (epoch, fanin, return SID base)
+     - SP
+     - 256 x 34
+     - 8,704
+   * - ``pna_repl``
+     - replica buffer, interleaved by line bit 0
+     - SP
+     - 2 x 256 x 512
+     - 262,144
+   * - ``pna_repl``
+     - child SIDs (also the credit return SIDs)
+     - SP
+     - 2,048 x 128
+     - 262,144
+   * - ``pna_repl``
+     - group table, two entries per group, held twice (decision port and live port)
+     - 1R1W, SP
+     - 2 x 512 x 18
+     - 18,432
+   * - ``pna_emit``
+     - queue descriptors, next slot to send
+     - 1R1W
+     - 256 x 35, 256 x 8
+     - 11,008
+   * - ``pna_emit``
+     - emit buffer (header line 0 is in flops)
+     - 1R1W
+     - 34 x 512
+     - 17,408
+   * - ``pna_csr``
+     - command FIFO
+     - 1R1W
+     - 512 x 32
+     - 16,384
+   * - ``pna_csr``
+     - global counters, ingress and egress counters per queue
+     - 1R1W
+     - 18 x 48, 2,048 x 48, 1,024 x 48
+     - 148,320
+
+Together these hold 3,893,664 bits, of which the slot pool is 54 %. The larger flop structures are:
+
+- The parse queues (frame queue 32 x 32, decision queue 32 x 81, verdict queue 34 x 1).
+- The ``pna_ctx`` record, header and SID-result queues of 12 entries and its 12-entry forwarding history.
+- Per-queue state in ``pna_ctx`` (3 x 256), ``pna_emit`` (13 x 256), ``pna_credit`` (256 x 42 and
+  256 x 17) and ``pna_repl`` (5 x 256).
+- The ``pna_repl`` record FIFO (32 x 35) and the result FIFO of ``pna_csr`` (32 x 92).
+- The datapath registers of ``pna_accum`` (about 6,500 flop bits for the whole unit).
+
+Hazards
+-------
+
+Forwarding
+~~~~~~~~~~
+
+- **Producer context.** The context read at the lookup is speculative. Every write-back also enters a
+  12-entry history (address, qid, seq, slot, line, guard), and at the decision the youngest entry for the
+  record's context wins over the SRAM word. Twelve entries cover every write between a read and its
+  decision, and an assertion checks that no more than 12 lookups are in flight. A write-back that meets a
+  speculative read is held one cycle. Lookups come at most every other cycle, so it always goes next.
+- **Slot count.** It is never read speculatively. It is read at F with the resolved pointer and written at
+  F+1, and the next decision fires at F+2 or later, so it always reads the new value. Two contributions in a
+  row from one producer reach consecutive slots through the context history (design review, finding 1).
+- **Pool lines.** Two beats that read the same line are at least three cycles apart, because every
+  contribution has at least two header beats (asserted). At distance three the older write meets the
+  younger read in the same cycle, so the write is deferred and S2 takes the deferred value. At four and more
+  the older write is in the RAM or still in the deferred register. The only value newer than the RAM word at
+  S2 is therefore the deferred write, and the forward is one address compare and a 2:1 mux per bank. An
+  exhaustive search over every beat stream that ``pna_parse`` can produce showed that at most one write waits
+  per bank. The assertion ``one_deferred_write`` checks this bound in every simulation. The search itself is
+  not part of the repository.
+- **Read-back.** A read-back is accepted only in a free bank cycle. The RAM word is then the newest except
+  for a beat in S4 during the read cycle, which is forwarded. ``pna_emit`` reads a slot only after its
+  completion.
+- **Emit buffer.** A line written in the cycle it is read is taken from a bypass register. A next-slot write
+  is forwarded to a claim in the same cycle.
+- **Counters.** Each counter memory has one read-modify-write pipeline that takes the value from the add
+  stage, the write stage or the previous write when the address matches. Back-to-back updates of one counter
+  are therefore exact.
+
+Drain, close and replay
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``queue_close`` and ``queue_replay`` set the queue's draining flag at once, and ``q_active`` falls in the
+next cycle. Three cycles later, once the decisions that sampled the old flags are counted, ``pna_ctx`` takes
+the number of decided contributions still in the accumulator and counts it down with the accumulator's done
+events. The drain ends when that number is zero and no aggregate of the queue is on the output. Then the
+queue event goes to ``pna_emit`` and ``pna_credit``, the descriptor is rewritten, the forwarding entries of
+the queue are invalidated, and the producer contexts and slot counts are cleared by two walks (fanin and
+slots cycles, in parallel).
+
+We keep one count of decided contributions instead of one per queue. This is exact because the accumulator
+is an in-order pipeline fed in FIFO order, so done events arrive in decision order. A drain may also wait
+for other queues' contributions decided before it, which leave in bounded time.
+
+After the last state write of an open or a replay, the queue stays closed until every lookup counted up to
+that write has been decided, and only then is the result posted. A contribution whose reads started before
+the write is therefore dropped as inactive and never combined with the new epoch (second review, case 3).
+
+A slot free of the old epoch must not reach ``pna_credit`` after the queue event, or the new epoch would
+start with one grant too many. ``pna_emit`` issues no slot free for a queue once it sees ``q_active`` low
+(it drops the staged or read-back aggregate instead), and ``pna_credit`` discards a slot free that arrives in
+the same cycle as the queue event. The pipeline model shows that the two can coincide but never cross with
+slot free two cycles behind the buffer, and that three cycles would cross
+(`Protocol models <models.rst>`__, Findings).
+
+Versions
+~~~~~~~~
+
+Every lookup carries a one-bit version tag, stamped by ``pna_parse`` from ``live_ver`` at issue. A commit
+pulses for one cycle, and ``live_ver`` toggles and the version number increments in the next. The SID root
+half and the group entries switch with it. ``pna_tblmgr`` keeps a 16-bit in-flight count per tag (+1 per
+issue, -1 per retire from ``pna_parse`` and from ``pna_repl``, all three possibly in one cycle). After the
+flip it waits two cycles for a lookup stamped before the flip, then until the old count is zero, then has
+``pna_sid_lpm`` release the replaced blocks, and posts the result.
+
+A frame retires when its last beat leaves the FIFO, or, for a Replicate frame, when the last beat of its
+last replica is handed to the emitter, when it is discarded at ``tlast``, or when its empty group frees it.
+
+The group table keeps two entries per group and per-group flags (live selector, pending, switched by the
+last commit, live valid, old valid). A read with the live tag, or of a group that the last commit did not
+switch, sees the live entry. Otherwise it sees the entry that was live before the commit. A Replicate
+frame keeps the entry it read until its last copy (second review, case 5).
+
+A local aggregate reads the live group entry when it enters the buffer and is not counted per version. The
+interface specification therefore forbids rewriting the children of a group that an open queue names as
+``local_gid``.
+
+Staging at release
+~~~~~~~~~~~~~~~~~~
+
+The emitter is reserved, and the parent credit taken, only when the completing contribution leaves the FIFO
+head for the accumulator, not at its decision. A reservation made at the decision could wait for data
+behind a pass-through frame that cannot leave because the emitter is reserved (second review, case 1).
+
+A completing slot is staged only if it is the queue's next slot to send. Slots complete and are sent in
+order, and a slot cannot be released again before it is sent, so this equality replaces a count of
+released but unsent slots (second review, case 2). The released-complete and ready counts can still reach
+slots + 1, because a slot is freed as soon as its aggregate is in the emit buffer and can complete again
+while that aggregate waits for the output.
+
+A staged or read-back aggregate that has not started is dropped when its queue becomes inactive or gets a
+queue event, and the slot stays complete and unsent until the replay or close. Its parent credit stays used,
+which the replay restores by setting the count back to up_credits (design review, finding 7). A completion
+with a failed length check sets a per-queue failed flag at once. Nothing of the queue is then staged or
+picked until the next queue event, even before the latch reaches ``q_active``.
+
+Cut-through
+~~~~~~~~~~~
+
+A staged aggregate may start before the completing contribution's tail has passed its length check, but not
+before the verdict. Beats issued before the verdict can reach the accumulator with gaps, and only beats
+issued from the verdict on are back to back. The emitter therefore starts only when the verdict is at least
+five cycles old (the maximum forwarding latency less one) or every line is already in. When the verdict
+comes with the release, which is the normal case, this costs nothing. Verdicts are tied to releases by
+6-bit release numbers, with at most 31 pending (asserted).
+
+A contribution longer than stated ends in beats that are not written, so none of its forwarded lines is
+marked last. Its completion reports a length error, and the emitter drops the aggregate on the completion
+instead of waiting for a last line.
+
+Other cases
+~~~~~~~~~~~
+
+- **Over-long frames.** ``pna_parse`` marks every beat past the stated length as not to be written, and the
+  accumulator and the replica writer never write such beats. An over-long frame cannot reach a
+  neighbour's lines (design review, finding 9).
+- **Slot refilled while its aggregate leaves.** The slot free can come before the last beat leaves, and a
+  fan-in 1 queue can complete the same slot again. Forwarded lines match the staged aggregate only until its
+  last line is in. The refill's first arrival writes a line that the previous contribution wrote three
+  cycles earlier, and the deferred-write register keeps the two writes in order.
+- **Replica space.** A Replicate frame waiting at its first beat takes its lines out of the space offered to
+  local aggregates before it may start. A reservation and a frame never take the same lines, and there is
+  no combinational path from the reservation to ``rpl_ready``. This costs one idle input cycle between
+  back-to-back Replicate frames.
+- **Credit cancel.** A queue event stops the job in service and marks the queue's entries in the packet ring
+  dead. A packet already presented to the emitter is still sent, because the interface holds valid until
+  ready. It carries the old epoch, and the producer discards it.
+- **Parent credits.** A take and an add of one queue in one cycle apply the take first, then the saturating
+  add.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 34 24
+
+   * - Budget
+     - Target
+     - Design
+     - Source of the figure
+   * - clock
+     - 600 MHz (1,667 ps), ASAP7 slow corner
+     - not signed off
+     - estimates below
+   * - input and output
+     - one beat per cycle each
+     - one beat per cycle, the accumulator never stalls
+     - RTL, ``pna_parse`` intake test
+   * - lookup cadence
+     - one per two cycles
+     - one per two cycles
+     - asserted in ``pna_parse`` and ``pna_sid_lpm``
+   * - header report
+     - 3 cycles after the header's last beat
+     - 2 cycles
+     - measured in the ``pna_parse`` testbench
+   * - SID result
+     - 15 cycles after the lookup
+     - exactly 15 cycles
+     - assertion ``result_latency``, and checked on every lookup in the ``pna_sid_lpm`` testbench
+   * - decision
+     - 18 cycles after beat 0 (17 after the lookup)
+     - 17 cycles after the lookup at worst
+     - checked on every decision in the ``pna_ctx`` testbench
+   * - decision to first accumulator beat
+     - 1 cycle
+     - 1 cycle
+     - measured in the ``pna_parse`` testbench
+   * - final line forwarded
+     - 6 cycles after the accumulator beat
+     - exactly 4 cycles
+     - assertion ``fwd_latency``, and checked on every line in the ``pna_accum`` testbench
+   * - release to first aggregate beat
+     - 6 cycles (reviewed plan)
+     - 7 cycles for H = 94 and 8 for H of 134 or more at a 4-cycle forwarding latency, 9 and 10 at 6
+       cycles (header beats plus forwarding latency plus one)
+     - measured in the ``pna_emit`` testbench
+   * - completion
+     - 24 cycles from the last beat of the completing contribution to the first aggregate beat
+     - 24 cycles at 64 bytes, 17 at 512 bytes
+     - top-level ``latency`` test
+   * - intake
+     - 99 % of offered beats over 200,000 cycles
+     - 100.00 % (200,000 of 200,000), with 25 of the 64 queues signed saturating
+     - top-level ``intake`` test
+   * - SID storage
+     - 160 bits per prefix on the benchmark
+     - 155.1 bits per prefix (635,200 bits for 4,096 prefixes), copy-on-write reserve and release lists
+       included, of which 102.6 bits per prefix are in use at the end
+     - ``pna_sid_lpm`` ``storage`` test
+   * - hitless update
+     - 64-command batch, no misroute, at most 2 % of lookup slots lost
+     - no misroute, 0.00 % of input cycles stalled during a batch window of 33,960 cycles. Updates use
+       only bank cycles that lookups leave free.
+     - top-level ``hitless`` test
+   * - pool bank use
+     - about 15.4 of 20 bank accesses per 10 cycles at 512 bytes and fan-in 8 (reviewed plan), with no
+       input stall
+     - a payload stream uses each bank once per cycle, and read-backs take the free cycles. At 512 bytes,
+       fan-in 8 and full rate they were served in about 40 % of cycles, with a longest wait of 106 cycles.
+     - ``pna_accum`` ``stream`` test
+
+The completion path of a three-beat contribution (64 bytes of payload, H = 94) adds up as follows. Beat 0 is
+accepted at cycle 0 and the last beat at cycle 2. The decision leaves at cycle 18 and the first accumulator
+beat at 19. Data line 0 is the third accumulator beat (cycle 21) and is forwarded four cycles later (25),
+and the first aggregate beat is on ``m_axis`` one cycle after that (26), which is 24 cycles after the last
+beat. The path meets the target with no cycle to spare, and any added stage between beat 0 and the first
+output beat breaks it. At 512 bytes the last beat arrives later, and the same path gives 17 cycles.
+
+To gain that cycle, ``pna_accum`` drives the forwarded line straight from its write stage instead of from a
+register. The path from the ALU's select stage through the forward into the emit buffer's write port is
+therefore one of the paths to watch at synthesis.
+
+Timing at 600 MHz has not been signed off, and no layout has been run. Per-unit synthesis onto the ASAP7
+cells and macros is being brought up, and none of its results is final yet. What we have are estimates
+made unit by unit:
+
+- ``pna_accum``: the lane ALU alone, mapped with Yosys and ABC and repaired in OpenROAD with wire-load
+  models, leaves 25 ps in the operate stage and 8 ps in the select stage, with 300 ps reserved after it for
+  the write mux and the SRAM setup.
+- ``pna_parse``: each sub-module closes at 1,667 ps after global placement, repair_design and
+  repair_timing, without clock tree synthesis and with inputs arriving at 300 ps.
+- ``pna_credit``: the first version came to about 4.5 ns on the parent-credit path after global placement
+  and repair_design. The pipelined RTL described above has not been timed yet.
+- ``pna_sid_lpm``: each trie level is one 32-bit masked popcount and an OR after the RAM output, at most 32
+  two-input gate levels per lookup stage. The update engine has paths of up to about 47 gate levels.
+- ``pna_emit``: the longest combinational path runs from the forwarded-line valid through the presence
+  match, the packer start and the arbiter grant to the output register and the lower classes' readies.
+- ``pna_ctx``, ``pna_repl``, ``pna_tblmgr`` and ``pna_csr`` have no estimate.
+
+Area and power have not been measured.
+
+Differences from the reviewed plan
+----------------------------------
+
+The plan that went through the design review was changed in these places, each for the reason given.
+
+- **The ingress FIFO holds raw beats.** The plan wrote the payload realigned into the FIFO. We keep every
+  beat raw (data, length, last, length error) and realign only the accumulator stream at release with one
+  eight-way shifter over two beats. Pass-through and Replicate frames then leave exactly as they came, and
+  the FIFO needs no second format.
+- **Staging at release.** The emitter is reserved and the parent credit taken when the completing
+  contribution leaves the FIFO, not at its decision (second review, case 1). Staging also requires the
+  released slot to be the queue's next slot to send (second review, case 2).
+- **Cut-through start rule.** Besides the good verdict and the lines of the first two output beats, a header
+  of two full beats also waits for data line 0, and the verdict must be five cycles old unless every line
+  is in.
+- **Return SIDs from a per-queue base.** The plan copied a return-SID index into every producer context at
+  open. Producer p of a queue uses child table entry ret_base + p, so the context word is 24 bits (expected
+  seq and slot pointer) instead of 35, and open needs no copy.
+- **Slot counts of 6 bits.** A complete slot writes its count back to 0. A stored count therefore stays
+  below fanin and fits log2(MaxFanin) bits.
+- **One in-flight count in pna_ctx.** The per-queue in-flight counts are replaced by one count of decided
+  contributions still in the accumulator, taken when a drain starts. This saves 256 x 7 flops and relies on
+  done events in decision order.
+- **Activation hold after open and replay.** The queue stays closed until every lookup issued before its
+  last state write has been decided, and the result waits for it (second review, case 3).
+- **Versioned groups.** Group entries are held per version and switched at commit, and a Replicate frame
+  keeps its group until its last copy (second review, case 5). The group table is held twice, because the
+  decision's group read carries no valid and is served every cycle. A read valid from ``pna_ctx`` would let
+  one single-port table serve both ports and save about 9 kbit.
+- **Replicate length limit.** A Replicate frame that states more than the replica buffer holds is dropped
+  as a length mismatch, and one whose received length differs is discarded before any copy (second review,
+  case 4).
+- **Slot free after the start.** ``pna_emit`` frees a slot at the later of its last line in the buffer and
+  the aggregate's start, so a dropped aggregate never frees its slot and never grants credits.
+- **AggDropped on a late length error.** A staged aggregate dropped because its completing contribution
+  failed the length check at ``tlast`` is counted in AggDropped too.
+- **Emit buffer.** 34 lines in a 1R1W memory and header line 0 in flops, together the 35 lines of the
+  largest aggregate. Read-back fetches all three header lines, and an unused third one is ignored.
+- **Counters.** Three counter memories instead of two. Global counters are collected in 8-bit pending
+  counts per id and folded into their memory round robin. The per-queue counters are split into an ingress
+  memory (8 ids) and an egress memory (4 ids), with a four-entry event FIFO per source.
+
+Not yet done
+------------
+
+- The ACL unit, with its source trie, range tables and rule-live mask. ``acl_add`` and ``acl_del`` return
+  UNSUPPORTED.
+- Timing closure at 600 MHz, the full-size synthesis of ``pna_top``, layout and the gate-level check from X.

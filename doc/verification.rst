@@ -1,0 +1,884 @@
+Verification
+============
+
+Every test runs in a self-checking SystemVerilog testbench in Verilator 5.052 with assertions enabled.
+Expected values come from reference models written from the interface specification, never from the RTL,
+and each run prints a final line ``PASS <test>`` or ``FAIL <test>: <reason>`` and stops with ``$fatal`` on
+failure. Every run has a cycle watchdog that fails it. Simulations start from a random initial state
+(``--x-assign unique``, ``--x-initial unique`` and ``+verilator+rand+reset+2``), so nothing can rely on
+initial values, and every random test runs on a fixed seed named in its test list.
+
+We verify at two levels. Every unit has its own testbench, with models of its neighbours at the ports,
+written alongside the unit. The top-level suite drives ``pna_top`` through its four ports against one
+transaction-level model of the whole engine. That model and its tests were written from the interface
+specification and the port list of ``pna_top`` alone, without the RTL bodies. The credit and replay
+protocol is also model-checked in rumur.
+
+Running the checks
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Command
+     - What it runs
+     - Where
+   * - ``make lint``
+     - ``verilator --lint-only -Wall`` and ``slang`` on ``pna_top`` at the small, medium and full builds
+     - CI
+   * - ``make elab``
+     - Yosys reads the whole design at each build and fails on a latch, a combinational loop, a multiply
+       driven net or an undriven connection
+     - CI
+   * - ``make test-units``
+     - ``make unit`` for every testbench in ``dv/unit``
+     - CI
+   * - ``make unit UNIT=<unit>``
+     - builds ``tb_<unit>`` from the unit's file list and runs every line of ``dv/unit/<unit>/tests.txt``.
+       A line passes only with exit status 0 and a ``PASS`` line.
+     - by hand
+   * - ``make test-top``
+     - ``dv/scripts/run_top.sh``, which builds the top-level testbench at each build named in
+       ``dv/top/tests.txt``, runs the lines, and runs the pcap checker on lines with a stimulus file
+     - CI
+   * - ``make test``
+     - ``test-units`` and ``test-top``
+     - by hand
+   * - ``make mutants``
+     - every row of the planted-fault table against its unit's tests
+     - CI
+   * - ``make model``
+     - both protocol models, each with a five-minute limit
+     - outside CI
+
+``make ci`` runs ``lint`` and ``elab``, the unit testbenches in parallel, the top-level suite and the
+planted faults. ``BUILD`` names the output folder (default ``build``) and ``JOBS`` the Verilator build
+threads (default 2). The CI entry point installs rumur, tshark and Scapy first.
+
+A top-level test that is listed in ``dv/top/known_failures.txt`` (name, build and reason) is still run and
+reported, but its failure does not fail the suite. A known failure that passes is reported too, and its
+entry can then be removed.
+
+Unit testbenches
+----------------
+
+Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
+knobs. In the last run of all unit test lists every line passed (90 lines). The ``burst`` line of
+``pna_credit`` was added after that run and passes too.
+
+pna_parse
+~~~~~~~~~
+
+The model (``parse_tb_pkg``) works on bytes. It classifies each frame, applies the header checks of the
+specification, computes the stated length and extracts the payload from byte H. Every test checks all
+ports: lookup fields and timing (one cycle after beat 0), lookup spacing, header report fields and its
+three-cycle deadline, accumulator beats byte for byte with line, guard, write enable and index,
+completion announcements before or with the first accumulator beat, length verdicts in order, pass-through
+and replica frames byte for byte, the credit record, retire versions, length-error events and FramesIn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - malformed
+     - each malformed condition alone (Last Entry above 7 paired, because it cannot fail alone), frames that
+       end in beat 1 or 2 before H or exactly at H, the DA against every SL 0 to 7 with a one-byte
+       difference in each of its 16 bytes
+     - byte model
+   * - length
+     - accumulator, credit and replicate frames 1, 63, 64 and 100 bytes longer and 1, 63, 64 and 200 bytes
+       shorter than stated, a 20-line tail, a stated length over 65,535. Every beat past the stated length
+       is not written (design review, finding 9)
+     - byte model
+   * - passthru, passthru_full
+     - SRH frames of 1 to 64 bytes and non-SRH frames of 1 to 400 bytes (EtherType, version, next header,
+       routing type). The second line at full rate with the output always ready
+     - byte model
+   * - hdrbeats
+     - headers of one beat (H = 62), two and three beats with TLVs, every Hdr Ext Len
+     - byte model
+   * - realign
+     - every H from 78 to 190 with 1, 2, 3, 7 and 32 payload lines
+     - byte model
+   * - credit
+     - credit records at every H, including records that straddle two beats, and the 94-byte credit packet
+     - byte model
+   * - steer, steer_b, steer_full, steer_slow_out
+     - 1,500 random frames, random steers and decision delays of 1 to 17 cycles, input gaps, random
+       readiness (full rate, and 10 % ready), version toggling
+     - byte model, decisions from the testbench
+   * - backpressure
+     - pass-through blocked until the FIFO fills and ``tready`` falls, replica output blocked, both at 30 %
+       ready. Nothing lost or reordered, contributions wait in order behind a blocked frame (second
+       review, case 1)
+     - byte model
+   * - spacing
+     - 200 two- and three-beat looked-up frames back to back at full rate
+     - lookup spacing rule
+   * - reset
+     - six resets in mid-frame. The first beat is presented before initialization ends and accepted in
+       the first ready cycle
+     - byte model
+   * - slowdec
+     - decision delays of 20 to 60 cycles, beyond the budget, at full input rate
+     - byte model
+   * - intake
+     - 512-byte contributions at full rate with decisions at the limit, and no backpressure allowed
+     - no stall allowed
+
+pna_sid_lpm
+~~~~~~~~~~~
+
+The reference (``sid_lpm_ref``) keeps a plain list of prefixes per version and finds the longest match by
+trying every length from the longest down. Lookups go out every other cycle while enabled, and each result
+is checked against the version that was live at its issue and against the 15-cycle limit. Command statuses
+are checked against the reference. After every reclaim a conservation check walks the live trie in copies
+of the banks and follows every free list. Every block must be either reachable or free, never both, used
+plus free words must equal the depth of every bank, the allocator's counters must match the lists, the
+pending root table must equal the live one, and the prefix count must match the reference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - basic
+     - duplicate and absent prefixes, a root bucket of two, a new node, an internal prefix, a deep chain,
+       deletes, commits
+     - reference
+   * - random
+     - 1,500 random inserts, deletes and commits around clustered prefixes of /16 to /64, up to 300
+       prefixes, then every prefix deleted and no block left behind
+     - reference, conservation check
+   * - dense
+     - the same with at most 60 prefixes, so that deletes and collapses back into buckets dominate
+     - reference, conservation check
+   * - commit_mid
+     - a lookup issued 0 to 16 cycles before a commit that changes the deep prefixes sees the old version at
+       every level
+     - reference per version
+   * - storage
+     - the storage benchmark (4,096 prefixes of /40 to /64 under 256 random /40 locators in one /24 block,
+       committed in batches of 64), the 4,097th refused as full. Prints bits per prefix over every bank,
+       reserve and release list, and fails above 160 or on any refused insert
+     - reference, 160-bit limit
+   * - exhaust
+     - prefixes over the whole key space run the small upper banks out of blocks, and one long batch of
+       deletes fills the deferred list. A refused command changes nothing, and everything is deleted at the
+       end
+     - reference, conservation check
+   * - reset
+     - reset in the middle of an update and of lookups, then a command and a lookup in the first cycle after
+       the walk
+     - reference
+   * - short
+     - a second trie instance with the parameters the ACL source trie will use (prefixes from /0, nine data
+       bits, 512 prefixes), 1,200 random commands with commits and lookups at full cadence
+     - reference per version
+
+pna_ctx
+~~~~~~~
+
+The model (``tb_ctx_pkg::ctx_model``) is written from the checks, reduction, credit and queue-command rules
+of the specification, with one arrival count per queue and slot and no forwarding or pipeline. Every
+decision is checked for its fields and for a latency of at most 17 cycles after the lookup (or after a
+late input).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - checks
+     - every REDUCE, CREDIT and REPLICATE check alone and in adjacent pairs (the first wins), LOCATOR and
+       no-match frames, latch and latch event per latching class, the late length latch, a replay after each
+       latch, the statistics event of every decision
+     - model
+   * - b2b
+     - one producer at full lookup rate ahead of the others, fan-in 1, 2 and 3, 2 to 8 slots, SID latency of
+       15 and 4 cycles. At least 20 back-to-back forwards required (design review, finding 1)
+     - model
+   * - queue_cmds
+     - first open after reset (fan-in 64, 256 slots), QUEUE_BUSY and QUEUE_CLOSED, a close held by the
+       accumulator and by the queue's own aggregate but not another queue's, inactive during the drain,
+       reopen with another shape, replay with contributions in flight, reuse of a closed queue's resources
+       (design review, finding 8)
+     - model
+   * - replay_race
+     - contributions of the old and new epoch whose reads started before the last write of a replay or a
+       first open are dropped, and the result waits for them, with held SID results and with full-rate
+       lookups right after the queue event (second review, case 3)
+     - model
+   * - random, random_seed7, random_seed8
+     - 24 queues of random shape, 6 rounds of 3,000 packets with noise of every class, latching errors, and
+       replay, close and reopen between rounds. ``q_active`` and the latch event checked at every quiet
+       point
+     - model
+   * - reset
+     - asynchronous reset during traffic and during a held drain. Outputs quiet in reset. A queue_open in
+       the first cycle after reset waits for the initialization walk. Queues are closed after reset
+     - model
+
+pna_accum
+~~~~~~~~~
+
+The model (``tb_accum_pkg``) reads lanes byte by byte from the stream, keeps exact sums as 64-bit integers
+and clamps only at completion, so it does not share the carry-count scheme of the RTL. Every test checks the
+forwarded lines (data, index, last, queue, slot) and their latency of exactly 4 cycles, the completion and
+done events, read-back data and its 2-cycle response. The bank assertions (one access per bank per cycle,
+no lost write, read spacing, at most one deferred write) run in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - order, order_gaps
+     - all 28 op, type and saturation combinations at fan-in 64, three slots per queue each taking the same
+       64 contributions in its own random order. Lanes all at the maximum, all at the minimum, extremes that
+       cross the range mid-sum, and random. Read-back of every final line (design review, findings 5 and
+       6). The second line adds 15 % idle cycles
+     - model, identical results in every order
+   * - same_line
+     - every combination with 1, 2 and 3 data lines and no gaps, so a line is read 3, 4 and 5 cycles after
+       its last write. Fan-in 1 and 2 slots refilled at once. Read-back while the completing beat is in the
+       operate stage. Pool, guard and read-back forwards must occur
+     - model
+   * - stream
+     - 16 queues at 512 bytes and fan-in 8, signed and unsigned saturating among them, full-rate beats, a
+       read-back requested every cycle and served within 400 cycles
+     - model, service bound
+   * - overlong
+     - over-long contributions into the last slot of a signed saturating queue whose neighbour holds a
+       complete slot and a half-filled one. The neighbour reads back unchanged and completes correctly. A
+       short completing contribution reports a length error (design review, finding 9)
+     - model
+   * - random, random_gaps
+     - 12 random queues (fan-in 1 to 64, 1 to 32 lines), random gaps, short, long and wrongly stated
+       lengths, refills with and without read-back
+     - model
+   * - reset
+     - reset for 5 cycles in random traffic with beats and read-backs offered during it (none taken), then a
+       beat and a read-back in the first cycle after it
+     - model
+
+pna_emit
+~~~~~~~~
+
+The testbench models ``pna_ctx``, ``pna_accum``, ``pna_credit`` and ``pna_repl`` at the ports. A completing
+contribution is planned as timed events (release, length verdict, forwarded lines, completion), with
+accumulator beats every cycle once the verdict is in and every other cycle before it. Expected frames come
+from ``emit_tb_pkg``: the aggregate as the specification defines it (SL minus one, DA set to Segment List[SL
+- 1], the result as payload) and the credit packet from the job and the registers. The scoreboard checks
+every frame, the order within each class, the priority at frame boundaries, the absence of gaps in
+generated frames, one statistics event per frame, one slot free per aggregate that left, and that every
+parent credit taken was used by an aggregate that left or was dropped before it started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - pack_cut
+     - every legal header length (94 to 190 bytes) with 1 to 32 data lines, cut through. Every SL with the
+       longest segment list
+     - frame builder
+   * - pack_readback
+     - the same frames read back from the pool, the parent credits arriving after the slots completed
+     - frame builder
+   * - mix_a, mix_b, mix_c
+     - five queues (sink, up, local, 1 to 32 lines) with pass-through, replica and credit traffic, random
+       readiness of the output, read-back, replica buffer and verdicts
+     - frame builder, scoreboard
+   * - priority
+     - with every class waiting, frames start in the order credit, aggregate, replica, pass-through. Then
+       interleaved classes at 40 % output ready
+     - fixed order
+   * - backpressure
+     - 30 % and 5 % output ready with long aggregates in flight. A stall inside an aggregate must occur
+     - frame builder
+   * - slot_order
+     - slot s waits for a parent credit, slot s + 1 is released 0 to 15 cycles after the credit and must not
+       overtake it. Back-to-back releases of one queue (second review, case 2)
+     - slot order
+   * - pass_deadlock
+     - an aggregate released while a slow pass-through frame holds the output, and a slow pass-through frame
+       starting while the aggregate fills (second review, case 1)
+     - frame builder
+   * - latch_staged, close_staged
+     - a staged aggregate behind a long credit burst is dropped when its queue latches or closes, counted
+       once in AggDropped, other queues go on, and the queue emits again after replay or reopen (design
+       review, finding 7)
+     - frame builder, counters
+   * - zero_credit
+     - every slot of a queue complete with no parent credit while another queue emits. Each credit then
+       releases exactly one aggregate, in slot order
+     - slot order
+   * - refill
+     - a slot refilled as soon as it is freed while its previous aggregate leaves at 10 % output ready
+     - frame builder
+   * - latency, latency_slow
+     - first aggregate beat one cycle after the last line it needs. Prints release-to-first-beat cycles for
+       forwarding latencies of 4 and 6 cycles. Late verdicts hold the start
+     - timing rule
+   * - local
+     - local aggregates into the replica buffer, including a nearly full buffer that holds them
+     - frame builder
+   * - len_error
+     - a completing contribution failing its length check at ``tlast``, cut through and waiting in the pool.
+       Its slot never leaves, replay follows
+     - frame builder
+   * - reset_mid
+     - reset in random traffic with a frame on the output. A pass-through beat offered in the first cycle
+       after reset waits for the end of initialization
+     - frame builder
+
+pna_credit
+~~~~~~~~~~
+
+The model (``credit_model_pkg``) is written from the grant, parent-credit and intake rules of the
+specification: G and pending per queue, one packet per producer per batch in producer order, parent
+credits with saturation, the record checks, and queue events that initialize, clear and cancel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - grants
+     - grants coalesced into batches for every producer (fan-in 1 to 64, batch 1 to slots / 2), stalls of
+       the child table and of the packet output, queue 255
+     - model
+   * - g_readback
+     - G read back for all 256 queues under bursts of slot frees
+     - model
+   * - parent
+     - takes and adds with saturation, three takes in consecutive cycles, takes on different queues in
+       consecutive cycles, ``pcred_avail`` exact in every cycle, counts of 0, 65,535 and above, bad records
+     - model
+   * - stall
+     - jobs of 64 queues behind a packet output held low for 5,000 cycles. Nothing lost, order kept per queue
+     - model
+   * - replay
+     - replay and close in the middle of a job at random times (60 rounds), a slot free in the queue-event
+       cycle, the presented packet still sent, the new epoch afterwards
+     - model
+   * - intake
+     - each record check alone, a closed queue, a length error, a replay between record and check,
+       back-to-back records
+     - model
+   * - random
+     - everything mixed with random open, replay and close
+     - model
+   * - burst
+     - back-to-back frees of one queue (batch 1 to 4, fan-in 1 and 2) and records of one queue every other
+       cycle under takes in every cycle, which exercises every forwarding path of the G, pending and
+       parent-credit pipelines
+     - model
+
+pna_repl
+~~~~~~~~
+
+The model (``tb_repl_pkg``) holds the group table per version as the specification states it (a pending
+version written by group_set, made live by commit, the previous version kept for frames looked up before the
+commit) and computes every copy of a frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - copies
+     - copies and DA rewrite for frames of 65 bytes to 40 lines, 64 children, empty groups
+     - model
+   * - wrap
+     - the ring wrapping more than three times, frames of the whole buffer
+     - model
+   * - full
+     - exact backpressure with and without a reservation, the largest frame waiting for an empty buffer
+     - model, space rule
+   * - lagg
+     - local aggregates into reserved space interleaved with ingress frames, partial and whole cancels
+       (design review, finding 3)
+     - model
+   * - version
+     - a group rewritten and committed while a frame is part way through its copies. Later frames use the new
+       entry, the old entry stays readable until its frames leave (second review, case 5)
+     - model per version
+   * - len_err
+     - a failing frame is discarded before any copy and its space released, including beats past the
+       allocation (second review, case 4)
+     - model
+   * - child_rd
+     - return SID reads every cycle under copy traffic and child writes. Values, the 2-cycle response, no
+       starvation
+     - model
+   * - throughput
+     - the copy stream never idles while a written frame waits
+     - rate rule
+   * - random_a, random_b
+     - everything mixed on two seeds
+     - model
+   * - reset
+     - reset in mid-traffic, no frame continued after it, accesses in the first cycle after it
+     - model
+
+pna_tblmgr
+~~~~~~~~~~
+
+The testbench (medium build) models ``pna_sid_lpm``, ``pna_ctx``, ``pna_repl`` and ``pna_csr`` at the ports
+and packs every command twice, with its own encoder and through the C register header
+(``include/pna_regs.h``, called by DPI-C). The two must agree bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - decode
+     - every command with valid fields. The dispatched fields, child writes in order, group write, counter
+       read, and the result's opcode, tag, status and data
+     - command model, C header
+   * - reject
+     - unknown opcodes with 0 to 7 words, wrong lengths of every opcode, each queue_open check alone and at
+       its limit, SID length, host bits and ARG layouts, group limits, counter ids, UNSUPPORTED, and the unit
+       statuses. A rejected command sends nothing to any unit, and every status occurs
+     - command model
+   * - init
+     - commands written during a 400-cycle initialization are not taken before it ends (design review,
+       finding 12)
+     - command model
+   * - commit
+     - 36 commits at a 70 % lookup rate with long-lived frames. The flip one cycle after the pulse, version
+       counts, reclaim only after the old version drained, no SID command between commit and reclaim, an
+       issue and two retires on one version in one cycle
+     - version model
+   * - resfull
+     - a full result FIFO with slow software pops stops execution before a command starts
+     - command model
+   * - random_a, random_b
+     - 400 random commands each, including bad opcodes and lengths, commits and traffic
+     - command model
+
+pna_csr
+~~~~~~~
+
+Each test runs on a full build and a small build at once. An AXI4-Lite master checks every transfer
+against its expected outcome. ``IRQ_STATUS``, the command FIFO and every counter are followed by models fed
+from the events the testbench drives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - regs
+     - reset value of every register, every RW bit both ways, RO registers ignore writes, zero-strobe
+       writes, unmapped reads and writes, VERSION and COMMIT_BUSY
+     - register map
+   * - cmdfifo
+     - 512 words fill, CMD_SPACE and CMD_FULL, the 513th word gets SLVERR and CMD_OVERFLOW and is dropped,
+       order under a random consumer, one word per cycle out
+     - FIFO model
+   * - results
+     - RES_HDR fields and pop, RES_DATA0 and RES_DATA1, RES_COUNT, empty reads, a full FIFO, RESULT_VALID
+     - FIFO model
+   * - irq
+     - every source alone, write one to clear, a latch event in the cycle of the clearing write, ``irq_o``
+       in every cycle
+     - interrupt model
+   * - counters
+     - the clearing walk from random contents, event streams on all six sources at full rate, reads under
+       traffic within bounds, 1,500 cycles with every source active every cycle, exact reads of every
+       global and per-queue counter (design review, finding 13)
+     - counter model
+   * - init
+     - STATUS.INIT_BUSY, counter reads held during the walk, command words accepted and offered,
+       registers usable, INIT_DONE when the last unit finishes, init_done sticky
+     - register map
+   * - reset
+     - a write and a read presented during reset and in the first cycle after it, reset between clock edges
+       with a write waiting for its response. Outputs low in reset and every register and counter back to
+       its reset value
+     - register map
+
+Top-level suite
+---------------
+
+The top-level testbench (``dv/top``) puts ``pna_top`` between an AXI4-Stream driver with random gaps, an
+egress monitor with random backpressure, an AXI4-Lite master, producer models, a parent reducer model and
+the reference model. The build is chosen at compile time (``PNA_BUILD_SMALL``, ``PNA_BUILD_MEDIUM``, or the
+full build by default). Each line of ``dv/top/tests.txt`` names a test, a build, a seed and optional
+plusargs. ``run_top.sh`` runs every line with ``+pcap_out``, which writes every output frame to a capture
+file as well, and requires exit status 0 and ``PASS <test>``. The watchdog is ``+max_cycles`` (400,000
+cycles unless the line says otherwise).
+
+Commands are written as one line of text each (``queue_open qid=17 fanin=8 ...``) and encoded into
+descriptor words by the testbench. Producers send only with a credit they have learned from a credit
+packet, discard credit packets of another epoch, and can be limited, paused, restarted at a new epoch and
+given value patterns (random, extremes, all maximum, all minimum, small, ramp). The parent reducer returns
+one parent credit per aggregate after a random delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 48 22
+
+   * - Test
+     - Builds
+     - Checks
+     - Expected values
+   * - model_check
+     - small, medium
+     - the reference model alone on the Scapy stimulus, its expected output written to a capture and checked
+       by the Python checker
+     - Python recomputation
+   * - pcap_case
+     - small, medium
+     - the engine on the Scapy stimulus (reduce_mix, ops_mix). The output checked by the scoreboard, the
+       Python checker and tshark
+     - model, Python recomputation
+   * - smoke_pass
+     - small
+     - pass-through only (IPv4, short IPv6, SRv6 transit, non-SRH), input gaps, 70 % output ready
+     - model
+   * - regs
+     - small
+     - every register's reset value and access, zero strobes, unmapped addresses, the interrupt, every
+       rejection status, commit data, command FIFO overflow with one BAD_OPCODE result per accepted word
+     - model
+   * - reduce_basic
+     - small
+     - one queue at fan-in 2
+     - model
+   * - rand_mix
+     - small, medium, full
+     - random queues (fan-in, slots, bytes, op, type, saturation, sink or up, credit batch, epoch, value
+       pattern), random segment counts, SL and TLV padding, pass-through and Replicate background, gaps and
+       backpressure. Up to 128 queues at the full build
+     - model
+   * - backpressure
+     - small, medium
+     - 25 % output ready, 30 % input gaps, producer bursts
+     - model
+   * - ops_all
+     - medium, full
+     - every op and type with values at the lane limits in random order. At the full build fan-in 64 with all
+       lanes at the maximum or at the minimum (design review, finding 6)
+     - model
+   * - err_nonlatch
+     - small
+     - eight malformed variants, unmatched SID, stale epoch, inactive queue, pid above fanin, qid above
+       ``NumQueues``, eight faulty CREDIT frames, Replicate to an empty group and with SL above Last Entry,
+       all between good traffic
+     - model
+   * - err_latch
+     - small, medium
+     - in turn: sequence gap, no credit with G known exactly, length at the decision, late length error
+       longer and shorter, late length error on the completing contribution (slot never emitted).
+       IRQ_STATUS.LATCH, replay after each
+     - model
+   * - err_overlong
+     - small
+     - an over-long contribution into the last slot of a queue beside an active queue (design review,
+       finding 9)
+     - model
+   * - reset_mid
+     - small
+     - reset while frames are cut on both streams, a commit executes and register accesses are in flight.
+       Outputs low in reset. A frame, a command word and a STATUS read in the first cycle after reset.
+       INIT_BUSY, INIT_DONE, version back to 0. A second reset during the walk (design review, finding 12,
+       second review, case 6)
+     - model
+   * - latency
+     - full
+     - completion latency at 64 and 512 bytes with a parent credit held and the output idle. Prints
+       ``LATENCY``. Fails above 24 cycles
+     - 24-cycle target
+   * - intake
+     - full
+     - 512-byte contributions to 64 queues at fan-in 8 over 200,000 cycles, 25 of the queues signed
+       saturating (design review, finding 5). Prints ``INTAKE``. Fails below 99 %
+     - 99 % target, model
+   * - hitless
+     - full
+     - 300 random prefixes, then a 64-command batch (32 deletes, 31 adds, commit) under full-rate two-beat
+       lookups. One version per packet and the order of the flip. Prints ``HITLESS``. Fails on a misroute or
+       above 2 % lost input cycles
+     - model per version
+   * - table_full
+     - small
+     - the storage benchmark's prefixes plus the engine's own SIDs (4,096), TABLE_FULL on the next, then 600
+       lookups into nested prefixes of two behaviors
+     - model
+   * - root_local
+     - medium
+     - reduce then replicate at the root at full rate, 8 producers and 8 children. Prints ``ROOT``. Fails if
+       the input stalls with the output idle in more than 1 % of cycles (design review, finding 3)
+     - model
+   * - repl_two_level
+     - small
+     - Replicate frames, a 64-child group, and a replica fed back to a second Replicate SID (design review,
+       finding 2)
+     - model
+   * - latch_staged
+     - medium
+     - a sequence error latches a queue while its 2,048-byte aggregate is staged behind a credit burst. Other
+       queues keep emitting. Replay. AggDropped must be above zero (design review, finding 7)
+     - model
+   * - parent_zero
+     - small
+     - parent credits at zero with every slot full, the input keeps flowing, then credits arrive
+     - model
+   * - fanin1
+     - small
+     - fan-in 1 to a sink and to a parent
+     - model
+   * - replay_inflight
+     - medium
+     - a replay while a credit packet is on its way to a producer, which discards it afterwards
+     - model
+   * - back_to_back
+     - medium
+     - one producer's contributions back to back at fan-in 2 and 3 while the others lag (design review,
+       finding 1)
+     - model
+   * - close_reopen
+     - medium
+     - close with contributions in flight, reopen on the same resources, QUEUE_BUSY and QUEUE_CLOSED (design
+       review, finding 8)
+     - model
+   * - sr_pass_ahead
+     - small
+     - older pass-through frames ahead of completing contributions with a slow output (second review, case 1)
+     - model
+   * - sr_order
+     - small
+     - a parent credit arriving as the next slot completes. Slot order kept (second review, case 2)
+     - model
+   * - sr_old_epoch
+     - small
+     - old-epoch contributions around and after a replay are never combined (second review, case 3)
+     - model
+   * - sr_repl_len
+     - small
+     - Replicate frames stating more than 32,768 bytes, or a length other than the received one (second
+       review, case 4)
+     - model
+   * - sr_group_commit
+     - small
+     - group_set and commit under Replicate traffic, one group version per frame and the order of the flip.
+       Prints ``GROUP_COMMIT`` (second review, case 5)
+     - model per version
+   * - acl_move
+     - small
+     - an ACL rule moved to a free index in four batches under traffic, an add to a busy index, a deny rule
+       (design review, finding 4). A known failure until the ACL unit exists.
+     - model with ACL rules
+   * - big_frames
+     - full
+     - 2,048-byte contributions (35-line aggregates) to a parent, to a local group and to a sink
+     - model
+   * - slots256
+     - medium
+     - 256 slots over the whole pool, credit batch 128, pointers that wrap
+     - model
+   * - credit_big
+     - small
+     - parent credit records of 0, 65,536 and 2\ :sup:`32` - 1. The count saturates instead of wrapping
+     - model
+   * - seq_wrap
+     - small
+     - 66,000 contributions of one producer, so seq and G wrap
+     - model
+   * - chaos
+     - small, medium, full
+     - up to 32 random queues with every destination, pass-through and Replicate background, and 40 random
+       events (replays, sequence errors, stale and malformed frames, SID table batches, group changes,
+       output speed changes), latched queues replayed at the end
+     - model
+   * - replay_race
+     - medium
+     - 16 replays at random moments while aggregates wait for an output that is ready 25 % of the time. A
+       slot freed around the replay must not grant a credit in the new epoch (protocol models, slot free
+       against the queue event).
+     - model
+   * - reopen_first
+     - small
+     - a credit record and both contributions of a slot sent in the first cycles after an open or replay
+       result are accepted in the new state (protocol models, activation hold)
+     - model
+
+Seeds outside the test lists were run once by hand, all without a failure. In the unit testbenches these
+were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random, dense and exhaust on seeds
+101 to 108, storage on seeds 4 to 6 (155.1 bits per prefix each) and short, commit_mid and reset on seeds
+41 to 43. At the top level they were rand_mix (30 small, 20 medium with 40 queues, 3 full with 256 queues),
+err_latch (15), backpressure (25), err_nonlatch (10), latch_staged (10), replay_inflight (10),
+close_reopen (10), chaos (34 over the three builds), hitless with four batches (twice), and rand_mix at 5 %
+and 8 % output readiness. CI does not repeat them.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model (``tb_model.svh``) is written from the interface specification. It classifies every input frame
+when its last beat is accepted, in input order, which is also the order in which the engine decides. It
+holds a sequential, unversioned SID table (a map from prefix and length to behavior, searched from /64 down),
+the group and child tables, an ACL rule list with first-match semantics (switched on only in acl_move
+until the ACL unit exists), and one slot model per queue. A
+slot keeps its lanes as 64-bit integers combined by the queue's operation and clamps only at completion,
+which gives the exact saturating result in any order. Per queue the model keeps the epoch, every producer's
+expected seq, slot pointer and count of accepted contributions, the slots completed and freed in the epoch,
+and the parent credits available.
+
+From this state the model builds the expected output: one ordered queue of pass-through frames, one queue
+of aggregates in slot order for every reduction queue that sends on ``m_axis``, the copies of every
+replicated frame or local aggregate in child order, and the credit packets in the format of the
+specification. Output frames are matched by
+content against the heads of these queues. Anything else is an error, printed with the nearest candidate
+and its first differing byte. Commands get their expected status when they are written and take effect in
+the model when their result is read.
+
+Where the ports cannot tell the model when something happened, it keeps the alternatives explicitly instead
+of skipping the check:
+
+- Inside a commit, a frame whose SID result differs between the two versions may use either, but every
+  frame that used the new version must follow every frame that used the old one.
+- While a queue command is in flight, a contribution may be decided before or after it, so its aggregates
+  become optional and its counters become ranges.
+- After a late length error, later contributions of the queue may or may not see the latch for 64 cycles.
+- After a latch or a close, unsent aggregates become optional, and AggDropped is checked only as a range.
+
+Counters are kept as a lower and an upper bound per id, global and per queue, and every test ends by reading
+all global counters and the per-queue counters of its queues with stat_read.
+
+Across a commit the model covers SID changes between pass-through and unmatched, and group changes seen by
+Replicate frames. A frame whose behavior changes between REDUCE, REPLICATE or CREDIT inside a commit, a
+change of a contribution's ACL result, or a Replicate frame to a group that fills or empties inside a commit
+is reported as a testbench error, so tests avoid them.
+
+Scoreboard invariants
+~~~~~~~~~~~~~~~~~~~~~
+
+Besides matching every output frame, the scoreboard checks these rules in every top-level test:
+
+- **One table version per packet.** Within a commit window, a packet that used the old table after one
+  that used the new table is a misroute (SID table and group table alike).
+- **Each slot emits once per epoch, with each producer's contribution exactly once.** Aggregates are
+  computed from the contributions the model accepted and must leave in slot order. A missing, extra or
+  wrong aggregate fails.
+- **Credits granted minus credits used equals the free slots ahead of each producer.** The granted count
+  must lie between slots + credit_batch x (jobs seen) and slots + credit_batch x (completed slots /
+  credit_batch). A contribution at or above the upper end must be dropped as a contribution without credit,
+  and the testbench never sends one inside the window. Credit packets to one queue must go in producer
+  order, never exceed completed slots / credit_batch per producer, and at the end equal freed slots /
+  credit_batch for every producer.
+- **Parent credits.** An ``up`` aggregate beyond up_credits plus the credit records accepted is an error.
+- **Streams.** ``tvalid`` is held and the beat stable while stalled, ``tkeep`` is a contiguous low mask and
+  partial only on the last beat, no beat is empty, and aggregates, replicas and credit packets have no
+  gaps. AXI4-Lite responses come only for requests.
+- **Reset.** Every ready, valid and ``irq_o`` output is low from the first edge of a reset, and neither
+  ``s_axis_tready`` nor ``m_axis_tvalid`` is high while STATUS.INIT_BUSY reads 1.
+
+Scapy and tshark
+~~~~~~~~~~~~~~~~
+
+``dv/scripts/gen_cases.py`` writes the stimulus in ``dv/cases`` with Scapy. Each case is a capture of input
+frames with, beside it, the commands that set up the engine, one line of text each. The two cases are
+``reduce_mix`` (one signed saturating queue among pass-through frames, a malformed contribution, a stale
+epoch, an unmatched LOCATOR frame and a 64-byte frame that is not looked up) and ``ops_mix`` (every op and
+lane type, two slots each, producers randomly interleaved). The generated files are committed with their
+generator and are regenerated, never edited.
+
+``dv/scripts/check_pcap.py`` reads the stimulus and the output capture with Scapy and recomputes every
+expected pass-through frame, aggregate and credit packet in Python, independently of the SystemVerilog
+model. It then has tshark decode the output and compares every frame's destination and Segments Left with
+Scapy's reading. A missing tshark is a failure. The ``model_check`` lines run the SystemVerilog model alone
+on the stimulus and check its output with the same script, which compares the model itself with an
+independent implementation. The ``pcap_case`` lines do the same for the engine's output.
+
+Planted faults
+--------------
+
+The planted-fault table ``dv/mutants/mutants.tsv`` holds one row per fault: an id, the unit, the file and
+line, the kind (control or data), the old text, the new text and the test that must catch it
+(``unit:<unit>``, the unit's whole test list). The faults are deliberate bugs in a copy of the tree, used
+only to measure the tests. They are never switches or options in the product.
+
+``dv/mutants/mutants.py draw`` takes candidate lines from a unit's file list (code lines that are not
+comments, declarations or assertions) and picks for each line the first operator of a fixed list that
+applies (``==`` to ``!=``, ``&&`` to ``||``, ``>=`` to ``>``, ``1'b1`` to ``1'b0``, ``+`` to ``-``, ``&`` to
+``|``, dropping ``!`` or ``~``, and so on). A line is a control line when it names a valid, ready, state,
+count, pointer, credit or similar signal, and a data line otherwise. Half of a unit's share is drawn from
+each kind with ``shuf`` and a fixed random source. Rows are only appended, and a line already in the table
+is not drawn again.
+
+``make mutants`` runs every row. It copies ``rtl``, ``dv``, ``include`` and the Makefile into the build
+folder, checks that the line still reads the old text, applies the new text, and runs the row's unit tests.
+A row is judged as follows:
+
+- A test that fails, including a run stopped by the testbench's cycle watchdog, kills the mutant.
+- A run in which every test passes is a survivor, which needs a new test or a proof of equivalence.
+- A mutant that does not build, or whose line is gone, is not a kill. It is reported as not run and fails
+  the target.
+- A wall-clock time-out is not a kill either.
+
+The target fails on any survivor that is not waived and on any row that did not run.
+
+The table has 26 rows so far, drawn for the units whose tests had passed: four each for ``pna_accum``,
+``pna_ctx`` and ``pna_parse``, three each for ``pna_tblmgr``, ``pna_csr``, ``pna_repl`` and ``pna_sid_lpm``,
+and two for ``pna_credit``. The first 21 rows have been run. 17 were killed and 4 survived: M03
+(``pna_accum``, the unused read-back input of the guard banks tied high), M08 (``pna_ctx``, the
+forwarding-history loop bound), M12 (``pna_parse``, a frame flag's reset value) and M21 (``pna_repl``, the
+writer's turn flag). Each survivor still needs a test or an equivalence proof. Since that run a change to
+``pna_accum`` has moved the line of M04 (the guard read-spacing check), so the script now reports that row as
+not run. Rows M22 to M26 have not been run yet.
+
+Protocol models
+---------------
+
+The credit and epoch-replay protocol was model-checked in rumur before ``pna_credit`` was written, with one
+model of the messages between producers, reducer and parent and one cycle-by-cycle model of the reducer's
+pipeline. ``make model`` runs both. What they check, what they leave out, their run times and the
+counterexamples they returned are in `Protocol models <models.rst>`__.
+
+Not yet done
+------------
+
+- ``acl_move`` fails because the ACL unit is not built (``acl_add`` returns UNSUPPORTED). It stays in the
+  suite and is listed as a known failure. In the last full run of the top-level suite, 46 of 47 lines passed
+  in 6 minutes 42 seconds on two cores. ``replay_race`` and ``reopen_first`` were added after that run and
+  have passed on their own. That run measured 24 cycles of completion latency at 64 bytes and
+  17 at 512 bytes, 100.00 % intake, and no misroute with 0.00 % of lookup slots lost in the hitless batch.
+- The counterexamples of the protocol models are not all top-level tests yet. ``replay_inflight``,
+  ``sr_old_epoch``, ``back_to_back``, ``replay_race`` and ``reopen_first`` cover the stale credit packet,
+  the old-epoch contribution at a replay, the missing context forwarding, the slot free against the queue
+  event and the activation hold. Still missing are a replay to the current epoch, a contribution of the new
+  epoch sent before the replay result, and the released-complete count reaching slots + 1 at the top level.
+- The planted-fault table has 26 of its 30 rows, and the share of ``pna_emit`` is not drawn. Four rows
+  survive, one no longer finds its line and five have not been run, so ``make mutants`` does not pass yet.
+  The script also sets no wall-clock limit, so a run that hangs outside the simulator's watchdog would stop
+  the target instead of failing a row.
+- Coverage (lines, branches and the test plan's cover points) is not collected.
+- No formal proof has been set up. The one-deferred-write bound of the accumulator is a candidate.
+- The ACL unit and its tests.
+- Synthesis of ``pna_top`` at full size, timing closure, layout, and the gate-level test of the synthesized
+  netlist started from X.

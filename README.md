@@ -43,7 +43,7 @@ configures it over AXI4-Lite through a command FIFO.
 ## Building and testing
 
 ```
-make ci        # lint, elab, test and mutants: what CI runs
+make ci        # lint, elab, unit and top-level tests, and planted faults: what CI runs
 make lint      # Verilator -Wall and slang on the small, medium and full builds
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test      # unit testbenches and the top-level suite
@@ -56,16 +56,43 @@ installs the Debian and PyPI packages and runs `make ci`.
 
 ## Measured results
 
-@RESULTS@
+Figures from the full build (256 queues, 4,096 pool lines, fan-in 64) unless a line says otherwise.
+
+| Target (requirement) | Result | Measured by |
+|---|---|---|
+| Completion: at most 24 cycles, last beat in to first aggregate beat out | 24 cycles at 64-byte contributions, 17 at 512 bytes | `make test-top`, test `latency` |
+| Intake: at least 99% of offered beats accepted over 200,000 cycles, 64 queues, fan-in 8, 512 bytes | 100.00% | `make test-top`, test `intake` |
+| Lookup storage: at most 160 bits per prefix on the benchmark | 155.1 bits per prefix | `make unit UNIT=sid_lpm`, test `storage` |
+| Hitless update: 64-command batch under full-rate traffic, no misroute, at most 2% of lookup slots lost | 0 misrouted, 0.00% lost | `make test-top`, test `hitless` |
+| SID lookup result at most 15 cycles after issue | 15 cycles | assertion in `pna_sid_lpm`, every `sid_lpm` unit test |
+| Decision at most 18 cycles after beat 0 | 18 cycles (17 after the lookup issue) | assertion in the `ctx` unit testbench |
+
+In the hitless test, a frame whose lookup falls inside the commit window may take either version; the
+scoreboard requires that no frame uses the old version after any frame has used the new one. Timing at
+600 MHz has not been signed off: no synthesis of the whole design has been timed yet.
 
 ## Known issues
 
-@KNOWN@
+Each line is a missing feature, a failing test or a weakness, with its reason.
+
+- The ACL unit (`pna_acl`) is not built. `acl_add` and `acl_del` return UNSUPPORTED, and apart from the qid
+  and pid range checks every contribution is permitted. The top-level test `acl_move` fails for this reason
+  and is listed in `dv/top/known_failures.txt`.
+- Timing at 600 MHz is not signed off, and `make synth` and `make pnr` do not exist yet. The accumulator's
+  forwarded line now leaves combinationally from its write stage into the emit buffer, which is a path to
+  watch.
+- Planted faults M03 and M21 survive and are listed as open in `dv/mutants/survivors.txt`: M03 needs an
+  equivalence proof and M21 needs a test that loads both replica-buffer write sources at once.
+- Coverage and formal targets are not in CI yet.
+- Local aggregates are not tied to a table version. The fabric manager must not rewrite the children of a
+  group that an open `local` queue names (stated in the specification).
+- A replay to the queue's current epoch is not rejected. The specification makes a new epoch the fabric
+  manager's duty.
+- The group table is held twice in the replica unit (about 9 kbit), because the decision stage's group read
+  has no valid.
+- The SID trie's bank depths suit SID plans like the benchmark. Other plans can meet TABLE_FULL earlier.
 
 ## Documents
 
-- `doc/interface.rst`: ports, frame formats, commands, registers and counters (the specification).
-- `doc/architecture.rst`: design notes.
-- `doc/design_review.rst`: review findings and the tests that cover them.
-- `doc/verification.rst`: the test plan.
-- `doc/models.rst`: the credit and replay protocol models.
+The documents are in `doc/`: the interface specification (ports, frame formats, commands, registers and
+counters), the architecture notes, the design review, the verification plan and the protocol models.
