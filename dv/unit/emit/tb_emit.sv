@@ -178,7 +178,7 @@ module tb_emit;
   exp_frame lagg_exp[NQ][$];
   bytes_t pass_exp[$];
   bytes_t rpl_exp[$];
-  bytes_t cpkt_exp[$];
+  pna_cpkt_t cpkt_exp[$];
 
   int agg_sent[NQ];
   int lagg_sent[NQ];
@@ -200,19 +200,41 @@ module tb_emit;
     for (int q = 0; q < NQ; q++) q_active[q] <= q_act[q];
   end
 
+  // Queue events are driven by one process; the test waits until its event has been presented.
+  typedef struct {
+    pna_qev_kind_e kind;
+    int q;
+  } qev_req_t;
+
+  qev_req_t qev_req_q[$];
+  int qev_posted;
+  int qev_done;
+
+  always @(negedge clk) begin
+    if (qev_req_q.size() > 0) begin
+      qev_req_t  r;
+      pna_qcfg_t cfg;
+      r = qev_req_q.pop_front();
+      cfg = '0;
+      cfg.slots = SlotsW'(q_slots[r.q]);
+      cfg.lines = LinesW'(q_lines[r.q]);
+      cfg.dest = q_dest[r.q];
+      cfg.line_base = LineW'(q_base[r.q]);
+      cfg.local_gid = GidW'(q_gid[r.q]);
+      qev_valid = 1'b1;
+      qev = '{kind: r.kind, qid: QidW'(r.q), cfg: cfg};
+      qev_done++;
+    end else begin
+      qev_valid = 1'b0;
+    end
+  end
+
   task automatic send_qev(pna_qev_kind_e kind, int q);
-    pna_qcfg_t cfg;
-    cfg = '0;
-    cfg.slots = SlotsW'(q_slots[q]);
-    cfg.lines = LinesW'(q_lines[q]);
-    cfg.dest = q_dest[q];
-    cfg.line_base = LineW'(q_base[q]);
-    cfg.local_gid = GidW'(q_gid[q]);
+    int id;
+    qev_req_q.push_back('{kind: kind, q: q});
+    id = ++qev_posted;
+    while (qev_done < id) @(negedge clk);
     @(negedge clk);
-    qev_valid = 1'b1;
-    qev = '{kind: kind, qid: QidW'(q), cfg: cfg};
-    @(negedge clk);
-    qev_valid = 1'b0;
   endtask
 
   task automatic open_queue(int q, pna_dest_e dest, int slots, int lines, int base, int gid = 0);
@@ -400,35 +422,64 @@ module tb_emit;
     end
   end
 
-  // Completing contribution of queue q in its next slot
+  // Completing contribution of queue q in its next slot. The test process only queues the request;
+  // one worker builds and plans it, which keeps the simulator's code small.
+  typedef struct {
+    int q;
+    bit ok;
+    int ext;
+    int le;
+    int sl;
+  } cmpl_req_t;
+
+  cmpl_req_t cmpl_req_q[$];
+  int cmpl_req_posted;
+  int cmpl_req_done;
+
   task automatic complete(int q, bit ok = 1'b1, int ext = -1, int le = -1, int sl = -1);
+    int id;
+    while (q_inflight[q] >= q_slots[q]) @(negedge clk);
+    q_inflight[q]++;
+    cmpl_req_q.push_back('{q: q, ok: ok, ext: ext, le: le, sl: sl});
+    id = ++cmpl_req_posted;
+    while (cmpl_req_done < id) @(negedge clk);
+  endtask
+
+  function automatic void build_completion(cmpl_req_t r);
     bytes_t hdr;
     bytes_t pay;
     exp_frame e;
     int slot;
     int maxle;
     int need;
-    while (q_inflight[q] >= q_slots[q]) @(negedge clk);
-    if (ext < 0) ext = $urandom_range(4, 16);
-    maxle = (ext - 2) / 2;
+    int q;
+    q = r.q;
+    if (r.ext < 0) r.ext = $urandom_range(4, 16);
+    maxle = (r.ext - 2) / 2;
     if (maxle > 7) maxle = 7;
-    if (le < 0) le = $urandom_range(1, maxle);
-    if (sl < 0) sl = $urandom_range(1, le);
+    if (r.le < 0) r.le = $urandom_range(1, maxle);
+    if (r.sl < 0) r.sl = $urandom_range(1, r.le);
     slot = q_next_slot[q];
     q_next_slot[q] = (slot + 1) % q_slots[q];
-    q_inflight[q]++;
-    hdr = reduce_header(q, slot, serial++, ext, le, sl, 64 * q_lines[q]);
+    hdr = reduce_header(q, slot, serial++, r.ext, r.le, r.sl, 64 * q_lines[q]);
     pay = rand_bytes(64 * q_lines[q]);
     e = new;
     e.bytes = aggregate_frame(hdr, pay);
     e.slot = slot;
-    e.forbidden = !ok;
+    e.forbidden = !r.ok;
     e.gid = q_gid[q];
-    e.rel_cycle = plan(q, slot, hdr, pay, ok, need);
+    e.rel_cycle = plan(q, slot, hdr, pay, r.ok, need);
     e.need_cycle = need;
     if (q_dest[q] == DestLocal) lagg_exp[q].push_back(e);
     else agg_exp[q].push_back(e);
-  endtask
+  endfunction
+
+  always @(negedge clk) begin
+    while (cmpl_req_q.size() > 0) begin
+      build_completion(cmpl_req_q.pop_front());
+      cmpl_req_done++;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // PARENT CREDITS (pna_credit model)
@@ -617,7 +668,7 @@ module tb_emit;
     c.epoch = 16'($urandom());
     c.count = 16'($urandom_range(1, 128));
     cpkt_q.push_back(c);
-    cpkt_exp.push_back(credit_frame(c, regs));
+    cpkt_exp.push_back(c);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -716,7 +767,7 @@ module tb_emit;
       end
       MarkCredit: begin
         if (cpkt_exp.size() == 0) fail("unexpected credit packet");
-        d = first_diff(f, cpkt_exp.pop_front());
+        d = first_diff(f, credit_frame(cpkt_exp.pop_front(), regs));
         if (d >= 0) fail($sformatf("credit packet differs at byte %0d", d));
         cpkt_sent++;
       end
@@ -796,42 +847,50 @@ module tb_emit;
     repeat (n) @(negedge clk);
   endtask
 
-  function automatic bit all_sent();
+  // Everything expected has been seen (failed slots excepted)
+  bit all_sent;
+
+  always @(negedge clk) begin
+    bit done;
+    done = (pass_exp.size() == 0) && (rpl_exp.size() == 0) && (cpkt_exp.size() == 0);
     for (int q = 0; q < NQ; q++) begin
-      foreach (agg_exp[q][i]) if (!agg_exp[q][i].forbidden) return 1'b0;
-      foreach (lagg_exp[q][i]) if (!lagg_exp[q][i].forbidden) return 1'b0;
+      foreach (agg_exp[q][i]) if (!agg_exp[q][i].forbidden) done = 1'b0;
+      foreach (lagg_exp[q][i]) if (!lagg_exp[q][i].forbidden) done = 1'b0;
     end
-    return (pass_exp.size() == 0) && (rpl_exp.size() == 0) && (cpkt_exp.size() == 0);
-  endfunction
+    all_sent = done;
+  end
+
+  int drain_deadline = -1;
 
   task automatic drain(int limit = 20000);
-    int t;
-    t = 0;
-    while (!all_sent()) begin
-      @(negedge clk);
-      t++;
-      if (t > limit) begin
-        for (int q = 0; q < NQ; q++) begin
-          if (agg_exp[q].size() > 0)
-            $display(
-                "  queue %0d: %0d aggregates left, next slot %0d",
-                q,
-                agg_exp[q].size(),
-                agg_exp[q][0].slot
-            );
-          if (lagg_exp[q].size() > 0)
-            $display("  queue %0d: %0d local aggregates left", q, lagg_exp[q].size());
-        end
-        fail($sformatf(
-             "drain timed out: pass %0d, replica %0d, credit %0d left",
-             pass_exp.size(),
-             rpl_exp.size(),
-             cpkt_exp.size()
-             ));
-      end
-    end
+    drain_deadline = cyc + limit;
+    @(negedge clk);
+    while (!all_sent) @(negedge clk);
+    drain_deadline = -1;
     wait_cycles(40);
   endtask
+
+  always @(negedge clk) begin
+    if (drain_deadline >= 0 && cyc > drain_deadline) begin
+      for (int q = 0; q < NQ; q++) begin
+        if (agg_exp[q].size() > 0)
+          $display(
+              "  queue %0d: %0d aggregates left, next slot %0d",
+              q,
+              agg_exp[q].size(),
+              agg_exp[q][0].slot
+          );
+        if (lagg_exp[q].size() > 0)
+          $display("  queue %0d: %0d local aggregates left", q, lagg_exp[q].size());
+      end
+      fail($sformatf(
+           "drain timed out: pass %0d, replica %0d, credit %0d left",
+           pass_exp.size(),
+           rpl_exp.size(),
+           cpkt_exp.size()
+           ));
+    end
+  end
 
   // Every frame sent is counted once; a slot is freed once per aggregate that left; every parent
   // credit taken was used by an aggregate that left or one dropped before it started.
@@ -923,7 +982,6 @@ module tb_emit;
     @(negedge clk);
     rst_n = 1'b0;
     init_done = 1'b0;
-    qev_valid = 1'b0;
     clear_tb();
     wait_cycles(4);
     rst_n = 1'b1;
@@ -940,8 +998,6 @@ module tb_emit;
   initial begin
     rst_n = 1'b1;
     init_done = 1'b0;
-    qev_valid = 1'b0;
-    qev = '0;
     #2 rst_n = 1'b0;
     regs = '{
         src_addr: 128'h2001_0db8_0000_0001_0000_0000_0000_0001,
@@ -951,6 +1007,10 @@ module tb_emit;
     };
     cyc = 0;
     serial = 0;
+    cmpl_req_posted = 0;
+    cmpl_req_done = 0;
+    qev_posted = 0;
+    qev_done = 0;
     clear_tb();
     if (!$value$plusargs("test=%s", test_name)) test_name = "pack_cut";
     void'($value$plusargs("fwd_lat=%d", fwd_lat));

@@ -34,7 +34,7 @@ endtask
 // ---------------------------------------------------------------------------
 // RANDOM TRAFFIC
 // ---------------------------------------------------------------------------
-task automatic random_traffic(int cycles, int gen_pct);
+task automatic random_traffic(int cycles, int gen_pct, int credit_pct = 3);
   for (int t = 0; t < cycles; t++) begin
     @(negedge clk);
     if ((next_acc_free - cyc < 12) && ($urandom_range(0, 99) < gen_pct)) begin
@@ -45,8 +45,8 @@ task automatic random_traffic(int cycles, int gen_pct);
     if ($urandom_range(0, 99) < 4 && pass_q.size() < 8) add_pass();
     if ($urandom_range(0, 99) < 2 && rpl_q.size() < 4) add_rpl();
     if ($urandom_range(0, 99) < 2 && cpkt_q.size() < 4) add_cpkt($urandom_range(0, NQ - 1));
-    if ($urandom_range(0, 99) < 3) pcred[1]++;
-    if ($urandom_range(0, 99) < 3) pcred[3]++;
+    if ($urandom_range(0, 99) < credit_pct) pcred[1]++;
+    if ($urandom_range(0, 99) < credit_pct) pcred[3]++;
   end
 endtask
 
@@ -67,7 +67,11 @@ task automatic test_mix();
   len_delay_max = 6;
   acc_gap_max = 6;
   open_mix();
-  random_traffic(20000, 40);
+  random_traffic(16000, 40);
+  // A lighter phase, in which the buffer is often idle when a slot completes
+  pcred[1] += 1000;
+  pcred[3] += 1000;
+  random_traffic(6000, 3, 0);
   pcred[1] += 1000;
   pcred[3] += 1000;
   drain(40000);

@@ -78,9 +78,10 @@ Each line is a missing feature, a failing test or a weakness, with its reason.
 - The ACL unit (`pna_acl`) is not built. `acl_add` and `acl_del` return UNSUPPORTED, and apart from the qid
   and pid range checks every contribution is permitted. The top-level test `acl_move` fails for this reason
   and is listed in `dv/top/known_failures.txt`.
-- Timing at 600 MHz is not signed off, and `make synth` and `make pnr` do not exist yet. The accumulator's
-  forwarded line now leaves combinationally from its write stage into the emit buffer, which is a path to
-  watch.
+- Timing at 600 MHz is not signed off, and `make synth` and `make pnr` do not exist yet. Unit estimates
+  outside the flow point at two paths: the credit unit's broadcast of a queue event into its per-queue flops
+  (a placed estimate without timing repair missed by about 1.95 ns), and the accumulator's forwarded line,
+  which now leaves combinationally from its write stage into the emit buffer.
 - Planted faults M03 and M21 survive and are listed as open in `dv/mutants/survivors.txt`: M03 needs an
   equivalence proof and M21 needs a test that loads both replica-buffer write sources at once.
 - Coverage and formal targets are not in CI yet.
