@@ -141,6 +141,30 @@ def run_one(row, build):
     return mid, ("killed" if proc.returncode != 0 else "survived"), f"{path}:{number}"
 
 
+def prove(mid, module, build):
+    row = [r for r in read_table() if r[0] == mid][0]
+    unit = row[1]
+    work = os.path.join(build, mid, "eqy")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    files = []
+    for flist in ("rtl/common.f", f"rtl/pna_{unit}.f"):
+        with open(os.path.join(ROOT, flist)) as fh:
+            files += [l.strip() for l in fh if l.strip().endswith(".sv")]
+    gold = " ".join(os.path.join(ROOT, f) for f in files)
+    gate = " ".join(os.path.join(build, mid, f) for f in files)
+    inc = f"-I {os.path.join(ROOT, 'rtl', 'common')} -I {os.path.join(ROOT, 'rtl', unit)}"
+    with open(os.path.join(work, "check.eqy"), "w") as fh:
+        fh.write(f"[gold]\nread_slang -D SYNTHESIS {inc} {gold} --top {module}\nprep -top {module}\n\n"
+                 f"[gate]\nread_slang -D SYNTHESIS {inc} {gate} --top {module}\nprep -top {module}\n\n"
+                 "[strategy sat]\nuse sat\ndepth 5\n")
+    proc = subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True, text=True,
+                          timeout=TIMEOUT)
+    ok = proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+    print(f"  {mid}: eqy on {module}: {'equivalent' if ok else 'NOT PROVED'}")
+    return ok
+
+
 def run(args):
     from concurrent.futures import ThreadPoolExecutor
     rows = read_table()
@@ -178,6 +202,12 @@ def run(args):
     for mid, (kind, _) in listed.items():
         if mid not in survivors and any(r[0] == mid for r in results):
             print(f"  {mid} is listed as a survivor but was killed")
+    # A survivor listed as "proved <module>" is checked equivalent to the original module by eqy
+    for mid in survivors:
+        if mid in listed and listed[mid][0] == "proved":
+            module = listed[mid][1].split(" ", 1)[0]
+            if not prove(mid, module, build):
+                errors.append(f"{mid}: eqy did not prove {module} equivalent")
     bad = [m for m in survivors if m not in listed]
     if bad or errors:
         print("mutants: FAIL " + " ".join(bad + [e.split(":")[0] for e in errors]))
