@@ -193,6 +193,7 @@ module pna_emit
       .run_o              (run),
       .go_o               (go),
       .lines_o            (lines),
+      .beat_valid_i       (beat_valid),
       .beat_take_i        (beat_take),
       .beat_first_i       (beat_first),
       .beat_last_i        (beat.last),

@@ -48,6 +48,7 @@ module pna_emit_ctl
     output logic                   run_o,
     output logic                   go_o,
     output logic [     LinesW-1:0] lines_o,
+    input  logic                   beat_valid_i,
     input  logic                   beat_take_i,
     input  logic                   beat_first_i,
     input  logic                   beat_last_i,
@@ -96,6 +97,8 @@ module pna_emit_ctl
   logic cmpl_seen_q;
   logic dropped_q;
   logic started_q;
+  logic held_q;  // beat 0 of a local aggregate offered to the replica buffer and not yet taken
+  logic hold;
   logic done_q;
   logic freed_q;
 
@@ -144,9 +147,12 @@ module pna_emit_ctl
       (store_wr_valid_o && (store_wr_idx_o == last_idx));
 
   // A staged aggregate that has not started is dropped when its queue stops or fails its length check.
-  assign drop = live && !started_q && (!active || qev_hit || (cut_q && len_bad));
-  assign go_o = live && !started_q && active && !qev_hit &&
-      (cut_q ? (len_good && !len_bad && settled) : whole);
+  // Once beat 0 of a local aggregate has been offered, the replica buffer may have granted it, so
+  // the offer is held and the aggregate runs to its end like one that has started.
+  assign hold = beat_valid_i && beat_first_i && !beat_take_i && (dest_q == DestLocal);
+  assign drop = live && !started_q && !held_q && (!active || qev_hit || (cut_q && len_bad));
+  assign go_o = live && !started_q && (held_q || (active && !qev_hit &&
+      (cut_q ? (len_good && !len_bad && settled) : whole)));
 
   assign commit = beat_take_i && beat_first_i;
   assign finish = beat_take_i && beat_last_i;
@@ -278,6 +284,7 @@ module pna_emit_ctl
       cmpl_seen_q <= 1'b0;
       dropped_q <= 1'b0;
       started_q <= 1'b0;
+      held_q <= 1'b0;
       done_q <= 1'b0;
       freed_q <= 1'b0;
     end else if (claim_valid_i) begin
@@ -297,6 +304,7 @@ module pna_emit_ctl
       cmpl_seen_q <= 1'b0;
       dropped_q <= 1'b0;
       started_q <= 1'b0;
+      held_q <= 1'b0;
       done_q <= 1'b0;
       freed_q <= 1'b0;
     end else begin
@@ -319,6 +327,7 @@ module pna_emit_ctl
       if (commit) begin
         started_q <= 1'b1;
       end
+      held_q <= hold;
       if (finish) begin
         done_q <= 1'b1;
       end
@@ -356,8 +365,8 @@ module pna_emit_ctl
     end else begin
       slot_free_valid_o <= slot_free_now;
       slot_free_qid_o <= qid_q;
-      agg_tx_busy_o <= (agg_tx_busy_o || commit) && !finish;
-      if (commit) begin
+      agg_tx_busy_o <= (agg_tx_busy_o || commit || hold) && !finish;
+      if (commit || hold) begin
         agg_tx_qid_o <= qid_q;
       end
       // The reservation assumed three header lines; a header of two returns one line at the start.
@@ -386,7 +395,7 @@ module pna_emit_ctl
   `PNA_ASSERT(rb_req_stable, (rb_req_valid_o && !rb_req_ready_i) |=> (rb_req_valid_o && $stable
                              (rb_req_line_o)))
   `PNA_ASSERT(rb_rsp_bounded, rb_rsp_valid_i |-> (rb_rsp_cnt_q < rb_req_cnt_q))
-  `PNA_ASSERT(busy_matches, agg_tx_busy_o |-> alloc_q && started_q)
+  `PNA_ASSERT(busy_matches, agg_tx_busy_o |-> alloc_q && (started_q || held_q))
   `PNA_ASSERT_KNOWN(claim_known, claim_valid_i)
   `PNA_ASSERT_KNOWN(fwd_known, fwd_valid_i)
   `PNA_ASSERT_KNOWN(rb_ready_known, rb_req_ready_i)
