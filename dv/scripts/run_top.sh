@@ -36,10 +36,11 @@ failed=0
 passed=0
 known_failed=0
 while read -r name build args; do
-  log=$out/${name}_$build.log
-  pcap=$out/${name}_$build.pcap
-  start=$(date +%s)
   seed=$(echo "$args" | tr ' ' '\n' | sed -n 's/^+seed=//p')
+  # one test can run in one build with several seeds
+  log=$out/${name}_${build}_s${seed:-1}.log
+  pcap=$out/${name}_${build}_s${seed:-1}.pcap
+  start=$(date +%s)
   # shellcheck disable=SC2086
   "$out/$build/sim" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +test="$name" +pcap_out="$pcap" $args \
     >"$log" 2>&1

@@ -486,6 +486,7 @@ class tb_env;
     c.tag   = cmd_tag;
     cmd_tag = (cmd_tag + 1) & 16'hffff;
     model.issue_cmd(c);
+    note($sformatf("command '%s' (tag %0d), expected status %0d", c.text, c.tag, c.exp_status));
     c.encode();
     while (outstanding.size() >= 24) poll_result_();
     foreach (c.words[i]) begin
@@ -761,11 +762,11 @@ class tb_env;
       end
     sync();
     foreach (reads[i]) begin
-      tb_cmd c = reads[i];
+      tb_cmd  c = reads[i];
       longint lo;
       longint hi;
-      string where;
-      string span;
+      string  where;
+      string  span;
       if (c.got_status != StatusOk) continue;
       if (c.stat_global) begin
         lo = model.cnt_lo[c.stat_id];
@@ -782,9 +783,12 @@ class tb_env;
         hi = 1 << 30;
       end
       span = (hi != lo) ? $sformatf("..%0d", hi) : "";
-      note($sformatf("counter %s%s = %0d, model %0d%s", cnt_name(c.stat_id), where, c.got_data, lo, span));
+      note($sformatf(
+           "counter %s%s = %0d, model %0d%s", cnt_name(c.stat_id), where, c.got_data, lo, span));
       if (longint'(c.got_data) < lo || longint'(c.got_data) > hi)
-        error($sformatf("counter %s%s = %0d, expected %0d%s", cnt_name(c.stat_id), where, c.got_data, lo, span));
+        error($sformatf(
+              "counter %s%s = %0d, expected %0d%s", cnt_name(c.stat_id), where, c.got_data, lo, span
+              ));
     end
   endtask
 
@@ -800,8 +804,14 @@ class tb_env;
       granted = p.credits + q.frees % q.cfg.cbatch;
       free_ahead = q.cfg.slots - (p.used - q.frees);
       if (granted - p.used != free_ahead)
-        error($sformatf("q%0d p%0d: %0d granted - %0d used != %0d free slots ahead", p.qid, p.pid, granted,
-                        p.used, free_ahead));
+        error($sformatf(
+              "q%0d p%0d: %0d granted - %0d used != %0d free slots ahead",
+              p.qid,
+              p.pid,
+              granted,
+              p.used,
+              free_ahead
+              ));
     end
   endfunction
 

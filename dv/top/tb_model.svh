@@ -299,7 +299,8 @@ class tb_model;
   endfunction
 
   // A frame is classified when its last beat is in, but the engine decides it up to about 20 cycles
-  // after its first beat; a queue command written meanwhile can still turn it into ErrInactive.
+  // after its first beat; a queue command written meanwhile can still turn it into ErrInactive or,
+  // after a quick reopen, ErrStale.
   typedef struct {
     longint unsigned cycle;
     int id;
@@ -314,7 +315,8 @@ class tb_model;
     r.cycle = last_cycle;
     r.id = id;
     recent[qid].push_back(r);
-    while (recent[qid].size() > 0 && recent[qid][0].cycle + decision_window < last_cycle) void'(recent[qid].pop_front());
+    while (recent[qid].size() > 0 && recent[qid][0].cycle + decision_window < last_cycle)
+    void'(recent[qid].pop_front());
   endfunction
 
   function void queue_cmd_issued(int qid);
@@ -322,7 +324,9 @@ class tb_model;
       if (recent[qid][i].cycle + decision_window >= cycle) begin
         cnt_lo[recent[qid][i].id]--;
         qcnt_lo[qid][recent[qid][i].id]--;
+        // dropped while the queue drains, or after a quick reopen at the new epoch
         count_maybe(CntErrInactive, qid);
+        count_maybe(CntErrStale, qid);
       end
     end
     recent[qid].delete();
@@ -360,10 +364,10 @@ class tb_model;
       end
       OpcSidDel: begin
         bit [63:0] pfx = c.prefix[127:64];
-        if (c.plen < 16 || c.plen > 64 || !sid_pend.exists(pfx, c.plen))
-          c.exp_status = StatusNotFound;
+        if (c.plen < 16 || c.plen > 64 || ((c.prefix & ~prefix_mask(c.plen)) >> 64) != 0)
+          c.exp_status = StatusBadParam;
+        else if (!sid_pend.exists(pfx, c.plen)) c.exp_status = StatusNotFound;
         else sid_pend.behav.delete(tb_sid_table::key(pfx, c.plen));
-        if (c.plen < 16 || c.plen > 64) c.alt_status = StatusBadParam;
       end
       OpcAclAdd: begin
         if (!acl_on) c.exp_status = StatusUnsupported;
@@ -499,7 +503,10 @@ class tb_model;
       OpcQueueReplay: begin
         tb_queue q = queues[c.cfg.qid];
         q.busy_end = cycle;
-        if (verbose) $display("NOTE cycle %0d: replay of q%0d to epoch %0d returned", cycle, c.cfg.qid, c.cfg.epoch);
+        if (verbose)
+          $display(
+              "NOTE cycle %0d: replay of q%0d to epoch %0d returned", cycle, c.cfg.qid, c.cfg.epoch
+          );
         drop_optional(q);
         q.restart(c.cfg.epoch);
         q.busy = 0;
@@ -508,6 +515,7 @@ class tb_model;
         tb_queue q = queues[c.cfg.qid];
         q.busy_end = cycle;
         drop_optional(q);
+        q.generation++;
         q.open = 0;
         q.busy = 0;
         q.latched = 0;
@@ -827,7 +835,7 @@ class tb_model;
       end
       if (r.copies.size() == 0)
         error($sformatf("TB: local queue %0d has an empty group", q.cfg.qid));
-      r.optional = optional_mode;
+      r.optional   = optional_mode;
       r.generation = q.generation;
       repl_q.push_back(r);
     end
@@ -867,8 +875,9 @@ class tb_model;
       return;
     end
     if (54 + h.ip_pay > 32768 || in.frame.size() != 54 + h.ip_pay) begin
+      // a frame that enters the replica buffer is counted there, and again when tlast discards it
       count(CntErrLength);
-      if (54 + h.ip_pay <= 32768) count_maybe(CntReplFrames);
+      if (54 + h.ip_pay <= 32768) count(CntReplFrames);
       return;
     end
     count(CntReplFrames);
@@ -946,16 +955,17 @@ class tb_model;
     q = queues[qid];
     busy = q.busy || (q.busy_end >= 0 && longint'(in.first_cycle) <= q.busy_end);
     if (!q.open) begin
-      // the destination of a closed queue is not defined: either class
-      count_maybe(CntErrAclDeny, qid);
-      count_maybe(CntErrInactive, qid);
-      if (busy) count_maybe(CntErrStale, qid);
+      if (busy) begin
+        count_maybe(CntErrInactive, qid);
+        count_maybe(CntErrStale, qid);
+        count_maybe(CntErrAclDeny, qid);
+      end else count_recent(CntErrInactive, qid, in.last_cycle);
       return;
     end
     up_mask = prefix_mask(q.cfg.up_plen) >> 64;
     stated_pay = h.ip_pay - h.srh_bytes;
-    if (q.cfg.dest != DestUp) err = ErrAclDeny;
-    else if (q.latched) err = ErrInactive;
+    if (q.latched) err = ErrInactive;
+    else if (q.cfg.dest != DestUp) err = ErrAclDeny;
     else if (h.tag != q.epoch) err = ErrStale;
     else if ((h.sa[127:64] & up_mask) != (q.cfg.up_prefix[127:64] & up_mask)) err = ErrAclDeny;
     else if (stated_pay != 16 || in.frame.size() != 54 + h.ip_pay) err = ErrLength;
@@ -976,8 +986,16 @@ class tb_model;
       return;
     end
     if (verbose)
-      $display("NOTE cycle %0d: credit frame %0d (beat 0 at %0d) for q%0d epoch %0d accepted%s (last queue command result at %0d)",
-               cycle, in.index, in.first_cycle, qid, h.tag, busy ? " or dropped" : "", q.busy_end);
+      $display(
+          "NOTE cycle %0d: credit frame %0d (beat 0 at %0d) for q%0d epoch %0d accepted%s (last queue command result at %0d)",
+          cycle,
+          in.index,
+          in.first_cycle,
+          qid,
+          h.tag,
+          busy ? " or dropped" : "",
+          q.busy_end
+      );
     q.parent_avail += int'(rec_count);
     if (q.parent_avail > 65535 + q.agg_seen) q.parent_avail = 65535 + q.agg_seen;
     if (busy) count_maybe(CntCreditIn, qid);
@@ -1061,7 +1079,8 @@ class tb_model;
           count(CntLocalAgg, r.qid);
           // a copy of an aggregate made before a replay or close frees nothing now
           if (r.generation == q.generation) begin
-            if (q.agg_q.size() == 0) error($sformatf("local aggregate of q%0d not expected", r.qid));
+            if (q.agg_q.size() == 0)
+              error($sformatf("local aggregate of q%0d not expected", r.qid));
             else begin
               last_agg = q.agg_q.pop_front();
               last_agg.out_first_cycle = first_cycle;

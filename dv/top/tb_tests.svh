@@ -105,6 +105,7 @@ class tb_tests;
     e.cmd_("sid_add fc00:a:2:1::/56 behav=LOCATOR arg=none");
     e.cmd_("sid_add fc00:a:2::/64 behav=REDUCE arg=qid:8,pid:5,seq:16");
     e.cmd_("sid_del fc00:a:3::/64");
+    e.cmd_("sid_del fc00:a:3::/15");
     e.cmd_("queue_close qid=3");
     e.cmd_("queue_replay qid=3 epoch=2");
     e.cmd_("commit len=3");
@@ -357,14 +358,14 @@ class tb_tests;
     e.repl_gids = '{1, 2};
     random_queues(e, nq, contribs, (e.model.pool_lines >= 1024) ? 512 : 128, 1);
     vary_headers(e, 1);
-    e.ing.gap_pct = 10;
-    e.ing.idle_pct = 10;
+    e.ing.gap_pct   = 10;
+    e.ing.idle_pct  = 10;
     e.egr.ready_pct = 80;
     void'($value$plusargs("out_ready=%d", e.egr.ready_pct));
     void'($value$plusargs("in_gap=%d", e.ing.gap_pct));
     e.w_reduce = 80;
-    e.w_pass = 10;
-    e.w_repl = 5;
+    e.w_pass   = 10;
+    e.w_repl   = 5;
     e.run_traffic(300000);
     e.w_pass = 0;
     e.w_repl = 0;
@@ -1481,10 +1482,12 @@ class tb_tests;
     e.burst_len = 2;
     e.traffic_on = 1;
     for (int ev = 0; ev < events; ev++) begin
-      int qid = e.queues_used[e.rng.range(0, e.queues_used.size() - 1)];
+      int qid = e.queues_used[e.rng.range(0, e.queues_used.size()-1)];
       tb_producer p = e.producer(qid, 0);
       e.tick(e.rng.range(100, 1500));
-      case (e.rng.range(0, 5))
+      case (e.rng.range(
+          0, 5
+      ))
         0: begin
           e.note($sformatf("chaos: replay q%0d", qid));
           enable_queue(e, qid, 0);
@@ -1514,8 +1517,8 @@ class tb_tests;
         end
         4: begin
           e.note("chaos: group change");
-          group(e, next_gid, e.rng.range(1, 4), 128'hfc00_000d_0100_0000_0000_0000_0000_0000 +
-                                                     (128'(next_gid) << 80));
+          group(e, next_gid, e.rng.range(1, 4),
+                128'hfc00_000d_0100_0000_0000_0000_0000_0000 + (128'(next_gid) << 80));
           e.cmd_("commit");
           e.sync();
           e.repl_gids.push_back(next_gid);
@@ -1583,6 +1586,80 @@ class tb_tests;
     e.finish();
   endtask
 
+  // Replays of a local (reduce then replicate) queue at random moments, with Replicate frames to the same
+  // group and a slow output, so a local aggregate is often on its way into the replica buffer
+  static task automatic local_replay(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 7, 256, OpOr, TypeU32, 0, DestLocal, 1);
+    int epoch = 1;
+    int iters = 30;
+    string action = "replay";
+    int dest = DestLocal;
+    void'($value$plusargs("iters=%d", iters));
+    void'($value$plusargs("dest=%d", dest));
+    e.setup_engine();
+    group(e, 1, 3, 128'hfc00_000d_0001_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    a.local_gid = 1;
+    if (dest != DestLocal) begin
+      a.dest = dest;
+      a.up_prefix = {64'hfc00_000a_0009_0001, 64'h0};
+      a.up_plen = 64;
+      a.up_credits = 4;
+    end
+    e.open_queue_(a, -1);
+    e.open_queue_(qcfg(2, 2, 4, 128), -1);
+    e.repl_gids = '{1};
+    e.w_reduce = 85;
+    e.w_repl = 15;
+    e.egr.ready_pct = 40;
+    e.traffic_on = 1;
+    void'($value$plusargs("action=%s", action));
+    for (int iter = 0; iter < iters; iter++) begin
+      tb_producer p0 = e.producer(1, 0);
+      e.tick(e.rng.range(50, 600));
+      if (action == "latch") begin
+        // a sequence error latches the queue first; the replay comes later
+        e.prio_q.push_back(e.wrap(craft(e, p0, p0.seq + 2, p0.epoch, 256)));
+        e.tick(e.rng.range(20, 300));
+      end
+      enable_queue(e, 1, 0);
+      epoch++;
+      if (action == "close") begin
+        e.cmd_("queue_close qid=1");
+        e.sync();
+        a.epoch = epoch;
+        e.open_queue_(a, -1);
+      end else e.replay(1, epoch);
+    end
+    e.egr.ready_pct = 100;
+    e.w_repl = 0;
+    set_limit(e, 1, 8);
+    set_limit(e, 2, 0);
+    e.finish();
+  endtask
+
+  // The replica buffer filled by large Replicate frames with many children while a local queue needs room
+  // for its aggregates, under a slow output: no deadlock, nothing lost
+  static task automatic repl_pressure(tb_env e);
+    tb_qcfg c = qcfg(1, 4, 4, 1024, OpSum, TypeU32, 0, DestLocal, 2);
+    e.setup_engine();
+    group(e, 7, 4, 128'hfc00_000d_0007_0000_0000_0000_0000_0000);
+    group(e, 9, 32, 128'hfc00_000d_0009_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    c.local_gid = 7;
+    e.open_queue_(c, 30);
+    e.open_queue_(qcfg(2, 2, 4, 64), 30);
+    e.repl_gids = '{9};
+    e.w_reduce = 70;
+    e.w_repl = 30;
+    e.egr.ready_pct = 50;
+    e.run_traffic(600000);
+    e.egr.ready_pct = 100;
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -1622,6 +1699,8 @@ class tb_tests;
       "chaos": chaos(e);
       "replay_race": replay_race(e);
       "reopen_first": reopen_first(e);
+      "local_replay": local_replay(e);
+      "repl_pressure": repl_pressure(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
