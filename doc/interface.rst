@@ -198,6 +198,9 @@ counted globally, and per queue where the queue is known and the class has a per
    * - qid at or above ``NumQueues``
      - ACL deny (no queue counter)
      - no
+   * - no live ACL rule matches, or the first matching rule denies
+     - ACL deny
+     - no
    * - queue closed
      - inactive queue
      - no
@@ -222,8 +225,6 @@ counted globally, and per queue where the queue is known and the class has a per
    * - at ``tlast``, the received frame length differs from the stated frame length
      - length mismatch
      - yes, and the slot is never emitted
-
-The engine has no ACL unit yet, so apart from the qid and pid range checks every contribution is permitted.
 
 .. list-table:: CREDIT checks, in order
    :header-rows: 1
@@ -348,6 +349,32 @@ staged for output. An accepted credit packet from the parent adds its count, sat
    * - 78 to 93
      - record, big-endian: qid (16 bits), epoch (16 bits), count (32 bits), 8 zero bytes
 
+Producer ACL
+------------
+
+The ACL classifies every REDUCE contribution by its source. It holds 256 rules, and the rule index is the
+priority (rule 0 is the highest). A rule has a source prefix of 0 to 64 bits over SA bits 127:64, a qid range,
+a pid range and an action, permit or deny. A rule matches a contribution when SA bits 127:64 lie in the source
+prefix, the ARG qid lies in the qid range and the ARG pid lies in the pid range, both ranges inclusive. The
+first matching rule that is live in the contribution's table version decides. A contribution that no live
+rule matches is denied, so a block with no rules denies every contribution. The pid check against the
+queue's fanin is applied as well, so a pid at or above the fanin is denied whatever the rules say.
+
+A denied contribution is dropped and counted in ErrAclDeny, globally and for its queue. CREDIT and REPLICATE
+frames are not classified by the ACL.
+
+``acl_add`` and ``acl_del`` change the pending version, like ``sid_add`` and ``sid_del``. A rule added in a
+batch is invisible to lookups until ``commit``, and a rule deleted in a batch stays live for every frame
+looked up before the ``commit``. A rule index is free when it is neither live nor pending, and an index whose
+rule was deleted becomes free again only when the ``commit`` that follows the delete has posted its result.
+``acl_add`` to an index that is not free is rejected with INDEX_BUSY, so a rule cannot be changed in place.
+A rule is moved by adding the new rule at a free index and deleting the old index in the same batch, and
+every contribution then sees exactly one of the two. ``acl_del`` of an index that holds no rule in the pending
+version is rejected with NOT_FOUND. A rule added and deleted in the same batch is never live.
+
+Distinct source prefixes are held once each. The live and the pending version together can refer to at most
+512 distinct source prefixes, and an ``acl_add`` that needs one more is rejected with TABLE_FULL.
+
 Replication
 -----------
 
@@ -362,9 +389,15 @@ back-pressures the input until space frees.
 
 ``group_set`` writes its children in place and writes the group entry into the pending version. ``commit``
 makes the entry live. The fabric manager must write new children only into entries that no live group
-version, no open queue's return SIDs and no group named by an open queue's ``local_gid`` refer to, because
-a ``local`` aggregate reads its group when it enters the replica buffer and is not tied to a table version. The entries of an old version can be reused once the commit
+version and no open queue's return SIDs refer to. The entries of an old version can be reused once the commit
 that replaced it has returned its result.
+
+The aggregate of a ``local`` queue takes the group entry of the table version that is live when the aggregate
+starts to enter the replica buffer, keeps that entry until its last copy, and counts as a frame of that
+version in flight until its last copy has been sent. Every such aggregate therefore reaches exactly the
+children of one version. An aggregate that has started to enter the replica buffer is always written whole
+and copied to every child, even if its queue is replayed, latched or closed meanwhile, because the slot was
+complete.
 
 Output ordering
 ---------------
@@ -417,8 +450,9 @@ header.
    * - 3
      - ``acl_add``
      - 5
-     - w1 [7:0] rule index, [8] permit, [22:16] source prefix length (0 to 64); w2, w3 source prefix bits
-       127:64; w4 [7:0] qid low, [15:8] qid high, [21:16] pid low, [29:24] pid high
+     - w1 [7:0] rule index, [8] permit (1) or deny (0), [22:16] source prefix length (0 to 64); w2 source
+       prefix bits 127:96; w3 source prefix bits 95:64; w4 [7:0] qid low, [15:8] qid high, [23:16] pid low,
+       [31:24] pid high
    * - 4
      - ``acl_del``
      - 2
@@ -486,13 +520,15 @@ Every command posts exactly one result, in command order. A rejected command cha
      - TABLE_FULL
      - ``sid_add`` with 4,096 prefixes present or no free node; ``sid_add`` or ``sid_del`` when the list of
        nodes waiting for reclaim is full or the copy-on-write path finds no free node (nothing is changed, and
-       the command can be retried after a ``commit``)
+       the command can be retried after a ``commit``); ``acl_add`` that needs a 513th distinct source prefix
+       or finds no free node in the source trie, and ``acl_del`` whose copy-on-write path finds no free node
    * - 5
      - DUPLICATE
      - ``sid_add`` of a prefix and length present in the pending version
    * - 6
      - NOT_FOUND
-     - ``sid_del`` of a prefix not present in the pending version
+     - ``sid_del`` of a prefix not present in the pending version; ``acl_del`` of an index with no rule in the
+       pending version
    * - 7
      - BAD_ARG
      - ``sid_add`` with an ARG layout other than its behavior's
@@ -504,10 +540,7 @@ Every command posts exactly one result, in command order. A rejected command cha
      - ``queue_close`` or ``queue_replay`` of a closed queue
    * - 10
      - INDEX_BUSY
-     - ``acl_add`` to a rule index that is not free (with the ACL unit)
-   * - 11
-     - UNSUPPORTED
-     - ``acl_add`` and ``acl_del``, until the ACL unit is built
+     - ``acl_add`` to a rule index that is not free
 
 BAD_PARAM covers these fields:
 
@@ -517,7 +550,11 @@ BAD_PARAM covers these fields:
   credit_batch outside 1 to slots/2; line base not a multiple of 4; line base + slots (3 + bytes/64) above
   ``PoolLines``; producer context base + fanin above 4,096; return SID base + fanin above 2,048; for signed
   saturating types, guard base + slots (bytes/64) above 1,024; up prefix length above 64;
+- ``acl_add``: source prefix length above 64, source prefix bits below the length not zero, qid low above
+  qid high, pid low above pid high, or pid high above 63;
 - ``queue_close``, ``queue_replay``: qid at or above ``NumQueues``;
+- ``queue_replay``: the new epoch equals the queue's current epoch (checked only for an open queue, so a
+  closed queue still gives QUEUE_CLOSED);
 - ``group_set``: child base + count above 2,048, or count above 64;
 - ``stat_read``: counter id above 17, a per-queue read of an id with no per-queue counter, or qid at or above
   ``NumQueues``.
@@ -528,14 +565,15 @@ otherwise.
 Tables and versions
 -------------------
 
-``sid_add``, ``sid_del`` and ``group_set`` change the pending version of the tables. Lookups use the live
-version until ``commit``. Every looked-up frame is tagged with the version live when its lookup is issued, and
-its SID result and group entry come from that version only.
+``sid_add``, ``sid_del``, ``acl_add``, ``acl_del`` and ``group_set`` change the pending version of the tables.
+Lookups use the live version until ``commit``. Every looked-up frame is tagged with the version live when its
+lookup is issued, and its SID result, ACL result and group entry come from that version only.
 
 ``commit`` makes the pending version live in one cycle for every lookup issued after it. It then waits until
-every frame looked up under the previous version has left the engine (dropped, consumed into a slot, passed
-through, taken in as a credit, or its last replica sent), reclaims the old version's nodes, and posts its
-result with the new version number. The version number is 0 after reset, and each commit returns the
+every frame looked up under the previous version, and every ``local`` aggregate that took the previous
+version's group entry, has left the engine (dropped, consumed into a slot, passed through, taken in as a
+credit, or its last replica sent). It then reclaims the old version's nodes and source prefixes, frees the
+indices of the rules deleted in the batch, and posts its result with the new version number. The version number is 0 after reset, and each commit returns the
 previous number plus one. Commands after a commit wait until its result is posted, so at most two versions
 are live.
 
@@ -564,9 +602,9 @@ One epoch number is used by a whole reduction tree. The fabric manager replays t
 its children, then the producers restart at seq 0 with ``slots`` credits at the new epoch. The protocol
 models (``make model``) fixed three rules for the fabric manager and the producers:
 
-- a replay must use an epoch that differs from the queue's current one, because the engine does not compare
-  them and a contribution of the old epoch still in flight would then be taken as the new epoch's (it meets
-  a sequence error and latches the queue);
+- a replay must use an epoch that differs from the queue's current one, because a contribution of the old
+  epoch still in flight would otherwise be taken as the new epoch's; the engine rejects such a replay with
+  BAD_PARAM and changes nothing;
 - producers restart only after the result of the last ``queue_replay`` of the tree has been read, because a
   contribution that arrives while its queue drains is dropped as inactive or stale;
 - a producer discards a credit packet whose epoch (Tag and record) differs from its current epoch, because
@@ -770,6 +808,13 @@ Requests that meet
    * - ``queue_close`` or ``queue_replay`` against contributions in flight
      - contributions decided before the command are combined (or latch the queue), later ones are dropped as
        inactive; an aggregate on ``m_axis`` finishes, a staged one is dropped
+   * - ``acl_add`` to an index deleted earlier in the same batch
+     - INDEX_BUSY; the index is free once the next ``commit`` has posted its result
+   * - a ``local`` aggregate's copies against ``queue_replay``, ``queue_close`` or a latch of its queue
+     - an aggregate that has started to enter the replica buffer is copied to every child of its version
+   * - ``group_set`` and ``commit`` against a ``local`` queue's aggregates
+     - each aggregate reaches exactly the children of the version live when it started to enter the replica
+       buffer
    * - a command written during the initialization walk
      - accepted into the FIFO, executed after the walk
    * - a command behind a draining ``commit``

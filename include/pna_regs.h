@@ -93,7 +93,6 @@
 #define PNA_ST_QUEUE_BUSY       0x08u
 #define PNA_ST_QUEUE_CLOSED     0x09u
 #define PNA_ST_INDEX_BUSY       0x0Au
-#define PNA_ST_UNSUPPORTED      0x0Bu
 
 /* SID BEHAVIORS AND ARGUMENT LAYOUTS (field widths from ARG bit 63 down) */
 #define PNA_BEHAV_REDUCE        0u
@@ -208,8 +207,8 @@ static inline unsigned pna_cmd_acl_add(uint32_t *w, uint16_t tag, unsigned rule,
   w[1] = (rule & 0xFFu) | ((permit & 0x1u) << 8) | ((src_plen & 0x7Fu) << 16);
   w[2] = (uint32_t)(src_prefix >> 32);
   w[3] = (uint32_t)src_prefix;
-  w[4] = (qid_low & 0xFFu) | ((qid_high & 0xFFu) << 8) | ((pid_low & 0x3Fu) << 16) |
-         ((pid_high & 0x3Fu) << 24);
+  w[4] = (qid_low & 0xFFu) | ((qid_high & 0xFFu) << 8) | ((pid_low & 0xFFu) << 16) |
+         ((pid_high & 0xFFu) << 24);
   return PNA_LEN_ACL_ADD;
 }
 

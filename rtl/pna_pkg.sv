@@ -51,6 +51,8 @@ package pna_pkg;
   localparam int unsigned MaxChildren = 64;
   localparam int unsigned NumPrefixes = 4096;
   localparam int unsigned NumAclRules = 256;
+  localparam int unsigned RuleW = 8;  // ACL rule index
+  localparam int unsigned NumAclVectors = 512;  // distinct source prefixes of the live and pending versions
   localparam int unsigned GuardLines = 1024;
   localparam int unsigned SlotCntEntries = 1024;
   localparam int unsigned ReplLines = 512;  // 32 KB replica buffer
@@ -268,9 +270,11 @@ package pna_pkg;
     pna_behav_e behav;
   } pna_lpm_res_t;
 
+  // ACL result, one per lookup request, in the same cycle as the SID result
   typedef struct packed {
-    logic                 permit;
-    logic [7:0]           rule;
+    logic             match;   // a rule live in the request's version matches
+    logic             permit;  // the first match permits; 0 without a match
+    logic [RuleW-1:0] rule;    // first matching rule
   } pna_acl_res_t;
 
   // Header checks, sent once per lookup request when the header is complete
@@ -388,6 +392,18 @@ package pna_pkg;
     logic [PlenW-1:0]  plen;
     pna_behav_e        behav;
   } pna_sid_cmd_t;
+
+  typedef struct packed {
+    logic                del;
+    logic [RuleW-1:0]    rule;
+    logic                permit;
+    logic [LocFuncW-1:0] prefix;  // source prefix bits 127:64, zero past plen
+    logic [PlenW-1:0]    plen;    // 0 to 64
+    logic [QidW-1:0]     qid_lo;
+    logic [QidW-1:0]     qid_hi;
+    logic [PidW-1:0]     pid_lo;
+    logic [PidW-1:0]     pid_hi;
+  } pna_acl_cmd_t;
 
   typedef struct packed {
     logic [ChildW-1:0] idx;
