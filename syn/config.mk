@@ -1,0 +1,65 @@
+# DESIGN
+# PNA_UNIT names one unit (accum, ctx, ...) or top for the whole engine, at the default full size.
+PNA_UNIT ?= top
+PNA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM    = asap7
+export DESIGN_NAME = pna_$(PNA_UNIT)
+export SDC_FILE    = $(PNA_ROOT)/syn/constraints.sdc
+
+ifeq ($(wildcard $(PNA_ROOT)/rtl/pna_$(PNA_UNIT).f)$(filter top,$(PNA_UNIT)),)
+  $(error no file list rtl/pna_$(PNA_UNIT).f for unit $(PNA_UNIT))
+endif
+
+# FILE LISTS
+# The ASAP7 list names the whole design. For a unit, its own list and the shared primitives take the
+# place of the whole design, so that a unit builds even while another one does not.
+PNA_DESIGN_LISTS = $(if $(filter top,$(PNA_UNIT)),rtl/pna.f,rtl/common.f rtl/pna_$(PNA_UNIT).f)
+pna_sublist = $(if $(filter rtl/pna.f,$(1)),$(PNA_DESIGN_LISTS),$(1))
+pna_expand = $(if $(1),$(foreach item,$(shell sed -e '/^[[:space:]]*\(\/\/\|\#\)/d' -e 's/^-f[[:space:]]*/@/' $(PNA_ROOT)/$(1)),$(if $(filter @%,$(item)),$(foreach flist,$(call pna_sublist,$(item:@%=%)),$(call pna_expand,$(flist))),$(item))))
+PNA_ITEMS := $(call pna_expand,syn/asap7.f)
+
+export VERILOG_FILES        = $(addprefix $(PNA_ROOT)/,$(filter-out +%,$(PNA_ITEMS)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(PNA_ROOT)/,$(sort $(patsubst +incdir+%,%,$(filter +incdir+%,$(PNA_ITEMS)))))
+export VERILOG_DEFINES      = $(addprefix -D ,$(patsubst +define+%,%,$(filter +define+%,$(PNA_ITEMS))))
+
+# WHOLE ENGINE
+# Each unit is synthesized once. pna_top is synthesized with every unit as a black box, and its joined
+# variant reads that netlist together with the units' own netlists (PNA_UNIT_NETLISTS).
+PNA_UNITS := $(sort $(patsubst $(PNA_ROOT)/rtl/pna_%.f,%,$(wildcard $(PNA_ROOT)/rtl/pna_*.f)))
+ifeq ($(PNA_UNIT),top)
+  export SYNTH_BLACKBOXES       = $(addprefix pna_,$(PNA_UNITS))
+  export SYNTH_CANONICALIZE_TCL = $(PNA_ROOT)/syn/glue.tcl
+  ifneq ($(PNA_UNIT_NETLISTS),)
+    export FLOW_VARIANT        = joined
+    export SYNTH_NETLIST_FILES = $(PNA_UNIT_NETLISTS)
+  endif
+endif
+
+# SYNTHESIS
+# Hierarchical synthesis maps each module of a unit on its own. Flat, abc took 26 minutes on pna_emit
+# against 4 minutes this way, and the kept module names show where a path runs. The black boxes of
+# pna_top have no size, which hierarchical synthesis needs, so pna_top is flat.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = $(if $(filter top,$(PNA_UNIT)),0,1)
+export ADDER_MAP_FILE    :=
+
+# MACROS
+PNA_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x34 fakeram7_256x32 \
+             fakeram7_128x64 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNA_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNA_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# CORNERS
+# Synthesis maps to the slow corner. The memories have one Liberty view, used at both corners.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40

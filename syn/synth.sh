@@ -1,0 +1,109 @@
+#!/bin/sh
+set -u
+
+if [ $# -lt 1 ]; then
+  echo "usage: syn/synth.sh WORK_DIR [UNIT ...]" >&2
+  exit 2
+fi
+
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "synth: FLOW_HOME does not name the OpenROAD flow" >&2
+  exit 1
+fi
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+mkdir -p "$1" || exit 1
+work=$(cd "$1" && pwd)
+shift
+
+parts=$(ls "$root"/rtl/pna_*.f | sed -n 's|.*/pna_\(.*\)\.f$|\1|p')
+units=${*:-$parts top}
+
+# The flow's abc hangs with a long TMPDIR, so the system default is used.
+unset TMPDIR
+orfs() {
+  nice -n 10 timeout "${SYN_TIMEOUT:-30m}" make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES=2 PNA_UNIT="$unit" "$@"
+}
+
+field() {
+  sed -n "s/^$1 //p" "$summary"
+}
+
+# SYNTHESIS AND TIMING
+# pna_top is joined from its own netlist, with the units as black boxes, and the units' netlists
+# of this folder, so the units must have been synthesized first.
+synth_unit() {
+  if [ "$unit" != top ]; then
+    orfs synth >"$log" 2>&1 || return 1
+    orfs run RUN_SCRIPT="$root/syn/report.tcl" >>"$log" 2>&1 || return 2
+    return 0
+  fi
+  glue="$work/results/asap7/pna_top/base/1_2_yosys.v"
+  netlists=$glue
+  for part in $parts; do
+    netlist="$work/results/asap7/pna_$part/base/1_2_yosys.v"
+    if [ ! -s "$netlist" ]; then
+      echo "no netlist of pna_$part" >"$log"
+      return 1
+    fi
+    netlists="$netlists $netlist"
+  done
+  orfs "$glue" >"$log" 2>&1 || return 1
+  orfs PNA_UNIT_NETLISTS="$netlists" synth >>"$log" 2>&1 || return 1
+  orfs PNA_UNIT_NETLISTS="$netlists" run RUN_SCRIPT="$root/syn/report.tcl" >>"$log" 2>&1 || return 2
+}
+
+table="$work/synth_table.md"
+failed=""
+{
+  echo "| unit | cells | flops | cell area (um2) | macros | WNS (ps) | TNS (ps) | result |"
+  echo "|---|---:|---:|---:|---:|---:|---:|---|"
+} >"$table"
+
+for unit in $units; do
+  for dir in results logs reports objects; do
+    rm -rf "$work/$dir/asap7/pna_$unit"
+  done
+  log="$work/pna_$unit.log"
+  variant=base
+  if [ "$unit" = top ]; then
+    variant=joined
+  fi
+  summary="$work/reports/asap7/pna_$unit/$variant/pna_summary.txt"
+  echo "synth pna_$unit"
+
+  synth_unit
+  case $? in
+    0) result=PASS ;;
+    1) result="FAIL synthesis" ;;
+    *) result="FAIL timing report" ;;
+  esac
+  if [ "$result" = PASS ] && [ ! -s "$summary" ]; then
+    result="FAIL no summary"
+  fi
+
+  # RESULT ROW
+  if [ "$result" = PASS ]; then
+    wns=$(field wns_ps)
+    if [ "$(field setup_problems)" != 0 ]; then
+      result="FAIL check_setup"
+    elif [ "${wns#-}" != "$wns" ]; then
+      result="FAIL timing"
+    fi
+    echo "| pna_$unit | $(field cells) | $(field flops) | $(field cell_area_um2) | $(field macros) |" \
+      "$wns | $(field tns_ps) | $result |" >>"$table"
+  else
+    echo "| pna_$unit | | | | | | | $result |" >>"$table"
+  fi
+  if [ "$result" != PASS ]; then
+    failed="$failed pna_$unit"
+    tail -20 "$log"
+  fi
+done
+
+cat "$table"
+if [ -n "$failed" ]; then
+  echo "synth failed:$failed"
+  exit 1
+fi
