@@ -156,6 +156,8 @@ module pna_sid_lpm_alloc #(
     end
   end
 
+  // The bank address can be wider than a block pointer when the root table is the deepest bank
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic free_t free_word(input logic [2:0] cls, input logic prev_v,
                                       input logic [AddrW-1:0] prev, input logic next_v,
                                       input logic [AddrW-1:0] next);
@@ -168,6 +170,7 @@ module pna_sid_lpm_alloc #(
     w.next   = PtrW'(next);
     return w;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SEQUENCER
   always_comb begin

@@ -37,7 +37,12 @@ module pna_sid_lpm_lookup #(
 
     output logic             res_valid_o,
     output logic             res_hit_o,
-    output logic [DataW-1:0] res_data_o
+    output logic [DataW-1:0] res_data_o,
+
+    // The same result one cycle ahead, for a table read indexed by the data
+    output logic             early_valid_o,
+    output logic             early_hit_o,
+    output logic [DataW-1:0] early_data_o
 );
 
   `include "pna_assert.svh"
@@ -116,7 +121,6 @@ module pna_sid_lpm_lookup #(
   // NODE LEVELS
   for (genvar s = 1; s <= Levels + 1; s++) begin : g_level
     node_t              node;
-    intw_t              intw;
     logic  [Stride-1:0] branch;
     logic  [Stride-1:0] prev_branch;
     code_e              code;
@@ -129,14 +133,13 @@ module pna_sid_lpm_lookup #(
     logic               at_leaf;
 
     assign node        = node_t'(node_rdata_i[s][$bits(node_t)-1:0]);
-    assign intw        = intw_t'(node_rdata_i[s][$bits(intw_t)-1:0]);
     assign branch      = (s <= Levels) ? level_bits(key_q[s], LevelW'(s)) : '0;
     assign prev_branch = level_bits(key_q[s], LevelW'(s - 1));
     assign code        = code_at(node.hi, node.lo, branch);
     assign child_mask  = node.hi & node.lo;
     assign child_rank  = popcount(child_mask & below(branch));
     assign child_count = popcount(child_mask);
-    assign int_hit     = int_best(intw.ibm, intw.data, prev_branch);
+    assign int_hit     = int_best_raw(node_rdata_i[s][IntStoreW-1:0], prev_branch);
 
     // Words before the branch in the leaf block; the second word of a bucket is counted with a
     // carry in beside the first, to keep an increment off the leaf read path.
@@ -196,7 +199,7 @@ module pna_sid_lpm_lookup #(
 
     // Private flags and the tag only matter to updates
     logic unused_flags;
-    assign unused_flags = ^{node.cpriv, node.lpriv, node.tag, intw.tag};
+    assign unused_flags = ^{node.cpriv, node.lpriv, node.tag};
   end
 
   // REGISTERS
@@ -245,7 +248,6 @@ module pna_sid_lpm_lookup #(
   // Both words of the bucket are compared with the key; the internal word of the last level is decoded.
   logic                      last_valid;
   logic  [          DataW:0] last_int;
-  intw_t                     last_intw;
   logic                      first_odd;
   leaf_t                     first_word;
   leaf_t                     second_word;
@@ -256,9 +258,8 @@ module pna_sid_lpm_lookup #(
 
   assign last_valid = valid_q[Stages-1];
   assign last_key = key_q[Stages-1][KeyW-RootBits-1:0];
-  assign last_intw = intw_t'(node_rdata_i[Levels+1][$bits(intw_t)-1:0]);
-  assign last_int = int_best(
-      last_intw.ibm, last_intw.data, level_bits(key_q[Stages-1], LevelW'(Levels))
+  assign last_int = int_best_raw(
+      node_rdata_i[Levels+1][IntStoreW-1:0], level_bits(key_q[Stages-1], LevelW'(Levels))
   );
   assign first_odd = leaf_base_q[Stages-1][0] | leaf_idx_q[Stages-1][0];
   assign first_word = leaf_t'(leaf_rdata_i[first_odd]);
@@ -302,6 +303,11 @@ module pna_sid_lpm_lookup #(
   logic             res_valid_q;
   logic             res_hit_q;
   logic [DataW-1:0] res_data_q;
+  logic             res_hit_d;
+  logic [DataW-1:0] res_data_d;
+
+  assign res_hit_d  = fin_first_q || fin_second_q || fin_best_v_q;
+  assign res_data_d = fin_second_q ? fin_second_d_q : fin_first_q ? fin_first_d_q : fin_best_d_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,13 +318,17 @@ module pna_sid_lpm_lookup #(
   end
 
   always_ff @(posedge clk_i) begin
-    res_hit_q  <= fin_first_q || fin_second_q || fin_best_v_q;
-    res_data_q <= fin_second_q ? fin_second_d_q : fin_first_q ? fin_first_d_q : fin_best_d_q;
+    res_hit_q  <= res_hit_d;
+    res_data_q <= res_data_d;
   end
+
+  assign early_valid_o = fin_valid_q;
+  assign early_hit_o   = res_hit_d;
+  assign early_data_o  = res_data_d;
 
   // The root bits of the key and the private flags do not take part in the last stages
   logic unused_final;
-  assign unused_final = ^{first_word.tag, second_word.tag, root.priv, last_intw.tag, read_second[0],
+  assign unused_final = ^{first_word.tag, second_word.tag, root.priv, read_second[0],
                           leaf_idx1_q[Stages-1], leaf_idx1_q[0]};
 
   assign res_valid_o = res_valid_q;

@@ -121,6 +121,29 @@ module pna_sid_lpm_mknode #(
     end
   end
 
+  // Stored form. Slots take the inner prefixes straight, which keeps the packer off the write path.
+  logic [IntStoreW-1:0] intw_store;
+
+  if (IntSlots >= 3) begin : g_slots
+    always_comb begin
+      ints_t              slots;
+      logic  [Stride-1:0] l;
+      slots = '0;
+      for (int i = 0; i < 3; i++) begin
+        l             = Stride'(pfx_q[i].len - depth);
+        slots.v[i]    = inner[i];
+        slots.pos[i]  = int_pos(l, Stride'(branch[i] >> (LenW'(Stride) - LenW'(l))));
+        slots.data[i] = pfx_q[i].data;
+      end
+      intw_store = IntStoreW'(slots);
+    end
+
+    logic unused_full;
+    assign unused_full = ^intw;
+  end else begin : g_full
+    assign intw_store = int_pack(intw);
+  end
+
   // Leaf words in branch order; two words in one branch form a bucket of two
   always_comb begin
     logic [2:0][1:0] rank;
@@ -213,7 +236,7 @@ module pna_sid_lpm_mknode #(
 
       StIntWr: begin
         acc_req_o   = 1'b1;
-        acc_wdata_o = AccW'(intw);
+        acc_wdata_o = AccW'(intw_store);
         if (acc_gnt_i) begin
           node_d.cptr  = NPtrW'(base_q);
           node_d.iv    = 1'b1;

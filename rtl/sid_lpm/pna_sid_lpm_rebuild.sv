@@ -289,7 +289,7 @@ module pna_sid_lpm_rebuild #(
         if (leaf_q || !new_iv) begin
           state_d = StJournal;
         end else if (wmode_q) begin
-          word_d  = AccW'(wnew_q);
+          word_d  = AccW'(int_pack(wnew_q));
           state_d = StTailWr;
         end else begin
           state_d = StTailRd;

@@ -37,6 +37,11 @@ module pna_sid_lpm_trie #(
     output logic             res_hit_o,
     output logic [DataW-1:0] res_data_o,
 
+    // The result one cycle ahead of res_valid_o
+    output logic             early_valid_o,
+    output logic             early_hit_o,
+    output logic [DataW-1:0] early_data_o,
+
     input  logic               cmd_valid_i,
     output logic               cmd_ready_o,
     input  logic               cmd_del_i,
@@ -139,7 +144,10 @@ module pna_sid_lpm_trie #(
       .root_best_d_i(short_best_d),
       .res_valid_o  (res_valid_o),
       .res_hit_o    (res_hit_o),
-      .res_data_o   (res_data_o)
+      .res_data_o   (res_data_o),
+      .early_valid_o(early_valid_o),
+      .early_hit_o  (early_hit_o),
+      .early_data_o (early_data_o)
   );
 
   // SHORT PREFIXES

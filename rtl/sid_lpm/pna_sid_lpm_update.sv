@@ -506,6 +506,11 @@ module pna_sid_lpm_update #(
         end
         if (stat_d == StatOk && !del_q && 32'(count_q) >= MaxPrefixes) stat_d = StatFull;
         if (stat_d == StatOk && 32'(rl_defer_count_i) + MaxOld > DeferDepth) stat_d = StatFull;
+        if (stat_d == StatOk && !del_q && is_int && IntSlots > 0 && bot.iv && 32'(popcount(
+                {1'b0, wbot.ibm}
+            )) >= IntSlots) begin
+          stat_d = StatFull;
+        end
 
         cur_d      = bot;
         old_hi_d   = bot.hi;

@@ -247,7 +247,7 @@ module pna_sid_lpm_walk #(
       priv_q[lvl_q] <= npriv_q;
     end
     if (state_q == StIntCap) begin
-      intw_q <= intw_t'(acc_rdata_i[$bits(intw_t)-1:0]);
+      intw_q <= int_unpack(acc_rdata_i[IntStoreW-1:0]);
     end
     if (state_q == StBucketCap) begin
       bucket_q[qi_q] <= leaf_t'(acc_rdata_i[LeafW-1:0]);
