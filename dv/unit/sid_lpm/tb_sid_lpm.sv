@@ -67,6 +67,9 @@ module tb_sid_lpm;
   logic        a_res_valid;
   logic        a_res_hit;
   logic [ 8:0] a_res_data;
+  logic        a_early_valid;
+  logic        a_early_hit;
+  logic [ 8:0] a_early_data;
   logic        a_cmd_valid;
   logic        a_cmd_ready;
   logic        a_cmd_del;
@@ -81,10 +84,13 @@ module tb_sid_lpm;
   logic        a_reclaim_done;
 
   pna_sid_lpm_trie #(
+      .RootBits   (10),
+      .Stride     (6),
+      .Levels     (9),
       .DataW      (9),
       .MinLen     (0),
       .MaxPrefixes(AclPrefixes),
-      .NodeDepth  ('{32, 32, 32, 32, 64, 64, 64, 64, 64, 64, 64, 32}),
+      .NodeDepth  ('{default: 64}),
       .LeafDepth  (1024)
   ) acl (
       .clk_i         (a_clk),
@@ -96,6 +102,9 @@ module tb_sid_lpm;
       .res_valid_o   (a_res_valid),
       .res_hit_o     (a_res_hit),
       .res_data_o    (a_res_data),
+      .early_valid_o (a_early_valid),
+      .early_hit_o   (a_early_hit),
+      .early_data_o  (a_early_data),
       .cmd_valid_i   (a_cmd_valid),
       .cmd_ready_o   (a_cmd_ready),
       .cmd_del_i     (a_cmd_del),
@@ -813,6 +822,138 @@ module tb_sid_lpm;
     drain_lookups();
   endtask
 
+  // SID PLANS UNLIKE THE BENCHMARK
+  // Prefixes that any plan can hold (interface specification, Tables and versions): the level-11
+  // internal-word bank holds 32 words, of which inserts may take 28. A word is needed only by a level-11
+  // node, which needs three prefixes under one level-10 branch, and one insert per word of a node built
+  // in an earlier batch copies that word. The cheapest overflow is 15 nodes and 14 copies, 59 inserts.
+  localparam int unsigned GuaranteedPrefixes = 58;
+
+  // Inserts a prefix and tells whether it was refused for lack of blocks
+  task automatic try_add(input logic [63:0] key, input int len, output bit full);
+    int full_before;
+    full_before = n_full;
+    do_cmd(0, key, len, 2'($urandom), 1'b1);
+    full = (n_full != full_before);
+  endtask
+
+  // Inserts prefixes of one plan until the first TABLE_FULL, and reports how many the table holds then.
+  task automatic test_capacity();
+    string plan;
+    logic [63:0] locator[256];
+    logic [63:0] base[$];
+    logic [63:0] key;
+    logic [23:0] block;
+    sid_lpm_ref seen;
+    int len;
+    int batch;
+    int held;
+    bit full;
+
+    if (!$value$plusargs("plan=%s", plan)) plan = "all64";
+    block = 24'($urandom);
+    seen  = new();
+    for (int i = 0; i < 256; i++) begin
+      do begin
+        locator[i] = {block, 16'($urandom), 24'd0};
+      end while (seen.has(
+          locator[i], 40
+      ));
+      seen.add(locator[i], 40, 0);
+    end
+    lk_enable = 1'b1;
+    batch = 0;
+    full = 1'b0;
+
+    unique case (plan)
+      // 4,096 /64 prefixes under the 256 locators
+      "all64": begin
+        for (int n = 0; n < Capacity && !full; n++) begin
+          do begin
+            key = locator[$urandom_range(255)] | {40'd0, 24'($urandom)};
+          end while (ref_pend.has(
+              key, 64
+          ));
+          try_add(key, 64, full);
+          if (++batch == 64) begin
+            do_commit();
+            batch = 0;
+          end
+        end
+      end
+      // The 256 /40 locators, then /40 prefixes anywhere in the /24 block
+      "all40": begin
+        for (int n = 0; n < Capacity && !full; n++) begin
+          if (n < 256) begin
+            key = locator[n];
+          end else begin
+            do begin
+              key = {block, 16'($urandom), 24'd0};
+            end while (ref_pend.has(
+                key, 40
+            ));
+          end
+          try_add(key, 40, full);
+          if (++batch == 64) begin
+            do_commit();
+            batch = 0;
+          end
+        end
+      end
+      // Level-11 nodes with an internal word: a /60 and two /64 under one level-10 branch
+      "deep_nodes": begin
+        for (int g = 0; g < Capacity / 3 && !full; g++) begin
+          do begin
+            key = locator[$urandom_range(255)] | {40'd0, 19'($urandom), 5'd0};
+          end while (seen.has(
+              key, 59
+          ));
+          seen.add(key, 59, 0);
+          try_add(key, 60, full);
+          if (!full) try_add(key | 64'd1, 64, full);
+          if (!full) try_add(key | 64'd2, 64, full);
+          batch += 3;
+          if (batch >= 63) begin
+            do_commit();
+            batch = 0;
+          end
+        end
+      end
+      // Fifteen such nodes in one batch, then a /61 into each of them in the next, which copies its word
+      "deep_copies": begin
+        for (int g = 0; g < 15 && !full; g++) begin
+          do begin
+            key = locator[$urandom_range(255)] | {40'd0, 19'($urandom), 5'd0};
+          end while (seen.has(
+              key, 59
+          ));
+          seen.add(key, 59, 0);
+          base.push_back(key);
+          try_add(key, 60, full);
+          if (!full) try_add(key | 64'd1, 64, full);
+          if (!full) try_add(key | 64'd2, 64, full);
+        end
+        do_commit();
+        foreach (base[g]) begin
+          if (!full) try_add(base[g] | 64'h18, 61, full);
+        end
+      end
+      default: fail($sformatf("unknown plan %s", plan));
+    endcase
+    do_commit();
+
+    held = ref_live.size();
+    $display("CAPACITY plan=%s prefixes=%0d table_full=%0d", plan, held, full);
+    for (int b = 1; b <= LeafBank; b++) begin
+      $display("CAPACITY bank %0d depth %0d used %0d peak %0d", b, bank_depth(b), used_words[b],
+               peak_words[b]);
+    end
+    if (held < GuaranteedPrefixes) begin
+      fail($sformatf("%0d prefixes held, below the %0d that any plan holds", held, GuaranteedPrefixes));
+    end
+    drain_lookups();
+  endtask
+
   // Prefixes spread over the whole key space run the small upper banks and the release list out of blocks.
   task automatic test_exhaust();
     logic [63:0] key;
@@ -943,6 +1084,24 @@ module tb_sid_lpm;
     end
   end
 
+  // The early result leads the registered one by exactly one cycle
+  logic       a_early_valid_q;
+  logic       a_early_hit_q;
+  logic [8:0] a_early_data_q;
+
+  always @(posedge clk) begin
+    if (rst_n && a_clk_en) begin
+      if (a_res_valid !== a_early_valid_q ||
+          (a_res_valid && (a_res_hit !== a_early_hit_q || (a_res_hit && a_res_data !== a_early_data_q))))
+        fail("short instance: early result differs from the result");
+      a_early_valid_q <= a_early_valid;
+      a_early_hit_q   <= a_early_hit;
+      a_early_data_q  <= a_early_data;
+    end else begin
+      a_early_valid_q <= 1'b0;
+    end
+  end
+
   task automatic a_do_cmd(input bit del, input logic [63:0] key, input int len,
                           input logic [8:0] data);
     pna_status_e exp;
@@ -987,6 +1146,36 @@ module tb_sid_lpm;
         a_pool_key.push_back(key);
         a_pool_len.push_back(len);
       end
+    end
+  endtask
+
+  // A command whose status is known in advance, with no allowance for a full table
+  task automatic a_strict_cmd(input bit del, input logic [63:0] key, input int len,
+                              input logic [8:0] data, input pna_status_e exp);
+    pna_status_e got;
+    @(negedge clk);
+    a_cmd_valid <= 1'b1;
+    a_cmd_del   <= del;
+    a_cmd_key   <= key;
+    a_cmd_len   <= 7'(len);
+    a_cmd_data  <= data;
+    do @(posedge clk); while (!a_cmd_ready);
+    @(negedge clk);
+    a_cmd_valid <= 1'b0;
+    do @(posedge clk); while (!a_done_valid);
+    unique case (a_done_status)
+      2'd0: got = StatusOk;
+      2'd1: got = StatusDuplicate;
+      2'd2: got = StatusNotFound;
+      default: got = StatusTableFull;
+    endcase
+    if (got != exp) begin
+      fail($sformatf("short instance: node slots: %s %h/%0d: status %s, expected %s", del ? "del" : "add",
+                     key, len, got.name(), exp.name()));
+    end
+    if (got == StatusOk) begin
+      if (del) a_ref_pend.del(key, len);
+      else a_ref_pend.add(key, len, data);
     end
   endtask
 
@@ -1046,6 +1235,31 @@ module tb_sid_lpm;
     a_do_commit();
     if (a_ref_live.size() != 0) fail("short instance: prefixes left after deleting all");
     if (a_short_ok < 50) fail($sformatf("only %0d short prefix commands succeeded", a_short_ok));
+
+    // Ten prefixes of /10 to /13 under one root index all end inside one node, whose slots hold nine
+    begin
+      logic [63:0] node_key[10];
+      int node_len[10];
+      node_key = '{
+          64'hA5C0_0000_0000_0000,
+          64'hA5C0_0000_0000_0000,
+          64'hA5E0_0000_0000_0000,
+          64'hA5C0_0000_0000_0000,
+          64'hA5D0_0000_0000_0000,
+          64'hA5E0_0000_0000_0000,
+          64'hA5F0_0000_0000_0000,
+          64'hA5C0_0000_0000_0000,
+          64'hA5C8_0000_0000_0000,
+          64'hA5D8_0000_0000_0000
+      };
+      node_len = '{10, 11, 11, 12, 12, 12, 12, 13, 13, 13};
+      for (int i = 0; i < 10; i++) begin
+        a_strict_cmd(0, node_key[i], node_len[i], 9'(i + 1), (i < 9) ? StatusOk : StatusTableFull);
+      end
+      a_do_commit();
+      for (int i = 0; i < 9; i++) a_strict_cmd(1, node_key[i], node_len[i], 0, StatusOk);
+      a_do_commit();
+    end
     a_lk_enable = 1'b0;
     while (a_expq.size() != 0) @(posedge clk);
     $display("INFO short: %0d lookups, %0d short prefix commands", a_lookups, a_short_ok);
@@ -1112,6 +1326,7 @@ module tb_sid_lpm;
       "dense":      test_random(1500, 60);
       "commit_mid": test_commit_mid();
       "storage":    test_storage();
+      "capacity":   test_capacity();
       "reset":      test_reset();
       "exhaust":    test_exhaust();
       "short":      test_short();
