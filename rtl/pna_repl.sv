@@ -2,8 +2,9 @@
 module pna_repl
   import pna_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_busy_o,
 
     // Replicate frames (pna_parse)
     input  logic          rpl_valid_i,
@@ -19,6 +20,8 @@ module pna_repl
     input  logic                         lagg_valid_i,
     output logic                         lagg_ready_o,
     input  pna_lagg_beat_t               lagg_i,
+    output logic                         lagg_take_valid_o,
+    output logic                         lagg_take_ver_o,
 
     // Replicas (pna_emit)
     output logic      out_valid_o,
@@ -34,7 +37,8 @@ module pna_repl
     input  logic          live_ver_i,
     input  logic          commit_i,
 
-    // Group entry read, one-cycle latency (pna_ctx)
+    // Group entry read, answer from the next cycle until the next read (pna_ctx)
+    input  logic                grp_rd_valid_i,
     input  logic     [GidW-1:0] grp_rd_gid_i,
     input  logic                grp_rd_ver_i,
     output pna_grp_t            grp_rd_o,
@@ -77,22 +81,26 @@ module pna_repl
   logic lagg_grp_valid;
   logic lagg_grp_ready;
   logic [GidW-1:0] lagg_grp_gid;
+  logic lagg_grp_ver;
   pna_grp_t lagg_grp;
 
   pna_repl_grp u_grp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .init_busy_o    (init_busy_o),
       .wr_valid_i     (grp_wr_valid_i),
       .wr_i           (grp_wr_i),
       .live_ver_i     (live_ver_i),
       .commit_i       (commit_i),
+      .rd_valid_i     (grp_rd_valid_i),
       .rd_gid_i       (grp_rd_gid_i),
       .rd_ver_i       (grp_rd_ver_i),
       .rd_o           (grp_rd_o),
-      .live_rd_valid_i(lagg_grp_valid),
-      .live_rd_ready_o(lagg_grp_ready),
-      .live_rd_gid_i  (lagg_grp_gid),
-      .live_rd_o      (lagg_grp)
+      .lagg_rd_valid_i(lagg_grp_valid),
+      .lagg_rd_ready_o(lagg_grp_ready),
+      .lagg_rd_gid_i  (lagg_grp_gid),
+      .lagg_rd_ver_i  (lagg_grp_ver),
+      .lagg_rd_o      (lagg_grp)
   );
 
   // ---------------------------------------------------------------------------
@@ -151,9 +159,13 @@ module pna_repl
       .lagg_valid_i       (lagg_valid_i),
       .lagg_ready_o       (lagg_ready_o),
       .lagg_i             (lagg_i),
+      .live_ver_i         (live_ver_i),
+      .take_valid_o       (lagg_take_valid_o),
+      .take_ver_o         (lagg_take_ver_o),
       .grp_rd_valid_o     (lagg_grp_valid),
       .grp_rd_ready_i     (lagg_grp_ready),
       .grp_rd_gid_o       (lagg_grp_gid),
+      .grp_rd_ver_o       (lagg_grp_ver),
       .grp_rd_i           (lagg_grp),
       .rd_busy_i          (rd_valid),
       .rd_bank_i          (rd_line[0]),

@@ -27,7 +27,7 @@ module pna_repl_copy
     input  logic      out_ready_i,
     output pna_beat_t out_o,
 
-    // Frame space returned, and ingress frames retired when their last replica leaves
+    // Frame space returned, and frames retired when their last replica leaves
     output logic              freed_valid_o,
     output logic [SpaceW-1:0] freed_lines_o,
     output logic              retire_valid_o,
@@ -122,7 +122,7 @@ module pna_repl_copy
 
       freed_valid_o <= done;
       freed_lines_o <= SpaceW'(cur_q.beats_m1) + 1'b1;
-      retire_empty_o <= done && cur_q.ingress && (cur_q.grp.count == '0);
+      retire_empty_o <= done && (cur_q.grp.count == '0);
       retire_empty_ver_o <= cur_q.ver;
     end
   end
@@ -152,7 +152,7 @@ module pna_repl_copy
       p_first_q  <= (beat_q == '0);
       p_last_q   <= last_beat;
       p_len_m1_q <= last_beat ? cur_q.last_len_m1 : BeatBytesW'(BeatBytes - 1);
-      p_retire_q <= last_beat && last_copy && cur_q.ingress;
+      p_retire_q <= last_beat && last_copy;
       p_ver_q    <= cur_q.ver;
     end
   end

@@ -28,8 +28,7 @@ package pna_repl_pkg;
     logic [ReplLineW-1:0] beats_m1;
     logic [BeatBytesW-1:0] last_len_m1;
     pna_grp_t grp;
-    logic ver;
-    logic ingress;  // Replicate frame from the input, retired after its last copy
+    logic ver;  // table version in flight until the last copy
   } pna_repl_rec_t;
 
   // Replica beat in the output FIFO; the last beat of a frame's last copy retires the frame

@@ -21,11 +21,15 @@ module pna_repl_wr
     input  logic                        lagg_valid_i,
     output logic                        lagg_ready_o,
     input  pna_lagg_beat_t              lagg_i,
+    input  logic                        live_ver_i,
+    output logic                        take_valid_o,
+    output logic                        take_ver_o,
 
-    // Live group entry of a local aggregate
+    // Group entry of a local aggregate in its version
     output logic                grp_rd_valid_o,
     input  logic                grp_rd_ready_i,
     output logic     [GidW-1:0] grp_rd_gid_o,
+    output logic                grp_rd_ver_o,
     input  pna_grp_t            grp_rd_i,
 
     // Bank use of the copy engine in this cycle
@@ -65,6 +69,7 @@ module pna_repl_wr
   logic [SpaceW-1:0] lines_q;  // lines allocated to that frame
   logic [SpaceW:0] beats_q;  // beats taken of the frame in progress, saturating
   logic [GidW-1:0] gid_q;
+  logic ver_q;  // table version taken by the local aggregate in progress
   pna_repl_grp_st_e grp_st_q;
   pna_grp_t grp_q;
 
@@ -165,12 +170,17 @@ module pna_repl_wr
   // ---------------------------------------------------------------------------
   // GROUP OF A LOCAL AGGREGATE
   // ---------------------------------------------------------------------------
-  // The live entry is read when the aggregate starts; a table write in that cycle delays it, and
+  // The aggregate takes the live version with its first beat and is counted in flight in it until
+  // its last copy. Its entry is read in that version, so a read delayed past a commit still finds it;
   // later beats wait until the read has been granted.
   logic grp_grant;
 
+  assign take_valid_o = lagg_start;
+  assign take_ver_o = live_ver_i;
+
   assign grp_rd_valid_o = lagg_start || (busy_q && lagg_owner_q && (grp_st_q == GrpWait));
   assign grp_rd_gid_o = lagg_start ? lagg_i.gid : gid_q;
+  assign grp_rd_ver_o = lagg_start ? live_ver_i : ver_q;
   assign grp_grant = grp_rd_valid_o && grp_rd_ready_i;
 
   // ---------------------------------------------------------------------------
@@ -190,14 +200,12 @@ module pna_repl_wr
       rec_o.beats_m1 = ReplLineW'(lagg_beats - 1'b1);
       rec_o.last_len_m1 = lagg_i.beat.len_m1;
       rec_o.grp = (grp_st_q == GrpArrive) ? grp_rd_i : grp_q;
-      rec_o.ver = 1'b0;
-      rec_o.ingress = 1'b0;
+      rec_o.ver = ver_q;
     end else begin
       rec_o.beats_m1 = ReplLineW'(rb_lines - 1'b1);
       rec_o.last_len_m1 = rpl_i.beat.len_m1;
       rec_o.grp = rpl_i.grp;
       rec_o.ver = rpl_i.ver;
-      rec_o.ingress = 1'b1;
     end
   end
 
@@ -273,6 +281,7 @@ module pna_repl_wr
       lines_q      <= '0;
       beats_q      <= '0;
       gid_q        <= '0;
+      ver_q        <= 1'b0;
       grp_st_q     <= GrpWait;
       hold_q       <= 1'b0;
       hold_lines_q <= '0;
@@ -315,6 +324,7 @@ module pna_repl_wr
       if (lagg_start) begin
         lagg_owner_q <= 1'b1;
         gid_q        <= lagg_i.gid;
+        ver_q        <= live_ver_i;
         lagg_turn_q  <= 1'b0;
       end
       if (grp_grant) begin

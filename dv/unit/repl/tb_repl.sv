@@ -21,6 +21,7 @@ module tb_repl;
   // ---------------------------------------------------------------------------
   logic clk;
   logic rst_n;
+  logic init_busy;
   logic rpl_valid;
   logic rpl_ready;
   pna_rpl_beat_t rpl;
@@ -32,6 +33,8 @@ module tb_repl;
   logic lagg_valid;
   logic lagg_ready;
   pna_lagg_beat_t lagg;
+  logic lagg_take_valid;
+  logic lagg_take_ver;
   logic out_valid;
   logic out_ready;
   pna_beat_t out;
@@ -42,6 +45,7 @@ module tb_repl;
   pna_grp_wr_t grp_wr;
   logic live_ver;
   logic commit;
+  logic grp_rd_valid;
   logic [GidW-1:0] grp_rd_gid;
   logic grp_rd_ver;
   pna_grp_t grp_rd;
@@ -58,6 +62,7 @@ module tb_repl;
   pna_repl dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
+      .init_busy_o         (init_busy),
       .rpl_valid_i         (rpl_valid),
       .rpl_ready_o         (rpl_ready),
       .rpl_i               (rpl),
@@ -69,6 +74,8 @@ module tb_repl;
       .lagg_valid_i        (lagg_valid),
       .lagg_ready_o        (lagg_ready),
       .lagg_i              (lagg),
+      .lagg_take_valid_o   (lagg_take_valid),
+      .lagg_take_ver_o     (lagg_take_ver),
       .out_valid_o         (out_valid),
       .out_ready_i         (out_ready),
       .out_o               (out),
@@ -79,6 +86,7 @@ module tb_repl;
       .grp_wr_i            (grp_wr),
       .live_ver_i          (live_ver),
       .commit_i            (commit),
+      .grp_rd_valid_i      (grp_rd_valid),
       .grp_rd_gid_i        (grp_rd_gid),
       .grp_rd_ver_i        (grp_rd_ver),
       .grp_rd_o            (grp_rd),
@@ -113,7 +121,12 @@ module tb_repl;
   endfunction
 
   always @(posedge clk) begin
-    if (cyc > max_cycles) fail("watchdog expired");
+    if (cyc > max_cycles) begin
+      $display("inflight %0d %0d, rpl_q %0d, lagg_q %0d, lagg_busy %0d, exp_rpl %0d, exp_lagg %0d",
+               inflight[0], inflight[1], rpl_q.size(), lagg_q.size(), lagg_busy, exp_rpl.size(),
+               exp_lagg.size());
+      fail("watchdog expired");
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -126,6 +139,7 @@ module tb_repl;
   int child_rd_lo = StableBase;
   int child_rd_hi = StableBase + StableLines - 1;
   bit ctx_random = 1'b1;
+  int ctx_rd_pct = 50;  // chance of a decision read in a cycle that may take one
   bit check_idle = 1'b0;  // copy stream must not idle while a written frame waits
   bit check_space = 1'b0;  // reported space never exceeds the lines not held
 
@@ -141,9 +155,22 @@ module tb_repl;
   bit rpl_first_tb;
   bit lagg_first_tb;
   int rpl_started[2];
+  int lagg_taken[2];  // local aggregates counted in flight per version
+  int lagg_take_at_commit;  // taken in the cycle of a commit pulse
+  int lagg_wait_from;  // cycle the first beat of the waiting aggregate was offered
+  int lagg_wait_max;
+  int lagg_wait_starts;  // Replicate frames started while the aggregate waits
+  int lagg_wait_starts_max;
+  int lagg_waits;
+  bit streaming;  // background traffic runs until the directed part of a test ends
+  int ctx_reads;
+  int writes_at_read;  // group writes in the cycle of a decision read
+  int ctx_reads_near_lagg;  // decision reads within a cycle of a local aggregate start
+  int last_take_cyc;
+  int last_ctx_cyc;
   int rpl_in_done[2];
   int retired[2];
-  int inflight[2];  // Replicate frames looked up with this tag and not yet retired
+  int inflight[2];  // frames counted in flight with this tag and not yet retired
   int done_out[2];  // Replicate frames whose last replica has left
   int discarded[2];
   int stat_repl;
@@ -185,20 +212,24 @@ module tb_repl;
   int lk_gid;
   bit lk_ver;
 
+  // Reads are at least two cycles apart; the address changes in the cycles between, where it must
+  // be ignored.
   always @(negedge clk) begin
-    if (lk_req && !lk_issued) begin
+    int gid;
+    bit may_read;
+    may_read = rst_n && !init_busy && !grp_rd_valid;
+    gid = ($urandom_range(3) == 0) ? $urandom_range(NumGroups - 1) : $urandom_range(15);
+    grp_rd_valid = 1'b0;
+    grp_rd_gid = GidW'(gid);
+    grp_rd_ver = m.tag();
+    if ($urandom_range(3) == 0 && m.old_read_ok(gid)) grp_rd_ver = !m.tag();
+    if (may_read && lk_req && !lk_issued) begin
+      grp_rd_valid = 1'b1;
       grp_rd_gid = GidW'(lk_gid);
       grp_rd_ver = lk_ver;
-      lk_issued  = 1'b1;
-    end else if (ctx_random) begin
-      int gid;
-      gid = ($urandom_range(3) == 0) ? $urandom_range(NumGroups - 1) : $urandom_range(15);
-      grp_rd_gid = GidW'(gid);
-      grp_rd_ver = m.tag();
-      if ($urandom_range(3) == 0 && m.old_read_ok(gid)) grp_rd_ver = !m.tag();
-    end else begin
-      grp_rd_gid = '0;
-      grp_rd_ver = m.tag();
+      lk_issued = 1'b1;
+    end else if (may_read && ctx_random && $urandom_range(99) < ctx_rd_pct) begin
+      grp_rd_valid = 1'b1;
     end
   end
 
@@ -266,7 +297,7 @@ module tb_repl;
     if (f.copies.size() == int'(f.grp.count)) begin
       void'(q.pop_front());
       frames_out++;
-      if (f.ingress) done_out[f.ver]++;
+      done_out[f.ver]++;
       used_lines -= lines_of(f.data.size());
     end
     return 1'b1;
@@ -309,6 +340,25 @@ module tb_repl;
   endtask
 
   task automatic check_inputs();
+    // A local aggregate takes the live version with its first beat
+    if (lagg_take_valid !== (lagg_valid && lagg_ready && lagg_first_tb))
+      fail("take pulse differs from the first beat of a local aggregate");
+    if (lagg_take_valid && lagg_take_ver !== m.tag())
+      fail($sformatf("local aggregate took version %0d, live is %0d", lagg_take_ver, m.tag()));
+    if (lagg_valid && lagg_first_tb) begin
+      if (lagg_wait_from < 0) begin
+        lagg_wait_from   = cyc;
+        lagg_wait_starts = 0;
+      end
+      if (lagg_ready) begin
+        if (cyc - lagg_wait_from > lagg_wait_max) lagg_wait_max = cyc - lagg_wait_from;
+        if (lagg_wait_starts > lagg_wait_starts_max) lagg_wait_starts_max = lagg_wait_starts;
+        lagg_waits++;
+        lagg_wait_from = -1;
+      end else if (rpl_valid && rpl_ready && rpl_first_tb) begin
+        lagg_wait_starts++;
+      end
+    end
     if (rpl_valid && rpl_ready) begin
       if (rpl_first_tb) begin
         rpl_started[rpl_cur.ver]++;
@@ -333,8 +383,14 @@ module tb_repl;
     end
     if (lagg_valid && lagg_ready) begin
       if (lagg_first_tb) begin
+        lagg_cur.ver = m.tag();
         lagg_cur.grp = m.live[lagg_cur.gid];
         lagg_frames_in++;
+        lagg_taken[lagg_cur.ver]++;
+        inflight[lagg_cur.ver]++;
+        if (commit) lagg_take_at_commit++;
+        last_take_cyc = cyc;
+        if (cyc - last_ctx_cyc <= 1) ctx_reads_near_lagg++;
         if (lagg_cur.grp.count != 0) exp_lagg.push_back(lagg_cur);
       end
       used_lines++;
@@ -345,6 +401,7 @@ module tb_repl;
         lines_written += lagg_cur.beats();
         if (lagg_cur.grp.count == 0) begin
           zero_copy_frames++;
+          done_out[lagg_cur.ver]++;
           used_lines -= lagg_cur.beats();
         end
       end
@@ -371,11 +428,16 @@ module tb_repl;
           fail("a valid is high in reset");
       end
     end else begin
-      // Group read of the previous cycle
+      // Answer of the last decision read, held until the next one
       if (grp_chk_valid && grp_rd !== grp_chk_exp)
         fail($sformatf("group read: %s, expected %s", grp_str(grp_rd), grp_str(grp_chk_exp)));
-      grp_chk_valid = 1'b1;
-      grp_chk_exp = m.read(grp_rd_gid, grp_rd_ver);
+      if (grp_rd_valid) begin
+        grp_chk_valid = 1'b1;
+        grp_chk_exp   = m.read(grp_rd_gid, grp_rd_ver);
+        ctx_reads++;
+        last_ctx_cyc = cyc;
+        if (cyc - last_take_cyc == 1) ctx_reads_near_lagg++;
+      end
 
       // Return SID reads
       crd_fire = child_rd_valid && child_rd_ready;
@@ -405,6 +467,8 @@ module tb_repl;
         inflight[retire_ver]--;
         if (retired[retire_ver] > done_out[retire_ver] + discarded[retire_ver])
           fail($sformatf("frame of version %0d retired before its last replica left", retire_ver));
+        if (inflight[retire_ver] < 0)
+          fail($sformatf("version %0d retired more frames than it counted in", retire_ver));
       end
       if (stat_valid) begin
         if (stat.id != CntReplFrames || stat.qid_valid) fail("unexpected statistics event");
@@ -415,6 +479,7 @@ module tb_repl;
       // Table writes take effect at this edge
       if (child_wr_valid && child_wr_ready) m.child[child_wr.idx] = child_wr.sid;
       if (grp_wr_valid) m.grp_write(grp_wr.gid, grp_wr.grp);
+      if (grp_wr_valid && grp_rd_valid) writes_at_read++;
       if (commit) m.commit();
     end
   end
@@ -639,6 +704,32 @@ module tb_repl;
     return base;
   endfunction
 
+  // Half of local group g's 64 entries that its live entry does not use
+  function automatic int free_local(int gid);
+    int base;
+    base = LocalBase + 64 * (gid - FirstLocalGid);
+    if (m.live[gid].count != 0 && int'(m.live[gid].base) == base) return base + 32;
+    return base;
+  endfunction
+
+  // A group write followed by a commit in the next cycle, the closest that pna_tblmgr can place them
+  task automatic group_set_commit(int gid, int base, int count);
+    bit old;
+    for (int i = 0; i < count; i++) child_write(base + i, random_sid());
+    @(negedge clk);
+    grp_wr_valid = 1'b1;
+    grp_wr.gid = GidW'(gid);
+    grp_wr.grp.base = ChildW'(base);
+    grp_wr.grp.count = ChildCntW'(count);
+    @(negedge clk);
+    grp_wr_valid = 1'b0;
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+    old = !m.tag();
+    while (inflight[old] != 0) @(posedge clk);
+  endtask
+
   task automatic setup_groups(int max_count = 8, bit with_local = 1'b1);
     for (int g = 0; g < NumRplGroups; g++) group_set(g, free_half(g), $urandom_range(max_count, 1));
     if (with_local) begin
@@ -662,6 +753,16 @@ module tb_repl;
     return -1;
   endfunction
 
+  // The group table is written empty after reset; the table manager and the decision stage wait for it.
+  task automatic wait_init();
+    int waited;
+    waited = 0;
+    while (init_busy !== 1'b0) begin
+      @(posedge clk);
+      if (++waited > 2 * NumGroups + 8) fail("the group table walk did not end");
+    end
+  endtask
+
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
@@ -683,9 +784,14 @@ module tb_repl;
     if (int'(lagg_space) != BufferLines)
       fail($sformatf("buffer space %0d at the end, expected %0d", lagg_space, BufferLines));
     for (int v = 0; v < 2; v++) begin
-      if (retired[v] != rpl_in_done[v])
+      if (retired[v] != rpl_in_done[v] + lagg_taken[v])
         fail($sformatf(
-             "version %0d: %0d frames retired, %0d taken in", v, retired[v], rpl_in_done[v]));
+             "version %0d: %0d frames retired, %0d Replicate frames and %0d local aggregates taken in",
+             v,
+             retired[v],
+             rpl_in_done[v],
+             lagg_taken[v]
+             ));
       if (inflight[v] != 0) fail($sformatf("version %0d: %0d frames not retired", v, inflight[v]));
     end
     if (stat_repl != rpl_started[0] + rpl_started[1])
@@ -712,14 +818,16 @@ module tb_repl;
     for (int v = 0; v < 2; v++) begin
       rpl_started[v] = 0;
       rpl_in_done[v] = 0;
+      lagg_taken[v] = 0;
       retired[v] = 0;
       inflight[v] = 0;
       done_out[v] = 0;
       discarded[v] = 0;
     end
-    stat_repl  = 0;
+    stat_repl = 0;
+    lagg_wait_from = -1;
     used_lines = 0;
-    resv_out   = 0;
+    resv_out = 0;
     m.reset();
   endtask
 
@@ -1099,6 +1207,144 @@ module tb_repl;
     finish_test();
   endtask
 
+  // Decision reads every other cycle against local aggregates starting back to back, group writes
+  // that meet a decision read, and commits in the cycle after the write
+  task automatic test_grp_share();
+    setup_groups(8, 1'b1);
+    out_ready_pct = 80;
+    ctx_rd_pct = 100;
+    fork
+      for (int i = 0; i < 160; i++) begin
+        int gid;
+        int bytes;
+        gid   = FirstLocalGid + $urandom_range(NumLocalGids - 1);
+        bytes = (i % 4 == 0) ? $urandom_range(640, 129) : $urandom_range(128, 65);
+        lagg_q.push_back(make_lagg(gid, bytes, 0, 1'b0, 0));
+        while (lagg_q.size() > 1) @(posedge clk);
+      end
+      for (int i = 0; i < 120; i++) begin
+        queue_rpl(make_rpl(pick_gid(), $urandom_range(400, 65)));
+        while (rpl_q.size() > 2) @(posedge clk);
+      end
+      for (int i = 0; i < 16; i++) begin
+        int gid;
+        wait_cycles($urandom_range(120, 20));
+        ctx_rd_pct = (i % 3 == 2) ? 50 : 100;
+        if (i % 2 == 0) begin
+          gid = FirstLocalGid + $urandom_range(NumLocalGids - 2);
+          group_set_commit(gid, free_local(gid), $urandom_range(6, 1));
+        end else begin
+          gid = $urandom_range(NumRplGroups - 1);
+          group_set_commit(gid, free_half(gid), $urandom_range(8, 1));
+        end
+      end
+    join
+    ctx_rd_pct = 50;
+    $display(
+        "decision reads %0d, %0d of them within a cycle of a local aggregate's start, %0d group writes in a read cycle",
+        ctx_reads, ctx_reads_near_lagg, writes_at_read);
+    if (ctx_reads_near_lagg < 50) fail("decision reads seldom met a local aggregate's group read");
+    if (writes_at_read < 2) fail("too few group writes met a decision read");
+    finish_test();
+  endtask
+
+  // Group changes and commits while local aggregates and Replicate frames wait in the buffer. A
+  // commit is placed around the first beat of a local aggregate, so that some take the version in
+  // the cycle of the commit pulse; each frame must reach exactly the children of its version.
+  task automatic test_lagg_version();
+    setup_groups(6, 1'b1);
+    out_ready_pct = 35;
+    rpl_gap_pct = 20;
+    lagg_gap_pct = 5;
+    ctx_rd_pct = 100;
+    streaming = 1'b1;
+    fork
+      while (streaming) begin
+        int gid;
+        int bytes;
+        gid   = FirstLocalGid + $urandom_range(NumLocalGids - 1);
+        bytes = $urandom_range(640, 65);
+        lagg_q.push_back(make_lagg(gid, bytes, 0, 1'b0, $urandom_range(3)));
+        while (lagg_q.size() > 1) @(posedge clk);
+      end
+      while (streaming) begin
+        queue_rpl(make_rpl(pick_gid(), $urandom_range(700, 65)));
+        while (rpl_q.size() > 2) @(posedge clk);
+      end
+      begin
+        for (int i = 0; i < 40; i++) begin
+          int gid;
+          int mode;
+          bit old;
+          wait_cycles($urandom_range(60, 5));
+          gid = FirstLocalGid + $urandom_range(NumLocalGids - 1);
+          group_set(gid, free_local(gid), $urandom_range(8, 0));
+          if ($urandom_range(1)) begin
+            gid = $urandom_range(NumRplGroups - 1);
+            group_set(gid, free_half(gid), $urandom_range(8, 1));
+          end
+          // Commit in the cycle a local aggregate starts (its ready is known at the falling edge,
+          // because the grant is registered), in the cycle after, or when its first beat is seen
+          mode = $urandom_range(2);
+          @(negedge clk);
+          while (!(lagg_valid && lagg_first_tb && (lagg_ready || mode == 2))) @(negedge clk);
+          if (mode == 1) @(negedge clk);
+          commit = 1'b1;
+          @(negedge clk);
+          commit = 1'b0;
+          old = !m.tag();
+          while (inflight[old] != 0) @(posedge clk);
+        end
+        streaming = 1'b0;
+      end
+    join
+    $display("%0d local aggregates, %0d of them taken in the cycle of a commit", lagg_frames_in,
+             lagg_take_at_commit);
+    if (lagg_take_at_commit < 5) fail("too few local aggregates met a commit");
+    finish_test();
+  endtask
+
+  // Replicate frames back to back while local aggregates wait. Two copies per frame at 70% output
+  // ready keep the buffer near full, so both sources wait for space and want the next start at once.
+  // The writer must alternate: a local aggregate lets at most one Replicate frame start ahead of it,
+  // and so waits at most for two frames written and one frame's copies.
+  localparam int TurnMaxBeats = 16;
+  localparam int TurnWaitBound = 8 * TurnMaxBeats;
+
+  task automatic test_lagg_turn();
+    setup_groups(2, 1'b1);
+    group_set(FirstLocalGid, free_local(FirstLocalGid), 2);
+    commit_and_drain();
+    out_ready_pct = 70;
+    rpl_gap_pct = 0;
+    lagg_gap_pct = 0;
+    streaming = 1'b1;
+    fork
+      while (streaming) begin
+        queue_rpl(make_rpl(pick_gid(), 64 * $urandom_range(TurnMaxBeats, 8) - $urandom_range(63)));
+        while (rpl_q.size() > 2) @(posedge clk);
+      end
+      begin
+        wait_cycles(50);
+        for (int i = 0; i < 60; i++) begin
+          lagg_q.push_back(make_lagg(FirstLocalGid, 64 * $urandom_range(8, 2), 0, 1'b0, 0));
+          while (lagg_q.size() != 0 || lagg_busy) @(posedge clk);
+          if (rpl_q.size() == 0) fail("the Replicate stream ran dry");
+        end
+        streaming = 1'b0;
+      end
+    join
+    $display("local aggregates waited at most %0d cycles and %0d Replicate frames (%0d waits)",
+             lagg_wait_max, lagg_wait_starts_max, lagg_waits);
+    if (lagg_wait_starts_max > 1)
+      fail($sformatf(
+           "%0d Replicate frames started while a local aggregate waited", lagg_wait_starts_max));
+    if (lagg_wait_max > TurnWaitBound)
+      fail($sformatf("a local aggregate waited %0d cycles, bound %0d", lagg_wait_max, TurnWaitBound
+           ));
+    finish_test();
+  endtask
+
   // Reset in mid-traffic, then accesses in the first cycle after it
   task automatic test_reset();
     repl_frame f;
@@ -1121,6 +1367,7 @@ module tb_repl;
     @(negedge clk);
     child_wr_valid = 1'b0;
     if (m.live[0].count != 0) fail("model not cleared");
+    wait_init();
     wait_drained();
     setup_groups(6, 1'b1);
     child_rd_pct = 30;
@@ -1149,6 +1396,16 @@ module tb_repl;
     crd_requests = 0;
     lk_req = 1'b0;
     lk_issued = 1'b0;
+    lagg_take_at_commit = 0;
+    lagg_wait_max = 0;
+    lagg_wait_starts_max = 0;
+    lagg_waits = 0;
+    ctx_reads = 0;
+    writes_at_read = 0;
+    ctx_reads_near_lagg = 0;
+    last_take_cyc = -10;
+    last_ctx_cyc = -10;
+    grp_rd_valid = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "copies";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = MaxCyclesDefault;
     rst_n = 1'b0;
@@ -1159,6 +1416,7 @@ module tb_repl;
     commit = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    wait_init();
     case (test_name)
       "copies": test_copies();
       "wrap": test_wrap();
@@ -1170,6 +1428,9 @@ module tb_repl;
       "throughput": test_throughput();
       "random": test_random();
       "reset": test_reset();
+      "grp_share": test_grp_share();
+      "lagg_version": test_lagg_version();
+      "lagg_turn": test_lagg_turn();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
