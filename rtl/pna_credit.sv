@@ -67,6 +67,7 @@ module pna_credit
   end
 
   // GRANTS
+  logic                 take_ready;
   logic                 take_valid;
   logic [   QAddrW-1:0] take_qid;
   logic [  CbatchW-1:0] take_batch;
@@ -84,6 +85,7 @@ module pna_credit
       .slot_free_qid_i  (slot_free_qid_i),
       .g_rd_qid_i       (g_rd_qid_i),
       .g_rd_o           (g_rd_o),
+      .take_ready_o     (take_ready),
       .take_valid_i     (take_valid),
       .take_qid_i       (take_qid),
       .take_batch_o     (take_batch),
@@ -92,7 +94,8 @@ module pna_credit
   );
 
   // CONFIGURATION MEMORY
-  // One port: the qev write goes first, then the intake read, then the job read.
+  // One port: the qev write goes first, then the intake read, then the job read. A job read also
+  // takes a batch, so it needs the grant memory's update slot as well.
   logic                         cfg_write;
   logic                         intake_req;
   logic                         intake_gnt;
@@ -106,7 +109,7 @@ module pna_credit
 
   assign cfg_write = qev_valid_q && (qev_q.kind != QevClose);
   assign intake_gnt = intake_req && !cfg_write;
-  assign jobs_gnt = jobs_req && !cfg_write && !intake_req;
+  assign jobs_gnt = jobs_req && !cfg_write && !intake_req && take_ready;
   assign cfg_addr = cfg_write ? QAddrW'(qev_q.qid) : (intake_req ? intake_addr : jobs_addr);
   assign cfg_wdata = '{
           epoch: qev_q.cfg.epoch,
@@ -205,5 +208,6 @@ module pna_credit
   `PNA_ASSERT_KNOWN(pcred_take_valid_known, pcred_take_valid_i)
   `PNA_ASSERT_KNOWN(child_rd_ready_known, child_rd_ready_i)
   `PNA_ASSERT(one_cfg_user, !(intake_gnt && jobs_gnt))
+  `PNA_COVER(take_waits_for_grant_slot, jobs_req && !cfg_write && !intake_req && !take_ready)
 
 endmodule

@@ -1,4 +1,4 @@
-// Per-queue producer grants: G, pending frees and the count of batches waiting to be sent.
+// Per-queue producer grants in two-port memories: G, pending frees and batches waiting.
 module pna_credit_grant
   import pna_pkg::*;
   import pna_credit_pkg::*;
@@ -18,7 +18,8 @@ module pna_credit_grant
     input  logic [   QidW-1:0] g_rd_qid_i,
     output logic [CreditW-1:0] g_rd_o,
 
-    // Job service takes one batch of a queue
+    // Job service takes one batch of a queue; its size follows in the next cycle
+    output logic                 take_ready_o,
     input  logic                 take_valid_i,
     input  logic [   QAddrW-1:0] take_qid_i,
     output logic [  CbatchW-1:0] take_batch_o,
@@ -28,180 +29,269 @@ module pna_credit_grant
 
   `include "pna_assert.svh"
 
-  // STATE
+  // FLAGS IN FLOPS
+  // A fresh queue has been opened or replayed and not updated since, so its count word is stale
+  // and reads as pend 0, G = slots, no batch waiting. This keeps the queue event out of the
+  // count memory, whose one write port the update pipeline may use in every cycle.
   logic [NumQueues-1:0] open_q;
-  logic [  CbatchW-1:0] batch_q[NumQueues];
-  logic [  CbatchW-1:0] pend_q [NumQueues];
-  logic [  CreditW-1:0] g_q    [NumQueues];
-  logic [    JobsW-1:0] jobs_q [NumQueues];
+  logic [NumQueues-1:0] fresh_q;
+  logic [NumQueues-1:0] pending_q;
 
-  logic [   QAddrW-1:0] qev_q;
-  logic [   QAddrW-1:0] free_q;
+  logic [   QAddrW-1:0] qev_qid;
+  logic                 qev_init;
 
-  assign qev_q  = QAddrW'(qev_i.qid);
-  assign free_q = QAddrW'(slot_free_qid_i);
+  assign qev_qid  = QAddrW'(qev_i.qid);
+  assign qev_init = qev_valid_i && (qev_i.kind != QevClose);
 
-  // Every stage drops an event of a queue that has a qev in the same cycle: the qev rewrites all of
-  // the queue's state, so the event would have no effect that survives.
+  // Every stage drops an update of a queue that has a qev in the same cycle: the qev rewrites all
+  // of the queue's state, so the update would have no effect that survives.
   function automatic logic hit_by_qev(logic [QAddrW-1:0] qid);
-    return qev_valid_i && (qev_q == qid);
+    return qev_valid_i && (qev_qid == qid);
   endfunction
 
-  // FREE PIPELINE
-  // F1 reads the pending count, F2 updates it and detects a full batch.
-  logic               f1_valid_q;
-  logic [ QAddrW-1:0] f1_qid_q;
-  logic               f2_valid_q;
-  logic [ QAddrW-1:0] f2_qid_q;
-  logic [CbatchW-1:0] f2_pend_q;
-  logic [CbatchW-1:0] f2_batch_q;
-  logic               f2_full;
-  logic [CbatchW-1:0] f2_pend_next;
-  logic               f2_write;
-  logic [CbatchW-1:0] f1_pend;
+  // STATIC WORD
+  // Written only by open and replay, read beside the count word.
+  pna_credit_gcfg_t cfg_wdata;
+  pna_credit_gcfg_t cfg_word;
 
-  assign f2_full      = (f2_pend_q + 1'b1) == f2_batch_q;
-  assign f2_pend_next = f2_full ? '0 : f2_pend_q + 1'b1;
-  assign f2_write     = f2_valid_q && !hit_by_qev(f2_qid_q);
+  assign cfg_wdata = '{batch: qev_i.cfg.credit_batch, slots: qev_i.cfg.slots};
 
-  // the older free of the same queue writes its count at the end of this cycle
-  assign f1_pend      = (f2_valid_q && (f2_qid_q == f1_qid_q)) ? f2_pend_next : pend_q[f1_qid_q];
+  // F0: FREE
+  logic              f0_valid_q;
+  logic [QAddrW-1:0] f0_qid_q;
+  logic              f0_live;
+  logic [QAddrW-1:0] free_in;
+
+  assign free_in = QAddrW'(slot_free_qid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f1_valid_q <= 1'b0;
-      f1_qid_q   <= '0;
-      f2_valid_q <= 1'b0;
-      f2_qid_q   <= '0;
-      f2_pend_q  <= '0;
-      f2_batch_q <= '0;
+      f0_valid_q <= 1'b0;
+      f0_qid_q   <= '0;
     end else begin
-      f1_valid_q <= slot_free_valid_i && open_q[free_q] && !hit_by_qev(free_q);
-      f1_qid_q   <= free_q;
-      f2_valid_q <= f1_valid_q && !hit_by_qev(f1_qid_q);
-      f2_qid_q   <= f1_qid_q;
-      f2_pend_q  <= f1_pend;
-      f2_batch_q <= batch_q[f1_qid_q];
+      f0_valid_q <= slot_free_valid_i && open_q[free_in] && !hit_by_qev(free_in);
+      f0_qid_q   <= free_in;
     end
   end
 
-  // G PIPELINE
-  // G1 reads G, G2 adds the batch, G3 writes G and counts one more batch waiting.
-  logic               g1_valid_q;
-  logic [ QAddrW-1:0] g1_qid_q;
-  logic [CbatchW-1:0] g1_batch_q;
-  logic               g2_valid_q;
-  logic [ QAddrW-1:0] g2_qid_q;
-  logic [CbatchW-1:0] g2_batch_q;
-  logic [CreditW-1:0] g2_val_q;
-  logic               g3_valid_q;
-  logic [ QAddrW-1:0] g3_qid_q;
-  logic [CreditW-1:0] g3_sum_q;
-  logic               g3_write;
-  logic [CreditW-1:0] g1_val;
-  logic [CreditW-1:0] g2_base;
+  assign f0_live = f0_valid_q && !hit_by_qev(f0_qid_q);
 
-  assign g3_write = g3_valid_q && !hit_by_qev(g3_qid_q);
-  assign g1_val   = (g3_valid_q && (g3_qid_q == g1_qid_q)) ? g3_sum_q : g_q[g1_qid_q];
-  assign g2_base  = (g3_valid_q && (g3_qid_q == g2_qid_q)) ? g3_sum_q : g2_val_q;
+  // P0: READ
+  // One update a cycle. A free goes at once; a take waits while frees arrive back to back, which
+  // ends because the producers run out of credits.
+  logic              p0_valid;
+  logic [QAddrW-1:0] p0_qid;
+
+  assign take_ready_o = !f0_live;
+  assign p0_valid     = f0_live || take_valid_i;
+  assign p0_qid       = f0_live ? f0_qid_q : take_qid_i;
+
+  logic              p1_valid_q;
+  logic              p1_take_q;
+  logic [QAddrW-1:0] p1_qid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      g1_valid_q <= 1'b0;
-      g1_qid_q   <= '0;
-      g1_batch_q <= '0;
-      g2_valid_q <= 1'b0;
-      g2_qid_q   <= '0;
-      g2_batch_q <= '0;
-      g2_val_q   <= '0;
-      g3_valid_q <= 1'b0;
-      g3_qid_q   <= '0;
-      g3_sum_q   <= '0;
+      p1_valid_q <= 1'b0;
+      p1_take_q  <= 1'b0;
+      p1_qid_q   <= '0;
     end else begin
-      g1_valid_q <= f2_write && f2_full;
-      g1_qid_q   <= f2_qid_q;
-      g1_batch_q <= f2_batch_q;
-      g2_valid_q <= g1_valid_q && !hit_by_qev(g1_qid_q);
-      g2_qid_q   <= g1_qid_q;
-      g2_batch_q <= g1_batch_q;
-      g2_val_q   <= g1_val;
-      g3_valid_q <= g2_valid_q && !hit_by_qev(g2_qid_q);
-      g3_qid_q   <= g2_qid_q;
-      g3_sum_q   <= g2_base + CreditW'(g2_batch_q);
+      p1_valid_q <= p0_valid;
+      p1_take_q  <= !f0_live;
+      p1_qid_q   <= p0_qid;
     end
   end
 
-  // PER-QUEUE UPDATE
-  // Batch counts are counted up and down locally, so no shared adder sits in the take path.
+  pna_ram_1r1w #(
+      .Depth(NumQueues),
+      .Width(GcfgW)
+  ) u_cfg (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (qev_init),
+      .waddr_i(qev_qid),
+      .wdata_i(cfg_wdata),
+      .re_i   (p0_valid),
+      .raddr_i(p0_qid),
+      .rdata_o(cfg_word)
+  );
+
+  // P1: MODIFY AND WRITE
+  // The memory returns the word as it was before the previous cycle's write, so that write is
+  // forwarded. Older writes are already in the memory.
+  pna_credit_gcnt_t              cnt_word;
+  pna_credit_gcnt_t              cur;
+  pna_credit_gcnt_t              nxt;
+  logic                          p1_write;
+  logic                          full;
+
+  logic                          wr_valid_q;
+  logic             [QAddrW-1:0] wr_qid_q;
+  pna_credit_gcnt_t              wr_word_q;
+
+  pna_ram_1r1w #(
+      .Depth(NumQueues),
+      .Width(GcntW)
+  ) u_cnt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (p1_write),
+      .waddr_i(p1_qid_q),
+      .wdata_i(nxt),
+      .re_i   (p0_valid),
+      .raddr_i(p0_qid),
+      .rdata_o(cnt_word)
+  );
+
+  assign p1_write = p1_valid_q && !hit_by_qev(p1_qid_q);
+
+  always_comb begin
+    if (fresh_q[p1_qid_q]) begin
+      cur = '{pend: '0, g: CreditW'(cfg_word.slots), jobs: '0};
+    end else if (wr_valid_q && (wr_qid_q == p1_qid_q)) begin
+      cur = wr_word_q;
+    end else begin
+      cur = cnt_word;
+    end
+  end
+
+  assign full = (cur.pend + 1'b1) == cfg_word.batch;
+
+  always_comb begin
+    nxt = cur;
+    if (p1_take_q) begin
+      nxt.jobs = cur.jobs - 1'b1;
+    end else if (full) begin
+      nxt.pend = '0;
+      nxt.g    = cur.g + CreditW'(cfg_word.batch);
+      nxt.jobs = cur.jobs + 1'b1;
+    end else begin
+      nxt.pend = cur.pend + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= '0;
-      for (int unsigned q = 0; q < NumQueues; q++) begin
-        batch_q[q] <= '0;
-        pend_q[q]  <= '0;
-        g_q[q]     <= '0;
-        jobs_q[q]  <= '0;
+      wr_valid_q <= 1'b0;
+      wr_qid_q   <= '0;
+      wr_word_q  <= '0;
+    end else begin
+      wr_valid_q <= p1_write;
+      if (p1_write) begin
+        wr_qid_q  <= p1_qid_q;
+        wr_word_q <= nxt;
       end
-    end else begin
-      for (int unsigned q = 0; q < NumQueues; q++) begin
-        logic inc;
-        logic dec;
-        inc = g3_write && (g3_qid_q == QAddrW'(q));
-        dec = take_valid_i && (take_qid_i == QAddrW'(q));
-
-        if (qev_valid_i && (qev_q == QAddrW'(q))) begin
-          open_q[q] <= (qev_i.kind != QevClose);
-          pend_q[q] <= '0;
-          jobs_q[q] <= '0;
-          if (qev_i.kind != QevClose) begin
-            batch_q[q] <= qev_i.cfg.credit_batch;
-            g_q[q]     <= CreditW'(qev_i.cfg.slots);
-          end
-        end else begin
-          if (f2_write && (f2_qid_q == QAddrW'(q))) begin
-            pend_q[q] <= f2_pend_next;
-          end
-          if (inc) begin
-            g_q[q] <= g3_sum_q;
-          end
-          if (inc && !dec) begin
-            jobs_q[q] <= jobs_q[q] + 1'b1;
-          end else if (dec && !inc) begin
-            jobs_q[q] <= jobs_q[q] - 1'b1;
-          end
-        end
-      end
     end
   end
 
-  // OUTPUTS
+  assign take_batch_o = cfg_word.batch;
+
+  // FLAG UPDATE
+  // The write stage sets the job flag from the count it writes. A queue event clears it at once,
+  // and never meets a write of its own queue, which it drops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      g_rd_o <= '0;
+      open_q    <= '0;
+      fresh_q   <= '0;
+      pending_q <= '0;
     end else begin
-      g_rd_o <= g_q[QAddrW'(g_rd_qid_i)];
+      if (p1_write) begin
+        fresh_q[p1_qid_q]   <= 1'b0;
+        pending_q[p1_qid_q] <= (nxt.jobs != '0);
+      end
+      if (qev_valid_i) begin
+        open_q[qev_qid]    <= (qev_i.kind != QevClose);
+        fresh_q[qev_qid]   <= 1'b1;
+        pending_q[qev_qid] <= 1'b0;
+      end
     end
   end
 
   // A queue is hidden from job service in the cycle its qev clears its batches.
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      job_pending_o[q] = (jobs_q[q] != '0) && !(qev_valid_i && (qev_q == QAddrW'(q)));
+      job_pending_o[q] = pending_q[q] && !(qev_valid_i && (qev_qid == QAddrW'(q)));
     end
   end
 
-  assign take_batch_o = batch_q[take_qid_i];
   assign open_o = open_q;
+
+  // G READ
+  // pna_ctx reads G through copies with their own read port: G as last written, and slots for a
+  // fresh queue. A closed queue reads as zero, so no word left from before reset is seen.
+  logic [ QAddrW-1:0] g_rd_qid;
+  logic [CreditW-1:0] g_word;
+  logic [ SlotsW-1:0] g_slots;
+  logic               g_open_q;
+  logic               g_fresh_q;
+
+  assign g_rd_qid = QAddrW'(g_rd_qid_i);
+
+  pna_ram_1r1w #(
+      .Depth(NumQueues),
+      .Width(CreditW)
+  ) u_g (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (p1_write),
+      .waddr_i(p1_qid_q),
+      .wdata_i(nxt.g),
+      .re_i   (1'b1),
+      .raddr_i(g_rd_qid),
+      .rdata_o(g_word)
+  );
+
+  pna_ram_1r1w #(
+      .Depth(NumQueues),
+      .Width(SlotsW)
+  ) u_g_slots (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (qev_init),
+      .waddr_i(qev_qid),
+      .wdata_i(qev_i.cfg.slots),
+      .re_i   (1'b1),
+      .raddr_i(g_rd_qid),
+      .rdata_o(g_slots)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_open_q  <= 1'b0;
+      g_fresh_q <= 1'b0;
+    end else begin
+      g_open_q  <= open_q[g_rd_qid];
+      g_fresh_q <= fresh_q[g_rd_qid];
+    end
+  end
+
+  always_comb begin
+    if (!g_open_q) begin
+      g_rd_o = '0;
+    end else if (g_fresh_q) begin
+      g_rd_o = CreditW'(g_slots);
+    end else begin
+      g_rd_o = g_word;
+    end
+  end
 
   // ASSERTIONS
   `PNA_ASSERT(free_qid_in_range, slot_free_valid_i |-> (32'(slot_free_qid_i) < NumQueues))
-  `PNA_ASSERT(free_of_open_queue, (slot_free_valid_i && !hit_by_qev(free_q)) |-> open_q[free_q])
+  `PNA_ASSERT(free_of_open_queue, (slot_free_valid_i && !hit_by_qev(free_in)) |-> open_q[free_in])
   `PNA_ASSERT(qev_qid_in_range, qev_valid_i |-> (32'(qev_i.qid) < NumQueues))
   `PNA_ASSERT(g_rd_qid_in_range, 32'(g_rd_qid_i) < NumQueues)
-  `PNA_ASSERT(open_batch_nonzero,
-              (qev_valid_i && (qev_i.kind != QevClose)) |-> (qev_i.cfg.credit_batch != '0))
+  `PNA_ASSERT(open_batch_nonzero, qev_init |-> (qev_i.cfg.credit_batch != '0))
+  `PNA_ASSERT(take_when_ready, take_valid_i |-> take_ready_o)
   `PNA_ASSERT(take_has_job, take_valid_i |-> job_pending_o[take_qid_i])
-  `PNA_ASSERT(jobs_no_wrap, g3_write |-> (jobs_q[g3_qid_q] != '1))
-  `PNA_ASSERT(pend_below_batch, f2_valid_q |-> (f2_pend_q < f2_batch_q))
+  `PNA_ASSERT(take_not_in_flight,
+              take_valid_i |-> !(p1_valid_q && p1_take_q && (p1_qid_q == take_qid_i)))
+  `PNA_ASSERT(take_of_waiting_batch, (p1_write && p1_take_q) |-> (cur.jobs != '0))
+  `PNA_ASSERT(jobs_no_wrap, (p1_write && !p1_take_q && full) |-> (cur.jobs != '1))
+  `PNA_ASSERT(pend_below_batch, (p1_write && !p1_take_q) |-> (cur.pend < cfg_word.batch))
+  `PNA_COVER(write_forwarded,
+             p1_write && !fresh_q[p1_qid_q] && wr_valid_q && (wr_qid_q == p1_qid_q))
+  `PNA_COVER(take_after_free, p1_write && p1_take_q && wr_valid_q && (wr_qid_q == p1_qid_q))
+  `PNA_COVER(free_after_take,
+             p1_write && !p1_take_q && wr_valid_q && (wr_qid_q == p1_qid_q) && $past(p1_take_q))
 
 endmodule

@@ -12,7 +12,7 @@ module pna_credit_jobs
     input logic              qev_valid_i,
     input logic [QAddrW-1:0] qev_qid_i,
 
-    // Batches waiting per queue, and the take of one of them
+    // Batches waiting per queue, and the take of one of them; the batch size comes a cycle later
     input  logic [NumQueues-1:0] job_pending_i,
     output logic                 take_valid_o,
     output logic [   QAddrW-1:0] take_qid_o,
@@ -49,15 +49,14 @@ module pna_credit_jobs
   // SELECT
   // The round-robin choice is registered and checked again when it is used, because the queue may
   // have lost its last batch or had a qev since.
-  logic               rr_valid;
-  logic [ QAddrW-1:0] rr_idx;
-  logic               sel_valid_q;
-  logic [ QAddrW-1:0] sel_qid_q;
-  logic               sel_live;
-  logic               job_valid_q;
-  logic               load_q;
-  logic [ QAddrW-1:0] load_qid_q;
-  logic [CbatchW-1:0] load_batch_q;
+  logic              rr_valid;
+  logic [QAddrW-1:0] rr_idx;
+  logic              sel_valid_q;
+  logic [QAddrW-1:0] sel_qid_q;
+  logic              sel_live;
+  logic              job_valid_q;
+  logic              load_q;
+  logic [QAddrW-1:0] load_qid_q;
 
   pna_credit_rr #(
       .Width(NumQueues)
@@ -89,14 +88,12 @@ module pna_credit_jobs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_q       <= 1'b0;
-      load_qid_q   <= '0;
-      load_batch_q <= '0;
+      load_q     <= 1'b0;
+      load_qid_q <= '0;
     end else begin
       load_q <= cfg_gnt_i;
       if (cfg_gnt_i) begin
-        load_qid_q   <= sel_qid_q;
-        load_batch_q <= take_batch_i;
+        load_qid_q <= sel_qid_q;
       end
     end
   end
@@ -134,7 +131,7 @@ module pna_credit_jobs
       job_fanin_q <= cfg_rdata_i.fanin;
       job_ret_q   <= cfg_rdata_i.ret_base;
       job_p_q     <= '0;
-      job_batch_q <= load_batch_q;
+      job_batch_q <= take_batch_i;
     end else if (job_kill) begin
       job_valid_q <= 1'b0;
     end else if (issue) begin

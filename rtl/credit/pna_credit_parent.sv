@@ -32,11 +32,18 @@ module pna_credit_parent
   localparam int unsigned SumW = CountSW + 1;
   localparam logic [CreditW-1:0] CreditMax = '1;
 
-  logic [CreditW-1:0] pcred_q[NumQueues];
+  // COUNTERS
+  // The counts are a register array with three write ports (queue event, add, take) and two read
+  // ports. A take and an add of different queues can meet in one cycle, which needs two
+  // read-modify-writes, so no one-port or 1R1W memory can hold them. Beside each count, two flags
+  // tell whether it is above zero and above one, so a take sets availability from a flag in its own
+  // cycle and the count follows a cycle later.
+  logic [  CreditW-1:0] pcred_q[NumQueues];
   logic [NumQueues-1:0] avail_q;
+  logic [NumQueues-1:0] above_one_q;
 
-  logic [QAddrW-1:0] qev_q;
-  logic [QAddrW-1:0] take_q;
+  logic [   QAddrW-1:0] qev_q;
+  logic [   QAddrW-1:0] take_q;
 
   assign qev_q  = QAddrW'(qev_i.qid);
   assign take_q = QAddrW'(take_qid_i);
@@ -54,59 +61,53 @@ module pna_credit_parent
   endfunction
 
   // ADD PIPELINE
-  // A1 reads the credits, A2 adds, A3 writes. Takes of the queue in those three cycles are applied
-  // before the add, so A1 and A2 pick the count already reduced by the takes seen so far, and A3
-  // chooses between the two results that A2 prepared.
+  // A1 reads the count and forms the saturated sums for zero to three takes not yet in it. W picks
+  // the sum for the takes of its queue that the count missed: the one written at the end of the
+  // A1 cycle, the one in the take stage now, and this cycle's take. W writes the count and takes
+  // over those takes, so the take stage skips them.
   logic               a1_valid_q;
   logic               a1_ok_q;
   logic [ QAddrW-1:0] a1_qid_q;
-  logic [CountSW-1:0] a1_count_q [4];
-  logic               a2_valid_q;
-  logic               a2_ok_q;
-  logic [ QAddrW-1:0] a2_qid_q;
-  logic [CreditW-1:0] a2_val_q;
-  logic [CountSW-1:0] a2_count_q [3];
-  logic               a3_valid_q;
-  logic               a3_ok_q;
-  logic [ QAddrW-1:0] a3_qid_q;
-  logic [CreditW-1:0] a3_res_q   [2];  // without and with a take in the A3 cycle
-  logic [        1:0] a3_zero_q;
+  logic [CountSW-1:0] a1_count_q                                  [4];
+  logic               w_valid_q;
+  logic               w_ok_q;
+  logic [ QAddrW-1:0] w_qid_q;
+  logic [CreditW-1:0] w_sum_q                                     [4];
+  logic [        3:0] w_nonzero_q;
+  logic [        3:0] w_above_one_q;
+  logic               w_missed_q;  // a take written while A1 read
 
-  logic               a3_write;
-  logic [CreditW-1:0] a3_res;
-  logic               a3_nonzero;
-  logic               a1_fwd;
-  logic [CreditW-1:0] a1_val;
-  logic               a1_take;
-  logic [   SumW-1:0] a2_sum     [3];
-  logic               a2_take;
+  logic               t1_valid_q;
+  logic [ QAddrW-1:0] t1_qid_q;
 
-  assign a3_write   = a3_valid_q && a3_ok_q && !hit_by_qev(a3_qid_q);
-  assign a3_res     = take_of(a3_qid_q) ? a3_res_q[1] : a3_res_q[0];
-  assign a3_nonzero = take_of(a3_qid_q) ? !a3_zero_q[1] : !a3_zero_q[0];
+  logic [   SumW-1:0] a1_sum                                      [4];
+  logic [CreditW-1:0] a1_res                                      [4];
+  logic               w_write;
+  logic [        1:0] w_takes;
+  logic [CreditW-1:0] w_res;
+  logic               t1_hits_w;
+  logic               take_hits_w;
 
-  // The add in A3 writes the same queue at the end of this cycle; its result already holds this
-  // cycle's take, so A1 must not count that take again.
-  assign a1_fwd     = a3_write && (a3_qid_q == a1_qid_q);
-  assign a1_val     = a1_fwd ? a3_res : pcred_q[a1_qid_q];
-  assign a1_take    = take_of(a1_qid_q) && !a1_fwd;
-
-  assign a2_take    = take_of(a2_qid_q);
   always_comb begin
-    for (int unsigned i = 0; i < 3; i++) begin
-      a2_sum[i] = SumW'(a2_val_q) + SumW'(signed'(a2_count_q[i]));
+    for (int unsigned i = 0; i < 4; i++) begin
+      a1_sum[i] = SumW'(pcred_q[a1_qid_q]) + SumW'(signed'(a1_count_q[i]));
+      a1_res[i] = saturate(a1_sum[i]);
     end
   end
+
+  assign w_write = w_valid_q && w_ok_q && !hit_by_qev(w_qid_q);
+  assign t1_hits_w = t1_valid_q && (t1_qid_q == w_qid_q);
+  assign take_hits_w = take_of(w_qid_q);
+  assign w_takes = 2'(w_missed_q) + 2'(t1_hits_w) + 2'(take_hits_w);
+  assign w_res = w_sum_q[w_takes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a1_valid_q <= 1'b0;
-      a2_valid_q <= 1'b0;
-      a3_valid_q <= 1'b0;
+      w_valid_q  <= 1'b0;
     end else begin
       a1_valid_q <= rec_valid_i;
-      a2_valid_q <= a1_valid_q;
-      a3_valid_q <= a2_valid_q;
+      w_valid_q  <= a1_valid_q;
     end
   end
 
@@ -117,41 +118,68 @@ module pna_credit_parent
       a1_count_q[i] <= rec_count_i[i];
     end
 
-    a2_ok_q  <= a1_ok_q && !hit_by_qev(a1_qid_q);
-    a2_qid_q <= a1_qid_q;
-    a2_val_q <= a1_val;
-    for (int unsigned i = 0; i < 3; i++) begin
-      a2_count_q[i] <= a1_take ? a1_count_q[i+1] : a1_count_q[i];
-    end
-
-    a3_ok_q  <= a2_ok_q && !hit_by_qev(a2_qid_q);
-    a3_qid_q <= a2_qid_q;
-    for (int unsigned i = 0; i < 2; i++) begin
-      a3_res_q[i]  <= saturate(a2_take ? a2_sum[i+1] : a2_sum[i]);
-      a3_zero_q[i] <= (a2_take ? a2_sum[i+1] : a2_sum[i]) == '0;
+    w_ok_q     <= a1_ok_q && !hit_by_qev(a1_qid_q);
+    w_qid_q    <= a1_qid_q;
+    w_missed_q <= t1_valid_q && (t1_qid_q == a1_qid_q);
+    for (int unsigned i = 0; i < 4; i++) begin
+      w_sum_q[i]       <= a1_res[i];
+      w_nonzero_q[i]   <= (a1_res[i] != '0);
+      w_above_one_q[i] <= (a1_res[i] > CreditW'(1));
     end
   end
 
-  // PER-QUEUE UPDATE
-  // A take decrements its queue locally; the add's write replaces it for the queue it hits.
+  // TAKE STAGE
+  // T1 writes the count one cycle after the take. A take that W has already counted is skipped.
+  logic [CreditW-1:0] t1_res;
+  logic               t1_write;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      avail_q <= '0;
-      for (int unsigned q = 0; q < NumQueues; q++) begin
-        pcred_q[q] <= '0;
-      end
+      t1_valid_q <= 1'b0;
+      t1_qid_q   <= '0;
     end else begin
-      for (int unsigned q = 0; q < NumQueues; q++) begin
-        if (qev_valid_i && (qev_q == QAddrW'(q))) begin
-          pcred_q[q] <= (qev_i.kind == QevClose) ? '0 : qev_i.cfg.up_credits;
-          avail_q[q] <= (qev_i.kind != QevClose) && (qev_i.cfg.up_credits != '0);
-        end else if (a3_write && (a3_qid_q == QAddrW'(q))) begin
-          pcred_q[q] <= a3_res;
-          avail_q[q] <= a3_nonzero;
-        end else if (take_valid_i && (take_q == QAddrW'(q))) begin
-          pcred_q[q] <= pcred_q[q] - 1'b1;
-          avail_q[q] <= (pcred_q[q] != CreditW'(1));
-        end
+      t1_valid_q <= take_valid_i && !(w_write && (w_qid_q == take_q));
+      t1_qid_q   <= take_q;
+    end
+  end
+
+  assign t1_res   = pcred_q[t1_qid_q] - 1'b1;
+  assign t1_write = t1_valid_q && !(w_write && (w_qid_q == t1_qid_q));
+
+  // COUNT AND FLAG UPDATE
+  // Priority: queue event, add, take stage, then this cycle's take, which moves the queue's flags
+  // down by one. The above-one flag is refreshed by the take stage in the next cycle.
+  always_ff @(posedge clk_i) begin
+    if (qev_valid_i) begin
+      pcred_q[qev_q] <= (qev_i.kind == QevClose) ? '0 : qev_i.cfg.up_credits;
+    end
+    if (w_write) begin
+      pcred_q[w_qid_q] <= w_res;
+    end
+    if (t1_write && !hit_by_qev(t1_qid_q)) begin
+      pcred_q[t1_qid_q] <= t1_res;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q     <= '0;
+      above_one_q <= '0;
+    end else begin
+      if (take_valid_i) begin
+        avail_q[take_q] <= above_one_q[take_q];
+      end
+      if (t1_write) begin
+        avail_q[t1_qid_q]     <= take_of(t1_qid_q) ? (t1_res > CreditW'(1)) : (t1_res != '0);
+        above_one_q[t1_qid_q] <= (t1_res > CreditW'(1));
+      end
+      if (w_write) begin
+        avail_q[w_qid_q]     <= w_nonzero_q[w_takes];
+        above_one_q[w_qid_q] <= w_above_one_q[w_takes];
+      end
+      if (qev_valid_i) begin
+        avail_q[qev_q]     <= (qev_i.kind != QevClose) && (qev_i.cfg.up_credits != '0);
+        above_one_q[qev_q] <= (qev_i.kind != QevClose) && (qev_i.cfg.up_credits > CreditW'(1));
       end
     end
   end
@@ -164,28 +192,24 @@ module pna_credit_parent
       stat_valid_o <= 1'b0;
       stat_o       <= '0;
     end else begin
-      stat_valid_o     <= a3_valid_q;
-      stat_o.id        <= a3_write ? CntCreditIn : CntErrStale;
+      stat_valid_o     <= w_valid_q;
+      stat_o.id        <= w_write ? CntCreditIn : CntErrStale;
       stat_o.qid_valid <= 1'b1;
-      stat_o.qid       <= QidW'(a3_qid_q);
+      stat_o.qid       <= QidW'(w_qid_q);
     end
   end
 
   // ASSERTIONS
-  logic [NumQueues-1:0] nonzero;
-
-  always_comb begin
-    for (int unsigned q = 0; q < NumQueues; q++) begin
-      nonzero[q] = (pcred_q[q] != '0);
-    end
-  end
-
-  `PNA_ASSERT(avail_exact, avail_q == nonzero)
   `PNA_ASSERT(take_qid_in_range, take_valid_i |-> (32'(take_qid_i) < NumQueues))
   `PNA_ASSERT(take_has_credit, take_valid_i |-> avail_q[take_q])
   `PNA_ASSERT(take_not_at_qev, !(take_valid_i && hit_by_qev(take_q)))
+  `PNA_ASSERT(take_stage_not_at_qev, !(t1_valid_q && hit_by_qev(t1_qid_q)))
   `PNA_ASSERT(records_spaced, a1_valid_q |-> !rec_valid_i)
-  `PNA_ASSERT(add_not_negative,
-              (a2_valid_q && a2_ok_q) |-> !(a2_take ? a2_sum[1][SumW-1] : a2_sum[0][SumW-1]))
+  `PNA_ASSERT(take_from_nonzero, t1_write |-> (pcred_q[t1_qid_q] != '0))
+  `PNA_ASSERT(add_not_negative, (a1_valid_q && a1_ok_q) |-> !a1_sum[0][SumW-1])
+  `PNA_ASSERT(avail_matches_count, (t1_write && !take_of(t1_qid_q
+                                   )) |-> (avail_q[t1_qid_q] == (t1_res != '0)))
+  `PNA_COVER(add_meets_three_takes, w_write && (w_takes == 2'd3))
+  `PNA_COVER(take_stage_meets_add, t1_valid_q && w_write && (w_qid_q == t1_qid_q))
 
 endmodule

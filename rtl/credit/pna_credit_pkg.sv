@@ -28,4 +28,20 @@ package pna_credit_pkg;
   // Signed record count after the takes that precede it, -3 to 65535
   localparam int unsigned CountSW = CreditW + 2;
 
+  // Per-queue words of the grant memories: the static one is written at open and replay, the
+  // counts by the update pipeline
+  typedef struct packed {
+    logic [CbatchW-1:0] batch;
+    logic [SlotsW-1:0]  slots;
+  } pna_credit_gcfg_t;
+
+  typedef struct packed {
+    logic [CbatchW-1:0] pend;
+    logic [CreditW-1:0] g;
+    logic [JobsW-1:0]   jobs;
+  } pna_credit_gcnt_t;
+
+  localparam int unsigned GcfgW = $bits(pna_credit_gcfg_t);
+  localparam int unsigned GcntW = $bits(pna_credit_gcnt_t);
+
 endpackage

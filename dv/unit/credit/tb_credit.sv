@@ -741,6 +741,85 @@ module tb_credit;
     drain(20000);
   endtask
 
+  // Updates of one queue in consecutive cycles from every source (free, batch take, parent-credit
+  // take and add, queue event), so that each forwarding path of the count memories is used. A
+  // neighbour queue is updated in the same cycles.
+  task automatic test_forward();
+    int unsigned qs[2] = '{5, 6};
+    int unsigned epoch;
+    pna_qcfg_t c;
+    epoch = 900;
+    for (int unsigned i = 0; i < 2; i++) begin
+      g_focus.push_back(qs[i]);
+    end
+    p_cpkt_ready  = 100;
+    p_child_ready = 100;
+    for (int unsigned round = 0; round < 120; round++) begin
+      int unsigned q;
+      int unsigned run;
+      q = qs[round%2];
+      epoch++;
+      c = random_cfg(epoch);
+      c.fanin = FaninW'(1 + round % 3);
+      c.slots = 256;
+      c.credit_batch = CbatchW'(1 + round % 4);
+      c.up_credits = CreditW'(1 + round % 6);
+
+      // queue event with a free of its queue in the next cycle, and for a replay in the same cycle
+      // too, both discarded
+      if (m.open[q] && (round % 3 == 0)) begin
+        set_qev(QevReplay, q, c);
+        slot_free_valid = 1'b1;
+        slot_free_qid   = QidW'(q);
+      end else if (m.open[q] && (round % 3 == 1)) begin
+        set_qev(QevClose, q, c);
+        cycle();
+        set_qev(QevOpen, q, c);
+      end else set_qev(QevOpen, q, c);
+      cycle();
+      slot_free_valid = 1'b1;
+      slot_free_qid   = QidW'(q);
+      cycle();
+
+      // frees, takes and records of the queue in consecutive cycles
+      run = urand(4, 12);
+      for (int unsigned i = 0; i < run; i++) begin
+        if (may_free(q)) begin
+          slot_free_valid = 1'b1;
+          slot_free_qid   = QidW'(q);
+        end
+        if (pcred_avail[q] && chance(75)) begin
+          pcred_take_valid = 1'b1;
+          pcred_take_qid   = QidW'(q);
+        end
+        if (cin_allowed()) set_cin(q, q, m.epoch[q], urand(0, 2), 1'b0);
+        cycle();
+      end
+
+      // the same on both queues, alternating every cycle
+      run = urand(2, 8);
+      for (int unsigned i = 0; i < run; i++) begin
+        int unsigned r;
+        r = qs[i%2];
+        if (m.open[r] && may_free(r)) begin
+          slot_free_valid = 1'b1;
+          slot_free_qid   = QidW'(r);
+        end
+        if (m.open[r] && pcred_avail[r]) begin
+          pcred_take_valid = 1'b1;
+          pcred_take_qid   = QidW'(r);
+        end
+        if (cin_allowed() && m.open[qs[(i+1)%2]]) begin
+          set_cin(qs[(i+1)%2], qs[(i+1)%2], m.epoch[qs[(i+1)%2]], urand(0, 3), 1'b0);
+        end
+        cycle();
+      end
+      cycles(urand(0, 3));
+    end
+    drain(20000);
+    if (m.pkts_cancelled == 0) fail("no credit packet was cancelled");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "grants";
@@ -781,6 +860,7 @@ module tb_credit;
       "intake":     test_intake();
       "random":     test_random();
       "burst":      test_burst();
+      "forward":    test_forward();
       default:      fail("unknown test");
     endcase
 
