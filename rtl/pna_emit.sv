@@ -135,6 +135,7 @@ module pna_emit
   // ---------------------------------------------------------------------------
   logic store_clear;
   logic store_wr_valid;
+  logic store_wr_live;
   logic [BufIdxW-1:0] store_wr_idx;
   logic [DataW-1:0] store_wr_data;
   logic [AggMaxLines-1:0] present;
@@ -149,6 +150,8 @@ module pna_emit
   logic beat_ready;
   pna_beat_t beat;
   logic beat_first;
+  logic beat_later_valid;
+  logic lagg_offer;
   logic beat_take;
   logic agg_local;
   logic [QidW-1:0] agg_qid;
@@ -186,6 +189,7 @@ module pna_emit
       .q_active_i         (q_active_i),
       .store_clear_o      (store_clear),
       .store_wr_valid_o   (store_wr_valid),
+      .store_wr_live_o    (store_wr_live),
       .store_wr_idx_o     (store_wr_idx),
       .store_wr_data_o    (store_wr_data),
       .present_i          (present),
@@ -198,6 +202,7 @@ module pna_emit
       .beat_first_i       (beat_first),
       .beat_last_i        (beat.last),
       .local_o            (agg_local),
+      .offer_o            (lagg_offer),
       .qid_o              (agg_qid),
       .gid_o              (agg_gid),
       .slot_free_valid_o  (slot_free_valid_o),
@@ -242,8 +247,8 @@ module pna_emit
       .go_i          (go),
       .lines_i       (lines),
       .present_i     (present),
-      .wr_valid_i    (store_wr_valid),
-      .wr_idx_i      (store_wr_idx),
+      .wr_valid_i    (store_wr_live),
+      .wr_idx_i      (BufIdxW'(fwd_i.idx)),
       .head_valid_i  (head_valid),
       .head_full_i   (head_full),
       .head_rot_i    (head_rot),
@@ -254,20 +259,22 @@ module pna_emit
       .beat_valid_o  (beat_valid),
       .beat_ready_i  (beat_ready),
       .beat_o        (beat),
-      .first_o       (beat_first)
+      .first_o       (beat_first),
+      .later_valid_o (beat_later_valid)
   );
 
   // ---------------------------------------------------------------------------
   // LOCAL AGGREGATES
   // ---------------------------------------------------------------------------
-  // An aggregate of a local queue goes to the replica buffer and never competes for m_axis.
+  // An aggregate of a local queue goes to the replica buffer and never competes for m_axis. Its beat 0
+  // is offered one cycle after it is ready, from flops, so the forwarded lines stay off the offer.
   logic agg_valid;
   logic agg_ready;
 
   assign agg_valid = beat_valid && !agg_local;
-  assign lagg_valid_o = beat_valid && agg_local;
+  assign lagg_valid_o = agg_local && (beat_first ? lagg_offer : beat_later_valid);
   assign lagg_o = '{beat: beat, gid: agg_gid};
-  assign beat_ready = agg_local ? lagg_ready_i : agg_ready;
+  assign beat_ready = agg_local ? (lagg_ready_i && (!beat_first || lagg_offer)) : agg_ready;
   assign beat_take = beat_valid && beat_ready;
 
   // ---------------------------------------------------------------------------
@@ -376,6 +383,7 @@ module pna_emit
   // ---------------------------------------------------------------------------
   `PNA_ASSERT(no_lost_event, (side_valid && stat_hold_q) |-> !end_valid)
   `PNA_ASSERT(drop_not_local_end, !(drop_valid && lagg_valid_o && lagg_ready_i && beat.last))
+  `PNA_ASSERT(local_offer_is_beat, lagg_valid_o |-> beat_valid)
   `PNA_ASSERT(lagg_resv_fits,
               lagg_resv_valid_o |-> (lagg_space_i >= (ReplLineW + 1)'(lagg_resv_lines_o)))
   `PNA_ASSERT(read_back_in_pool, rb_req_valid_o |-> (32'(rb_req_line_o) < PoolLines))

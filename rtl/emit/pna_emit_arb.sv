@@ -51,15 +51,31 @@ module pna_emit_arb
   // ---------------------------------------------------------------------------
   // GRANT
   // ---------------------------------------------------------------------------
-  // Readies do not depend on the source's own valid, only on the higher-priority ones.
+  // Readies do not depend on the source's own valid, only on the higher-priority ones. The aggregate's
+  // valid is late (it follows the forwarded lines), so replicas and pass-through frames yield only to
+  // an aggregate that has waited a cycle. An aggregate first offered in the cycle one of them starts
+  // goes after that frame. This keeps the ready ports off the packer.
+  logic agg_wait_q;
+  logic lower_take;
+
   assign allow = init_done_i && !hold_i && !lock_q;
 
   assign cred_ready_o = skid_ready && (lock_q ? (src_q == SrcCredit) : allow);
-  assign agg_ready_o = skid_ready && (lock_q ? (src_q == SrcAgg) : (allow && !cred_valid_i));
   assign rpl_ready_o = skid_ready &&
-      (lock_q ? (src_q == SrcRepl) : (allow && !cred_valid_i && !agg_valid_i));
+      (lock_q ? (src_q == SrcRepl) : (allow && !cred_valid_i && !agg_wait_q));
   assign pass_ready_o = skid_ready &&
-      (lock_q ? (src_q == SrcPass) : (allow && !cred_valid_i && !agg_valid_i && !rpl_valid_i));
+      (lock_q ? (src_q == SrcPass) : (allow && !cred_valid_i && !agg_wait_q && !rpl_valid_i));
+  assign lower_take = (rpl_valid_i && rpl_ready_o) || (pass_valid_i && pass_ready_o);
+  assign agg_ready_o = skid_ready &&
+      (lock_q ? (src_q == SrcAgg) : (allow && !cred_valid_i && !lower_take));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agg_wait_q <= 1'b0;
+    end else begin
+      agg_wait_q <= agg_valid_i && !agg_ready_o;
+    end
+  end
 
   assign grant = {
     pass_valid_i && pass_ready_o,
@@ -68,24 +84,20 @@ module pna_emit_arb
     cred_valid_i && cred_ready_o
   };
 
+  // The aggregate is the default input of the mux, so its late valid only reaches the skid's valid.
   always_comb begin
-    skid_beat = pass_i;
-    grant_src = SrcPass;
-    unique case (1'b1)
-      grant[SrcCredit]: begin
-        skid_beat = cred_i;
-        grant_src = SrcCredit;
-      end
-      grant[SrcAgg]: begin
-        skid_beat = agg_i;
-        grant_src = SrcAgg;
-      end
-      grant[SrcRepl]: begin
-        skid_beat = rpl_i;
-        grant_src = SrcRepl;
-      end
-      default: ;
-    endcase
+    skid_beat = agg_i;
+    grant_src = SrcAgg;
+    if (grant[SrcCredit]) begin
+      skid_beat = cred_i;
+      grant_src = SrcCredit;
+    end else if (grant[SrcRepl]) begin
+      skid_beat = rpl_i;
+      grant_src = SrcRepl;
+    end else if (grant[SrcPass]) begin
+      skid_beat = pass_i;
+      grant_src = SrcPass;
+    end
   end
 
   assign skid_valid = (grant != '0);
@@ -147,5 +159,6 @@ module pna_emit_arb
   `PNA_ASSERT_KNOWN(rpl_valid_known, rpl_valid_i)
   `PNA_COVER(cover_credit_over_pass, grant[SrcCredit] && pass_valid_i)
   `PNA_COVER(cover_agg_over_replica, grant[SrcAgg] && rpl_valid_i)
+  `PNA_COVER(cover_replica_before_new_agg, grant[SrcRepl] && agg_valid_i)
 
 endmodule

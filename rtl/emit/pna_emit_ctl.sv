@@ -41,6 +41,7 @@ module pna_emit_ctl
     // Emit buffer and packer
     output logic                   store_clear_o,
     output logic                   store_wr_valid_o,
+    output logic                   store_wr_live_o,   // forwarded line of the live aggregate
     output logic [    BufIdxW-1:0] store_wr_idx_o,
     output logic [      DataW-1:0] store_wr_data_o,
     input  logic [AggMaxLines-1:0] present_i,
@@ -55,6 +56,7 @@ module pna_emit_ctl
 
     // Aggregate in the buffer
     output logic            local_o,
+    output logic            offer_o,  // beat 0 of a local aggregate is offered, from flops
     output logic [QidW-1:0] qid_o,
     output logic [GidW-1:0] gid_o,
 
@@ -98,6 +100,8 @@ module pna_emit_ctl
   logic dropped_q;
   logic started_q;
   logic held_q;  // beat 0 of a local aggregate offered to the replica buffer and not yet taken
+  logic ready_q;  // beat 0 of a local aggregate was ready in the previous cycle, not yet offered
+  logic offer;
   logic hold;
   logic done_q;
   logic freed_q;
@@ -108,6 +112,7 @@ module pna_emit_ctl
   logic live;
   logic qev_hit;
   logic active;
+  logic active_q;
   logic verdict_hit;
   logic len_good;
   logic len_bad;
@@ -124,7 +129,7 @@ module pna_emit_ctl
 
   assign live = alloc_q && !dropped_q;
   assign qev_hit = qev_valid_i && alloc_q && (qev_qid_i == qid_q);
-  assign active = q_active_i[qid_q[QIdxW-1:0]];
+  assign active = active_q;
   assign last_idx = BufIdxW'(HdrLines) + BufIdxW'(lines_q) - 1'b1;
 
   assign verdict_hit = verdict_valid_i && alloc_q && cut_q && !len_known_q &&
@@ -144,14 +149,20 @@ module pna_emit_ctl
   // verdict on they come back to back. A cut-through start therefore waits until every line issued
   // before the verdict has been forwarded (one forwarding latency), unless every line is in already.
   assign settled = (!verdict_hit && (32'(verdict_age_q) >= AccFwdMaxLat - 1)) || present_i[last_idx] ||
-      (store_wr_valid_o && (store_wr_idx_o == last_idx));
+      (store_wr_live_o && (BufIdxW'(fwd_i.idx) == last_idx));
 
   // A staged aggregate that has not started is dropped when its queue stops or fails its length check.
-  // Once beat 0 of a local aggregate has been offered, the replica buffer may have granted it, so
-  // the offer is held and the aggregate runs to its end like one that has started.
-  assign hold = beat_valid_i && beat_first_i && !beat_take_i && (dest_q == DestLocal);
-  assign drop = live && !started_q && !held_q && (!active || qev_hit || (cut_q && len_bad));
-  assign go_o = live && !started_q && (held_q || (active && !qev_hit &&
+  // Beat 0 of a local aggregate is offered one cycle after the packer has it ready, so the offer comes
+  // from flops. The replica buffer may grant it from the offer on, so the offer commits the aggregate,
+  // and it runs to its end like one that has started. A queue seen inactive in the offer cycle drops
+  // it instead.
+  assign offer = live && !started_q && (dest_q == DestLocal) && (held_q || (ready_q && active));
+  assign hold = offer && !beat_take_i;
+  assign drop = live && !started_q && !offer && (!active || qev_hit || (cut_q && len_bad));
+
+  // A queue event comes only after its queue has been inactive for the whole drain, so the start does
+  // not need to compare it.
+  assign go_o = live && !started_q && (held_q || (active &&
       (cut_q ? (len_good && !len_bad && settled) : whole)));
 
   assign commit = beat_take_i && beat_first_i;
@@ -160,9 +171,23 @@ module pna_emit_ctl
   assign run_o = live;
   assign lines_o = lines_q;
   assign local_o = (dest_q == DestLocal);
+  assign offer_o = offer;
   assign qid_o = qid_q;
   assign gid_o = gid_q;
   assign buf_idle_o = !alloc_q;
+
+  // The queue's activity is registered, so a start never waits on a 256-way select of an input. The
+  // claim checked it in its own cycle. A fall is seen one cycle late, still long before the queue
+  // event, because a drain outlasts it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else if (claim_valid_i) begin
+      active_q <= 1'b1;
+    end else begin
+      active_q <= q_active_i[qid_q[QIdxW-1:0]];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // READ-BACK
@@ -244,19 +269,20 @@ module pna_emit_ctl
   assign fwd_hit_claim = fwd_valid_i && claim_valid_i && claim_i.cut && (fwd_i.qid == claim_i.qid) &&
       (fwd_i.slot == claim_i.slot);
 
-  always_comb begin
-    store_clear_o = claim_valid_i;
-    store_wr_valid_o = 1'b0;
-    store_wr_idx_o = BufIdxW'(fwd_i.idx);
-    store_wr_data_o = fwd_i.data;
-    if (fwd_hit || fwd_hit_claim) begin
-      store_wr_valid_o = 1'b1;
-    end else if (rb_rsp_valid_i && live && !cut_q) begin
-      store_wr_valid_o = 1'b1;
-      store_wr_idx_o   = rb_rsp_cnt_q;
-      store_wr_data_o  = rb_rsp_i;
-    end
-  end
+  // A read-back response and a forwarded line of this aggregate never meet, because a read-back
+  // aggregate takes no forwarded line. The write index and data are therefore selected by the
+  // response alone. The packer and the start rule see only the forwarded lines of the live aggregate,
+  // because a read-back starts once every line is in. This keeps the response off the output handshake.
+  logic rb_wr;
+
+  assign rb_wr = rb_rsp_valid_i && live && !cut_q;
+  assign store_wr_live_o = fwd_hit;
+  assign store_clear_o = claim_valid_i;
+  // A forwarded line of the released slot cannot arrive in the claim cycle, one cycle after the
+  // release, because forwarding takes four cycles (asserted), so the claim stays off the writes.
+  assign store_wr_valid_o = fwd_hit || rb_wr;
+  assign store_wr_idx_o = rb_wr ? rb_rsp_cnt_q : BufIdxW'(fwd_i.idx);
+  assign store_wr_data_o = rb_wr ? rb_rsp_i : fwd_i.data;
 
   // ---------------------------------------------------------------------------
   // OWNERSHIP
@@ -285,6 +311,7 @@ module pna_emit_ctl
       dropped_q <= 1'b0;
       started_q <= 1'b0;
       held_q <= 1'b0;
+      ready_q <= 1'b0;
       done_q <= 1'b0;
       freed_q <= 1'b0;
     end else if (claim_valid_i) begin
@@ -305,6 +332,7 @@ module pna_emit_ctl
       dropped_q <= 1'b0;
       started_q <= 1'b0;
       held_q <= 1'b0;
+      ready_q <= 1'b0;
       done_q <= 1'b0;
       freed_q <= 1'b0;
     end else begin
@@ -327,7 +355,8 @@ module pna_emit_ctl
       if (commit) begin
         started_q <= 1'b1;
       end
-      held_q <= hold;
+      held_q  <= hold;
+      ready_q <= (dest_q == DestLocal) && beat_valid_i && beat_first_i && !offer && !drop;
       if (finish) begin
         done_q <= 1'b1;
       end
@@ -381,13 +410,16 @@ module pna_emit_ctl
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `PNA_ASSERT(claim_when_idle, claim_valid_i |-> !alloc_q)
+  `PNA_ASSERT(live_write_in_store, store_wr_live_o |-> store_wr_valid_o)
+  `PNA_ASSERT(forward_or_response, !(fwd_hit && rb_wr))
+  `PNA_ASSERT(no_forward_at_claim, !fwd_hit_claim)
   `PNA_ASSERT(go_drop_exclusive, !(go_o && drop))
+  `PNA_ASSERT(qev_after_inactive, (qev_hit && !started_q && !held_q) |-> !active)
   `PNA_ASSERT(commit_needs_go, commit |-> go_o)
   `PNA_ASSERT(no_qev_on_started,
               (qev_valid_i && alloc_q && started_q && !done_q) |-> (qev_qid_i != qid_q))
   `PNA_ASSERT(fwd_in_range, fwd_hit |-> (fwd_i.idx <= 6'(last_idx)))
   `PNA_ASSERT(fwd_last_matches, fwd_hit |-> (fwd_i.last == (fwd_i.idx == 6'(last_idx))))
-  `PNA_ASSERT(fwd_starts_at_zero, fwd_hit_claim |-> (fwd_i.idx == '0))
   `PNA_ASSERT(fwd_line_once, fwd_hit |-> !present_i[fwd_i.idx])
   `PNA_ASSERT(cut_cmpl_ok_after_start, (cmpl_hit && started_q) |-> cmpl_i.ok)
   `PNA_ASSERT(rb_rsp_expected, rb_rsp_valid_i |-> rb_pipe_q[1])
@@ -396,6 +428,8 @@ module pna_emit_ctl
                              (rb_req_line_o)))
   `PNA_ASSERT(rb_rsp_bounded, rb_rsp_valid_i |-> (rb_rsp_cnt_q < rb_req_cnt_q))
   `PNA_ASSERT(busy_matches, agg_tx_busy_o |-> alloc_q && (started_q || held_q))
+  `PNA_ASSERT(offer_is_first_beat, offer |-> beat_valid_i && beat_first_i)
+  `PNA_ASSERT(offer_after_ready, (offer && !held_q) |-> $past(beat_valid_i && beat_first_i))
   `PNA_ASSERT_KNOWN(claim_known, claim_valid_i)
   `PNA_ASSERT_KNOWN(fwd_known, fwd_valid_i)
   `PNA_ASSERT_KNOWN(rb_ready_known, rb_req_ready_i)

@@ -28,7 +28,8 @@ module pna_emit_pack
     output logic      beat_valid_o,
     input  logic      beat_ready_i,
     output pna_beat_t beat_o,
-    output logic      first_o        // the beat offered is beat 0
+    output logic      first_o,       // the beat offered is beat 0
+    output logic      later_valid_o  // a beat after beat 0 is offered, from flops only
 );
 
   `include "pna_assert.svh"
@@ -90,15 +91,18 @@ module pna_emit_pack
   end
 
   // A line being written in this cycle can be read through the buffer's bypass. The write enable
-  // comes late (it follows the forwarded line's match), so it enters after the presence select.
+  // comes late (it follows the forwarded line's match), so it enters after the presence select. A new
+  // aggregate is never live in its start cycle, so the start does not gate the read.
   assign rd_last = (data_idx_q == lines_i - 1'b1);
-  assign rd_ok = run_i && !start_i && head_valid_i && (step_q != StepDone) &&
+  assign rd_ok = run_i && head_valid_i && (step_q != StepDone) &&
       (present_i[rd_idx_o] || (wr_valid_i && (wr_idx_i == rd_idx_o)));
 
   // The free test used for beat 0 leaves out the consumption by the sink, which breaks the loop
   // sink ready, beat valid, read enable; beat 0 never consumes the line register anyway.
   assign line_free_pre = !line_valid_q || (line_kind_q == KindCarry);
-  assign line_taken = take && !first_pend_q && line_valid_q && (line_kind_q != KindCarry);
+  // The line register is consumed only by beats after beat 0, whose valid comes from flops, so the
+  // read enable does not wait on the start rule.
+  assign line_taken = beat_ready_i && later_valid_o && line_valid_q && (line_kind_q != KindCarry);
   assign rd_en_o = rd_ok && (line_free_pre || line_taken);
 
   // ---------------------------------------------------------------------------
@@ -157,6 +161,8 @@ module pna_emit_pack
   end
 
   assign first_o = first_pend_q;
+  assign later_valid_o = run_i && !done_q && !first_pend_q && (line_valid_q &&
+      ((line_kind_q == KindFull) || (line_kind_q == KindMerge)) || final_pend_q);
   assign take = beat_valid_o && beat_ready_i;
 
   // ---------------------------------------------------------------------------
@@ -234,6 +240,9 @@ module pna_emit_pack
 
   // A started aggregate must never run dry: on m_axis that would be a gap inside the frame.
   `PNA_ASSERT(no_underrun, in_frame |-> beat_valid_o)
+  `PNA_ASSERT(start_not_live, start_i |-> !run_i)
+  `PNA_ASSERT(later_valid_matches, !first_pend_q |-> (later_valid_o == beat_valid_o))
+  `PNA_ASSERT(line_taken_is_take, line_taken |-> take && !first_pend_q)
   `PNA_ASSERT(carry_once, (line_valid_q && (line_kind_q == KindCarry)) |-> !carry_valid_q)
   `PNA_ASSERT(carry_before_merge, (line_valid_q && (line_kind_q == KindMerge)) |-> carry_valid_q)
   `PNA_ASSERT(lines_legal, run_i |-> (lines_i != '0) && (32'(lines_i) <= AggMaxLines - HdrLines))

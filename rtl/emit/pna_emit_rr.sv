@@ -1,4 +1,4 @@
-// Round-robin pick over a request vector with a rotating mask and a log-depth encoder.
+// Round-robin pick over a request vector with a rotating mask, a log-depth encoder and a registered result.
 module pna_emit_rr #(
     parameter  int unsigned Width = 256,
     localparam int unsigned IdxW  = (Width > 1) ? $clog2(Width) : 1
@@ -7,7 +7,7 @@ module pna_emit_rr #(
     input  logic             rst_ni,
     input  logic [Width-1:0] req_i,
     input  logic             take_i,   // the pick is used; the next search starts after it
-    output logic             valid_o,
+    output logic             valid_o,  // pick of the previous cycle's requests
     output logic [ IdxW-1:0] idx_o
 );
 
@@ -23,6 +23,10 @@ module pna_emit_rr #(
   logic full_valid;
   logic [IdxW-1:0] masked_idx;
   logic [IdxW-1:0] full_idx;
+  logic pick_valid;
+  logic [IdxW-1:0] pick_idx;
+  logic valid_q;
+  logic [IdxW-1:0] idx_q;
 
   // Lowest set index of a vector, as a binary tree of two-way selects.
   function automatic logic [IdxW:0] first_set(input logic [Pow2-1:0] vec);
@@ -55,20 +59,32 @@ module pna_emit_rr #(
   assign {masked_valid, masked_idx} = first_set(masked_req);
   assign {full_valid, full_idx} = first_set(full_req);
 
-  assign valid_o = full_valid;
-  assign idx_o = masked_valid ? masked_idx : full_idx;
+  assign pick_valid = full_valid;
+  assign pick_idx = masked_valid ? masked_idx : full_idx;
 
-  // POINTER
+  // PICK AND POINTER
+  // The pick is registered, so the encoder has a cycle of its own. A pick made in the cycle of a take
+  // still uses the old pointer; the taker never takes in the next cycle, so it is never used.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= IdxW'(Width - 1);
-    end else if (take_i && valid_o) begin
-      last_q <= idx_o;
+      valid_q <= 1'b0;
+      idx_q   <= '0;
+      last_q  <= IdxW'(Width - 1);
+    end else begin
+      valid_q <= pick_valid;
+      idx_q   <= pick_idx;
+      if (take_i && valid_q) begin
+        last_q <= idx_q;
+      end
     end
   end
 
+  assign valid_o = valid_q;
+  assign idx_o   = idx_q;
+
   // ASSERTIONS
-  `PNA_ASSERT(pick_is_request, valid_o |-> req_i[idx_o])
+  `PNA_ASSERT(pick_is_request, pick_valid |-> req_i[pick_idx])
+  `PNA_ASSERT(no_take_after_take, take_i |=> !take_i)
   `PNA_ASSERT(pick_in_range, 32'(last_q) < Width)
 
 endmodule

@@ -57,70 +57,199 @@ module pna_emit_sched
 
   localparam int unsigned QdescW = $bits(qdesc_t);
 
+  // Queue state read by the scheduler and updated by completions and starts
+  typedef struct packed {
+    logic [ReadyW-1:0] ready;  // complete in the pool, length ok, not yet sent
+    logic [SlotW-1:0]  next;   // next slot to send
+  } qstate_t;
+
   // ---------------------------------------------------------------------------
-  // PER-QUEUE STATE
+  // PER-QUEUE FLAGS
   // ---------------------------------------------------------------------------
-  logic [ReadyW-1:0] ready_q[NumQueues];  // complete in the pool, length ok, not yet sent
+  // Only the bits the round robin looks at side by side are flops; the counts are in u_state.
+  logic [NumQueues-1:0] waiting_q;  // ready count above zero
   logic [NumQueues-1:0] failed_q;  // a completion came back with a length error
-  logic [NumQueues-1:0] next_known_q;  // next-slot RAM entry written since the last qev
+  logic [NumQueues-1:0] known_q;  // state word written since the last queue event
   pna_dest_e dest_q[NumQueues];
 
   logic [QIdxW-1:0] ev_q;
   logic [QIdxW-1:0] cmpl_q;
   logic [QIdxW-1:0] commit_q;
   logic ready_inc;
-  logic ready_dec;
 
   assign ev_q = qev_i.qid[QIdxW-1:0];
   assign cmpl_q = cmpl_qid_i[QIdxW-1:0];
   assign commit_q = commit_qid_i[QIdxW-1:0];
   assign ready_inc = cmpl_valid_i && cmpl_ok_i && !cmpl_staged_i;
-  assign ready_dec = commit_valid_i && commit_readback_i;
+
+  function automatic logic ev_hits(logic [QIdxW-1:0] qid);
+    return qev_valid_i && (ev_q == qid);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // STATE UPDATES
+  // ---------------------------------------------------------------------------
+  // Completions and starts update u_state by read-modify-write. A release takes the read port in
+  // its own cycle, so an update may wait in a one-entry hold; each source is at least three cycles
+  // apart, and starts go before completions, so a hold is always free again in time. A start always
+  // passes through its hold, which keeps the output handshake off the RAM address.
+  logic             inc_hold_valid_q;
+  logic [QIdxW-1:0] inc_hold_qid_q;
+  logic             cmt_hold_valid_q;
+  logic [QIdxW-1:0] cmt_hold_qid_q;
+  logic [SlotW-1:0] cmt_hold_next_q;
+  logic             cmt_hold_dec_q;
+
+  logic             inc_valid;
+  logic [QIdxW-1:0] inc_qid;
+  logic             cmt_valid;
+  logic [QIdxW-1:0] cmt_qid;
+  logic [SlotW-1:0] cmt_next;
+  logic             cmt_dec;
+  logic             issue_cmt;
+  logic             issue_inc;
+  logic             upd_issue;
+  logic [QIdxW-1:0] upd_qid;
+
+  assign inc_valid = inc_hold_valid_q ? !ev_hits(inc_hold_qid_q) : (ready_inc && !ev_hits(cmpl_q));
+  assign inc_qid   = inc_hold_valid_q ? inc_hold_qid_q : cmpl_q;
+  assign cmt_valid = cmt_hold_valid_q && !ev_hits(cmt_hold_qid_q);
+  assign cmt_qid   = cmt_hold_qid_q;
+  assign cmt_next  = cmt_hold_next_q;
+  assign cmt_dec   = cmt_hold_dec_q;
+
+  assign issue_cmt = cmt_valid && !cmpl_rel_valid_i;
+  assign issue_inc = inc_valid && !cmpl_rel_valid_i && !cmt_valid;
+  assign upd_issue = issue_cmt || issue_inc;
+  assign upd_qid   = issue_cmt ? cmt_qid : inc_qid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_hold_valid_q <= 1'b0;
+      inc_hold_qid_q   <= '0;
+      cmt_hold_valid_q <= 1'b0;
+      cmt_hold_qid_q   <= '0;
+      cmt_hold_next_q  <= '0;
+      cmt_hold_dec_q   <= 1'b0;
+    end else begin
+      inc_hold_valid_q <= inc_valid && !issue_inc;
+      inc_hold_qid_q   <= inc_qid;
+      if (commit_valid_i) begin
+        cmt_hold_valid_q <= !ev_hits(commit_q);
+        cmt_hold_qid_q   <= commit_q;
+        cmt_hold_next_q  <= commit_next_i;
+        cmt_hold_dec_q   <= commit_readback_i;
+      end else begin
+        cmt_hold_valid_q <= cmt_valid && !issue_cmt;
+      end
+    end
+  end
+
+  // Write stage, one cycle after the read
+  logic             upd_valid_q;
+  logic             upd_inc_q;
+  logic [QIdxW-1:0] upd_qid_q;
+  logic [SlotW-1:0] upd_next_q;
+  logic             upd_dec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid_q <= 1'b0;
+      upd_inc_q   <= 1'b0;
+      upd_qid_q   <= '0;
+      upd_next_q  <= '0;
+      upd_dec_q   <= 1'b0;
+    end else begin
+      upd_valid_q <= upd_issue;
+      if (upd_issue) begin
+        upd_inc_q  <= issue_inc;
+        upd_qid_q  <= upd_qid;
+        upd_next_q <= cmt_next;
+        upd_dec_q  <= cmt_dec;
+      end
+    end
+  end
+
+  // The RAM returns the old word when the address was written in the read cycle, so the previous
+  // write is forwarded to both the write stage and the claim.
+  logic                wr_prev_valid_q;
+  logic    [QIdxW-1:0] wr_prev_qid_q;
+  qstate_t             wr_prev_q;
+  qstate_t             state_rd;
+  qstate_t             upd_old;
+  qstate_t             upd_new;
+  logic                state_we;
+
+  assign upd_old = (wr_prev_valid_q && (wr_prev_qid_q == upd_qid_q)) ? wr_prev_q :
+      (known_q[upd_qid_q] ? state_rd : '0);
+
+  always_comb begin
+    upd_new = upd_old;
+    if (upd_inc_q) begin
+      upd_new.ready = upd_old.ready + 1'b1;
+    end else begin
+      upd_new.ready = upd_old.ready - ReadyW'(upd_dec_q);
+      upd_new.next  = upd_next_q;
+    end
+  end
+
+  assign state_we = upd_valid_q && !ev_hits(upd_qid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_prev_valid_q <= 1'b0;
+      wr_prev_qid_q <= '0;
+      wr_prev_q <= '0;
+    end else begin
+      wr_prev_valid_q <= state_we;
+      wr_prev_qid_q <= upd_qid_q;
+      wr_prev_q <= upd_new;
+    end
+  end
+
+  // A write that leaves no ready slot clears the flag, unless a completion of the queue still
+  // waits to be counted.
+  logic ready_cleared;
+
+  assign ready_cleared = state_we && (upd_new.ready == '0) && !(inc_valid && (inc_qid == upd_qid_q));
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
-    logic ev_hit;
-    logic inc_hit;
-    logic dec_hit;
-
-    assign ev_hit  = qev_valid_i && (ev_q == QIdxW'(q));
-    assign inc_hit = ready_inc && (cmpl_q == QIdxW'(q));
-    assign dec_hit = ready_dec && (commit_q == QIdxW'(q));
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ready_q[q] <= '0;
+        waiting_q[q] <= 1'b0;
         failed_q[q] <= 1'b0;
-        next_known_q[q] <= 1'b0;
+        known_q[q] <= 1'b0;
         dest_q[q] <= DestSink;
-      end else if (ev_hit) begin
-        ready_q[q] <= '0;
-        failed_q[q] <= 1'b0;
-        next_known_q[q] <= 1'b0;
+      end else if (ev_hits(QIdxW'(q))) begin
+        waiting_q[q] <= 1'b0;
+        failed_q[q]  <= 1'b0;
+        known_q[q]   <= 1'b0;
         if (qev_i.kind == QevOpen) begin
           dest_q[q] <= qev_i.cfg.dest;
         end
       end else begin
-        if (inc_hit != dec_hit) begin
-          ready_q[q] <= ready_q[q] + (inc_hit ? ReadyW'(1) : '1);
+        if (ready_inc && (cmpl_q == QIdxW'(q))) begin
+          waiting_q[q] <= 1'b1;
+        end else if (ready_cleared && (upd_qid_q == QIdxW'(q))) begin
+          waiting_q[q] <= 1'b0;
         end
         if (cmpl_valid_i && !cmpl_ok_i && (cmpl_q == QIdxW'(q))) begin
           failed_q[q] <= 1'b1;
         end
-        if (commit_valid_i && (commit_q == QIdxW'(q))) begin
-          next_known_q[q] <= 1'b1;
+        if (state_we && (upd_qid_q == QIdxW'(q))) begin
+          known_q[q] <= 1'b1;
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // DESCRIPTOR AND NEXT-SLOT RAMS
+  // DESCRIPTOR AND STATE RAMS
   // ---------------------------------------------------------------------------
   logic rd_en;
   logic [QIdxW-1:0] rd_addr;
   qdesc_t desc_wr;
   qdesc_t desc_rd;
-  logic [SlotW-1:0] next_rd;
 
   assign desc_wr = '{
           line_base: qev_i.cfg.line_base,
@@ -145,16 +274,16 @@ module pna_emit_sched
 
   pna_ram_1r1w #(
       .Depth(NumQueues),
-      .Width(SlotW)
-  ) u_next (
+      .Width($bits(qstate_t))
+  ) u_state (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (commit_valid_i),
-      .waddr_i(commit_q),
-      .wdata_i(commit_next_i),
-      .re_i   (rd_en),
-      .raddr_i(rd_addr),
-      .rdata_o(next_rd)
+      .we_i   (state_we),
+      .waddr_i(upd_qid_q),
+      .wdata_i(upd_new),
+      .re_i   (rd_en || upd_issue),
+      .raddr_i(upd_issue ? upd_qid : rd_addr),
+      .rdata_o(state_rd)
   );
 
   // ---------------------------------------------------------------------------
@@ -211,7 +340,7 @@ module pna_emit_sched
         DestLocal: has_credit = lagg_room_max;
         default:   has_credit = 1'b1;
       endcase
-      eligible[q] = (ready_q[q] != '0) && q_active_i[q] && !failed_q[q] && has_credit &&
+      eligible[q] = waiting_q[q] && q_active_i[q] && !failed_q[q] && has_credit &&
           !(qev_valid_i && (ev_q == QIdxW'(q)));
     end
   end
@@ -232,13 +361,14 @@ module pna_emit_sched
   // ---------------------------------------------------------------------------
   // DESCRIPTOR READ
   // ---------------------------------------------------------------------------
-  // A release owns the read port in its own cycle; a waiting pick reads in the next free one.
+  // A release owns the read ports in its own cycle; a waiting pick reads in the next cycle that
+  // neither a release nor a state update uses.
   logic [QIdxW-1:0] rd_qid_q;
   logic [SlotW-1:0] rd_slot_q;
   logic [RelSeqW-1:0] rd_seq_q;
   logic pick_read;
 
-  assign pick_read = pick_pend_q && !cmpl_rel_valid_i;
+  assign pick_read = pick_pend_q && !cmpl_rel_valid_i && !upd_issue;
   assign rd_en = cmpl_rel_valid_i || pick_read;
   assign rd_addr = cmpl_rel_valid_i ? cmpl_rel_i.qid[QIdxW-1:0] : pick_qid_q;
 
@@ -268,23 +398,6 @@ module pna_emit_sched
     end
   end
 
-  // Forward a next-slot write of the read cycle, which the RAM does not return
-  logic fwd_next_valid_q;
-  logic [QIdxW-1:0] fwd_next_qid_q;
-  logic [SlotW-1:0] fwd_next_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_next_valid_q <= 1'b0;
-      fwd_next_qid_q <= '0;
-      fwd_next_q <= '0;
-    end else begin
-      fwd_next_valid_q <= commit_valid_i;
-      fwd_next_qid_q <= commit_q;
-      fwd_next_q <= commit_next_i;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // CLAIM
   // ---------------------------------------------------------------------------
@@ -299,15 +412,9 @@ module pna_emit_sched
   logic back_ok;
   logic rr_turn_q;
 
-  always_comb begin
-    if (fwd_next_valid_q && (fwd_next_qid_q == rd_qid_q)) begin
-      next_slot = fwd_next_q;
-    end else if (next_known_q[rd_qid_q]) begin
-      next_slot = next_rd;
-    end else begin
-      next_slot = '0;
-    end
-  end
+  // The claim needs only the next slot; the ready flag is newer than the ready count it reads.
+  assign next_slot = (wr_prev_valid_q && (wr_prev_qid_q == rd_qid_q)) ? wr_prev_q.next :
+      (known_q[rd_qid_q] ? state_rd.next : '0);
 
   assign resv_lines = ResvLinesW'(desc_rd.lines) + ResvLinesW'(HdrLines);
   assign room_ok = (lagg_space_i >= (ReplLineW + 1)'(resv_lines));
@@ -329,7 +436,7 @@ module pna_emit_sched
   // Cut-through only for the oldest unsent slot of its queue, so slots leave in order.
   assign cut_ok = queue_ok && rd_cut_q && !rr_turn_q && (rd_slot_q == next_slot) &&
       !(len_known && !len_ok);
-  assign back_ok = queue_ok && !rd_cut_q && (ready_q[rd_qid_q] != '0);
+  assign back_ok = queue_ok && !rd_cut_q && waiting_q[rd_qid_q];
 
   assign claim_valid_o = cut_ok || back_ok;
   assign claim_o = '{
@@ -377,9 +484,20 @@ module pna_emit_sched
   `PNA_ASSERT(verdict_has_release,
               cmpl_len_valid_i |-> (pending_verdicts != '0) || cmpl_rel_valid_i)
   `PNA_ASSERT(verdicts_bounded, 32'(pending_verdicts) < SeqMaxPending)
-  `PNA_ASSERT(ready_no_overflow, ready_inc |-> (ready_q[cmpl_q] != '1))
+  `PNA_ASSERT(ready_no_overflow, (upd_valid_q && upd_inc_q) |-> (upd_old.ready != '1))
   `PNA_ASSERT(ready_no_underflow,
-              ready_dec |-> (ready_q[commit_q] != '0) || (ready_inc && (cmpl_q == commit_q)))
+              (upd_valid_q && !upd_inc_q && upd_dec_q) |-> (upd_old.ready != '0))
+  `PNA_ASSERT(inc_hold_free, inc_hold_valid_q |-> !ready_inc)
+  `PNA_ASSERT(commit_hold_free, commit_valid_i |-> !cmt_hold_valid_q || issue_cmt)
+  `PNA_ASSERT(releases_spaced, cmpl_rel_valid_i |=> !cmpl_rel_valid_i)
+  `PNA_ASSERT(releases_spaced_two, cmpl_rel_valid_i |-> ##2 !cmpl_rel_valid_i)
+  `PNA_ASSERT(completions_spaced, cmpl_valid_i |=> !cmpl_valid_i)
+  `PNA_ASSERT(completions_spaced_two, cmpl_valid_i |-> ##2 !cmpl_valid_i)
+  `PNA_ASSERT(starts_spaced, commit_valid_i |=> !commit_valid_i)
+  `PNA_ASSERT(starts_spaced_two, commit_valid_i |-> ##2 !commit_valid_i)
+  `PNA_ASSERT(claim_sees_start, claim_valid_o |-> !(cmt_valid && (cmt_qid == rd_qid_q)))
+  `PNA_ASSERT(waiting_has_ready, (state_we && (upd_new.ready != '0)) |=> waiting_q[$past(upd_qid_q)
+                                 ])
   `PNA_ASSERT(release_in_range, cmpl_rel_valid_i |-> (32'(cmpl_rel_i.qid) < NumQueues))
   `PNA_ASSERT(cmpl_in_range, cmpl_valid_i |-> (32'(cmpl_qid_i) < NumQueues))
   `PNA_ASSERT(commit_in_range, commit_valid_i |-> (32'(commit_qid_i) < NumQueues))
@@ -393,5 +511,9 @@ module pna_emit_sched
   `PNA_COVER(cover_cut_claim, cut_ok)
   `PNA_COVER(cover_back_claim, back_ok)
   `PNA_COVER(cover_rr_turn, cut_ok && rr_waiting)
+  `PNA_COVER(cover_update_forward, upd_valid_q && wr_prev_valid_q && (wr_prev_qid_q == upd_qid_q))
+  `PNA_COVER(cover_claim_forward, rd_valid_q && wr_prev_valid_q && (wr_prev_qid_q == rd_qid_q))
+  `PNA_COVER(cover_commit_held, cmt_hold_valid_q)
+  `PNA_COVER(cover_inc_held, inc_hold_valid_q)
 
 endmodule

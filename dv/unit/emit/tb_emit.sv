@@ -779,10 +779,14 @@ module tb_emit;
   // PRIORITY AT FRAME BOUNDARIES
   // ---------------------------------------------------------------------------
   // A frame may start only when no source of higher priority offers one (credit packets,
-  // aggregates, replicas, pass-through). The aggregate source's offer is internal.
+  // aggregates, replicas, pass-through). The aggregate source's offer is internal, and it holds off
+  // replicas and pass-through frames from its second cycle on.
   bit pass_mid;
   bit rpl_mid;
   bit cpkt_mid;
+  bit agg_waited;
+
+  always @(posedge clk) agg_waited <= rst_n && dut.agg_valid && !dut.agg_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -791,11 +795,11 @@ module tb_emit;
       cpkt_mid = 1'b0;
     end else begin
       if (pass_valid && pass_ready && !pass_mid) begin
-        if (cpkt_valid || dut.agg_valid || rpl_valid)
+        if (cpkt_valid || (dut.agg_valid && agg_waited) || rpl_valid)
           fail("pass-through frame started over a higher class");
       end
       if (rpl_valid && rpl_ready && !rpl_mid) begin
-        if (cpkt_valid || dut.agg_valid) fail("replica started over a higher class");
+        if (cpkt_valid || (dut.agg_valid && agg_waited)) fail("replica started over a higher class");
       end
       if (dut.agg_valid && dut.agg_ready && dut.beat_first) begin
         if (cpkt_valid && !cpkt_mid) fail("aggregate started over a credit packet");
@@ -815,9 +819,26 @@ module tb_emit;
   int n_order_block = 0;
   int n_drop = 0;
   int n_stall_in_frame = 0;
+  int n_upd_fwd = 0;
+  int n_claim_fwd = 0;
+  int n_cmt_held = 0;
+  int n_inc_held = 0;
+  int n_qev_update = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (dut.u_sched.upd_valid_q && dut.u_sched.wr_prev_valid_q &&
+          (dut.u_sched.wr_prev_qid_q == dut.u_sched.upd_qid_q))
+        n_upd_fwd++;
+      if (dut.u_sched.rd_valid_q && dut.u_sched.wr_prev_valid_q &&
+          (dut.u_sched.wr_prev_qid_q == dut.u_sched.rd_qid_q))
+        n_claim_fwd++;
+      if (dut.u_sched.cmt_hold_valid_q) n_cmt_held++;
+      if (dut.u_sched.inc_hold_valid_q) n_inc_held++;
+      if (qev_valid && ((dut.u_sched.inc_hold_valid_q && (dut.u_sched.inc_hold_qid_q == qev.qid[3:0])) ||
+                        (dut.u_sched.upd_valid_q && (dut.u_sched.upd_qid_q == qev.qid[3:0])) ||
+                        (dut.u_sched.ready_inc && (dut.u_sched.cmpl_q == qev.qid[3:0]))))
+        n_qev_update++;
       if (dut.u_sched.cut_ok) n_cut++;
       if (dut.u_sched.back_ok) n_back++;
       if (dut.u_sched.queue_ok && dut.u_sched.rd_cut_q && (dut.u_sched.rd_slot_q != dut.u_sched.next_slot))

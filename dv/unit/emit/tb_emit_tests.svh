@@ -218,7 +218,7 @@ task automatic test_latch_staged();
   if (n_drop != 1) fail("expected exactly one drop");
 endtask
 
-// The same with queue_close: the close event drops the staged aggregate.
+// The same with queue_close: the close drops the staged aggregate, and the queue reopens.
 task automatic test_close_staged();
   int t;
   open_queue(0, DestUp, 4, 8, 0);
@@ -235,8 +235,10 @@ task automatic test_close_staged();
   end
   while (cyc <= last_cmpl + 1) @(negedge clk);
   complete(1);
+  // As in pna_ctx, the queue is inactive for the drain before its close event.
+  q_act[0] = 1'b0;
+  wait_cycles(4);
   send_qev(QevClose, 0);
-  q_act[0]  = 1'b0;
   q_open[0] = 1'b0;
   agg_exp[0].delete();
   wait_cycles(4);
@@ -260,6 +262,59 @@ task automatic test_refill();
     complete(1);
   end
   drain(40000);
+endtask
+
+// ---------------------------------------------------------------------------
+// QUEUE STATE UPDATES
+// ---------------------------------------------------------------------------
+// Completions, read-back starts and releases of one queue are brought together cycle by cycle: two
+// slots wait for credit, the credit comes, and a third slot is released at a swept offset. Then
+// back-to-back slots of one queue put a completion's state write in the cycle of the next release.
+task automatic test_state_updates();
+  open_queue(0, DestUp, 8, 1, 0);
+  open_queue(1, DestSink, 4, 1, 100);
+  for (int off = 0; off < 40; off++) begin
+    complete(0);
+    complete(0);
+    while (cyc <= last_cmpl + 1) @(negedge clk);
+    pcred[0] += 3;
+    wait_cycles(off / 2);
+    if (off % 2 == 1) complete(1);
+    complete(0);
+    drain();
+  end
+  pcred[0] += 48;
+  for (int i = 0; i < 48; i++) complete(0);
+  drain();
+  $display("COVER update_forward=%0d claim_forward=%0d start_held=%0d completion_held=%0d",
+           n_upd_fwd, n_claim_fwd, n_cmt_held, n_inc_held);
+  if (n_upd_fwd == 0) fail("no state update met the write of the cycle before");
+  if (n_claim_fwd == 0) fail("no claim read met a state write of its queue");
+  if (n_cmt_held == 0) fail("no start waited behind a release");
+  if (n_inc_held == 0) fail("no completion waited behind a release or a start");
+endtask
+
+// A replay whose queue event meets the state update of the queue's last completion, at offsets swept
+// around it. The update must be dropped: afterwards the queue starts from an empty ready count, and
+// only the slots completed after the replay are sent.
+task automatic test_qev_update();
+  open_queue(0, DestUp, 8, 1, 0);
+  open_queue(1, DestSink, 4, 1, 100);
+  for (int off = 0; off < 8; off++) begin
+    pcred[0] = 0;
+    complete(0);
+    agg_exp[0][$].forbidden = 1'b1;
+    while (cyc <= last_rel + 1) @(negedge clk);
+    q_act[0] = 1'b0;
+    while (cyc < last_cmpl + off - 4) @(negedge clk);
+    replay_queue(0, 0);
+    pcred[0] = 2;
+    complete(0);
+    complete(0);
+    drain();
+  end
+  $display("COVER qev_update=%0d", n_qev_update);
+  if (n_qev_update == 0) fail("no queue event met a state update of its queue");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -430,6 +485,8 @@ task automatic run_test(string name);
     "close_staged":  test_close_staged();
     "zero_credit":   test_zero_credit();
     "refill":        test_refill();
+    "state_updates": test_state_updates();
+    "qev_update":    test_qev_update();
     "latency":       test_latency();
     "local":         test_local();
     "len_error":     test_len_error();
