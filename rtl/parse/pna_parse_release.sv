@@ -99,16 +99,16 @@ module pna_parse_release
 
   // Steer and line count are read from the queue heads at the first beat only
   logic unused_frame_fields;
-  assign unused_frame_fields = ^{frame.stated_lines, dec.steer, dec.lines};
+  assign unused_frame_fields = ^{frame.stated_lines, frame.hdr_bytes, dec.steer, dec.lines, dec.slot_line};
 
   assign decided = !first || (frame_valid_i && (!frame_i.lkup || head_dec_valid));
-  assign to_out  = (steer == SteerPass) || (steer == SteerRepl);
-  assign fire    = head_valid_i && decided && (!to_out || out_in_ready);
-  assign last    = head_i.beat.last;
+  assign to_out = (steer == SteerPass) || (steer == SteerRepl);
+  assign fire = head_valid_i && decided && (!to_out || out_in_ready);
+  assign last = head_i.beat.last;
 
-  assign head_take_o  = fire;
-  assign frame_pop_o  = fire && first;
-  assign dec_queue_pop_o   = fire && first && frame_i.lkup && dec_queue_valid_i;
+  assign head_take_o = fire;
+  assign frame_pop_o = fire && first;
+  assign dec_queue_pop_o = fire && first && frame_i.lkup && dec_queue_valid_i;
   assign dec_bypass_o = fire && first && frame_i.lkup && !dec_queue_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,12 +169,15 @@ module pna_parse_release
   logic                at_data_first;
   logic [  LinesW-1:0] wr_lines;
 
+  // The shifter controls come from the frame register alone, because through the frame queue's read mux
+  // they set the 512-bit shifter's select too late. The first beat is always a header beat, and the header
+  // of a frame that is accumulated or taken as a credit ends in beat 1 or later.
   assign rel_idx = first ? '0 : rel_idx_q;
-  assign hdr_last_beat = frame.hdr_bytes[7:6];
-  assign shift_sel = frame.hdr_bytes[5:3];
-  assign is_hdr = rel_idx <= RelIdxW'(hdr_last_beat);
-  assign at_hdr_last = rel_idx == RelIdxW'(hdr_last_beat);
-  assign at_data_first = rel_idx == RelIdxW'(hdr_last_beat) + 1'b1;
+  assign hdr_last_beat = cur_frame_q.hdr_bytes[7:6];
+  assign shift_sel = cur_frame_q.hdr_bytes[5:3];
+  assign is_hdr = first || (rel_idx_q <= RelIdxW'(hdr_last_beat));
+  assign at_hdr_last = !first && (rel_idx_q == RelIdxW'(hdr_last_beat));
+  assign at_data_first = !first && (rel_idx_q == RelIdxW'(hdr_last_beat) + 1'b1);
   assign wr_lines = (head_dec.lines < frame_i.stated_lines) ? head_dec.lines : frame_i.stated_lines;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,14 +249,26 @@ module pna_parse_release
   // ---------------------------------------------------------------------------
   // ACCUMULATOR STREAM
   // ---------------------------------------------------------------------------
-  logic          acc_fire;
-  pna_acc_beat_t acc_d;
+  logic                      acc_fire;
+  pna_acc_beat_t             acc_d;
+  logic          [LineW-1:0] acc_line;
 
   assign acc_fire = fire && (steer == SteerAccum);
 
+  // Header line of the first beat straight from the decision, later ones from the frame register
+  always_comb begin
+    if (first) begin
+      acc_line = head_dec.slot_line;
+    end else if (is_hdr) begin
+      acc_line = cur_dec_q.slot_line + LineW'(rel_idx_q);
+    end else begin
+      acc_line = data_line_q;
+    end
+  end
+
   always_comb begin
     acc_d.data     = is_hdr ? head_i.beat.data : shifted;
-    acc_d.line     = is_hdr ? dec.slot_line + LineW'(rel_idx) : data_line_q;
+    acc_d.line     = acc_line;
     acc_d.guard    = is_hdr ? dec.guard_line : data_guard_q;
     acc_d.hdr      = is_hdr;
     acc_d.idx_hdr  = rel_idx[1:0];
@@ -424,7 +439,9 @@ module pna_parse_release
       (fire && first && frame_i.lkup) |-> (head_dec.steer inside {SteerDrop, SteerPass, SteerAccum, SteerRepl, SteerCredit}))
   `PNA_ASSERT(verdict_by_last,
               (fire && last && frame.lkup) |-> (verdict_pop_o || (!first && verdict_taken_q)))
-  `PNA_ASSERT(accum_header_whole, (acc_fire && first) |-> (hdr_last_beat != 2'd0))
+  `PNA_ASSERT(accum_header_whole, (acc_fire && first) |-> (frame_i.hdr_bytes[7:6] != 2'd0))
+  `PNA_ASSERT(credit_header_whole,
+              (fire && first && (steer == SteerCredit)) |-> (frame_i.hdr_bytes[7:6] != 2'd0))
   `PNA_COVER(cover_dec_bypass, dec_bypass_o)
   `PNA_COVER(cover_cut_through_verdict, verdict_pop_o && in_frame_q && !fire)
   `PNA_COVER(cover_out_stall, fire == 1'b0 && head_valid_i && decided && to_out)
