@@ -16,9 +16,11 @@ module pna_ctx
     input logic          hdr_valid_i,
     input pna_hdr_info_t hdr_i,
 
-    // SID result (pna_sid_lpm)
+    // SID result (pna_sid_lpm) and ACL result (pna_acl), in the same cycle
     input logic         lpm_valid_i,
     input pna_lpm_res_t lpm_i,
+    input logic         acl_valid_i,
+    input pna_acl_res_t acl_i,
 
     // Decisions in lookup order (pna_parse)
     output logic          dec_valid_o,
@@ -28,7 +30,8 @@ module pna_ctx
     output logic [   QidW-1:0] g_rd_qid_o,
     input  logic [CreditW-1:0] g_rd_i,
 
-    // Group entry read, one-cycle latency (pna_repl)
+    // Group entry read, answered from the next cycle and held until the next read (pna_repl)
+    output logic                grp_rd_valid_o,
     output logic     [GidW-1:0] grp_rd_gid_o,
     output logic                grp_rd_ver_o,
     input  pna_grp_t            grp_rd_i,
@@ -125,8 +128,11 @@ module pna_ctx
       .hdr_i          (hdr_i),
       .lpm_valid_i    (lpm_valid_i),
       .lpm_i          (lpm_i),
+      .acl_valid_i    (acl_valid_i),
+      .acl_i          (acl_i),
       .g_rd_qid_o     (g_rd_qid_o),
       .g_rd_i         (g_rd_i),
+      .grp_rd_valid_o (grp_rd_valid_o),
       .grp_rd_gid_o   (grp_rd_gid_o),
       .grp_rd_ver_o   (grp_rd_ver_o),
       .grp_rd_i       (grp_rd_i),
@@ -294,6 +300,32 @@ module pna_ctx
   `PNA_ASSERT(ctx_one_access, !(lk_ctx_re && dc_ctx_we))
   `PNA_ASSERT(qev_one_cycle, qev_valid_o |=> !qev_valid_o)
   `PNA_ASSERT_KNOWN(qev_valid_known, qev_valid_o)
+
+  // The drain counts contributions with one in-flight count for every queue, which is exact only
+  // while the accumulator finishes them in decision order. Check that order here.
+`ifndef SYNTHESIS
+  logic [QidW-1:0] decided_q[$];
+  logic done_in_order;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q.delete();
+    end else begin
+      if (acc_done_valid_i && decided_q.size() != 0) begin
+        void'(decided_q.pop_front());
+      end
+      if (accum) begin
+        decided_q.push_back(dec_o.qid);
+      end
+    end
+  end
+
+  always_comb begin
+    done_in_order = decided_q.size() != 0 && decided_q[0] == acc_done_i.qid;
+  end
+
+  `PNA_ASSERT(done_in_decision_order, acc_done_valid_i |-> done_in_order)
+`endif
   `PNA_ASSERT_KNOWN(qcmd_done_known, qcmd_done_valid_o)
   `PNA_ASSERT_KNOWN(q_active_known, q_active_o)
 

@@ -52,7 +52,7 @@ package pna_pkg;
   localparam int unsigned NumPrefixes = 4096;
   localparam int unsigned NumAclRules = 256;
   localparam int unsigned RuleW = 8;  // ACL rule index
-  localparam int unsigned NumAclVectors = 512;  // distinct source prefixes of the live and pending versions
+  localparam int unsigned NumAclVectors = 256;  // distinct source prefixes of the live and pending versions together
   localparam int unsigned GuardLines = 1024;
   localparam int unsigned SlotCntEntries = 1024;
   localparam int unsigned ReplLines = 512;  // 32 KB replica buffer
@@ -127,8 +127,7 @@ package pna_pkg;
     StatusBadArg      = 8'h07,
     StatusQueueBusy   = 8'h08,
     StatusQueueClosed = 8'h09,
-    StatusIndexBusy   = 8'h0a,
-    StatusUnsupported = 8'h0b
+    StatusIndexBusy   = 8'h0a
   } pna_status_e;
 
   // Where the ingress FIFO sends a frame

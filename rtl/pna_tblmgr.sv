@@ -25,6 +25,8 @@ module pna_tblmgr
     output logic        commit_busy_o,
     input  logic        issue_valid_i,
     input  logic        issue_ver_i,
+    input  logic        take_lagg_valid_i,
+    input  logic        take_lagg_ver_i,
     input  logic        retire_parse_valid_i,
     input  logic        retire_parse_ver_i,
     input  logic        retire_repl_valid_i,
@@ -38,6 +40,15 @@ module pna_tblmgr
     input  pna_status_e  sid_done_status_i,
     output logic         sid_reclaim_o,
     input  logic         sid_reclaim_done_i,
+
+    // Producer ACL (pna_acl)
+    output logic         acl_cmd_valid_o,
+    input  logic         acl_cmd_ready_i,
+    output pna_acl_cmd_t acl_cmd_o,
+    input  logic         acl_done_valid_i,
+    input  pna_status_e  acl_done_status_i,
+    output logic         acl_reclaim_o,
+    input  logic         acl_reclaim_done_i,
 
     // Queue commands (pna_ctx)
     output logic        qcmd_valid_o,
@@ -67,13 +78,15 @@ module pna_tblmgr
   localparam int unsigned WordIdxW = $clog2(NumWords);
   localparam int unsigned SidWords = SidW / 32;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StCollect,
     StSkip,
     StCheck,
     StSidReq,
     StSidWait,
+    StAclReq,
+    StAclWait,
     StQueueReq,
     StQueueWait,
     StStatReq,
@@ -153,6 +166,7 @@ module pna_tblmgr
   logic check_done;
   pna_status_e check_status;
   pna_sid_cmd_t sid_cmd;
+  pna_acl_cmd_t acl_cmd;
   pna_qcmd_t qcmd;
   pna_stat_rd_t stat_rd;
   logic [GidW-1:0] gid;
@@ -172,6 +186,7 @@ module pna_tblmgr
       .check_done_o  (check_done),
       .check_status_o(check_status),
       .sid_cmd_o     (sid_cmd),
+      .acl_cmd_o     (acl_cmd),
       .qcmd_o        (qcmd),
       .stat_rd_o     (stat_rd),
       .gid_o         (gid),
@@ -194,12 +209,16 @@ module pna_tblmgr
       .commit_busy_o       (commit_busy_o),
       .issue_valid_i       (issue_valid_i),
       .issue_ver_i         (issue_ver_i),
+      .take_lagg_valid_i   (take_lagg_valid_i),
+      .take_lagg_ver_i     (take_lagg_ver_i),
       .retire_parse_valid_i(retire_parse_valid_i),
       .retire_parse_ver_i  (retire_parse_ver_i),
       .retire_repl_valid_i (retire_repl_valid_i),
       .retire_repl_ver_i   (retire_repl_ver_i),
       .sid_reclaim_o       (sid_reclaim_o),
-      .sid_reclaim_done_i  (sid_reclaim_done_i)
+      .sid_reclaim_done_i  (sid_reclaim_done_i),
+      .acl_reclaim_o       (acl_reclaim_o),
+      .acl_reclaim_done_i  (acl_reclaim_done_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -274,6 +293,7 @@ module pna_tblmgr
           end else begin
             unique case (opcode_q)
               OpcSidAdd, OpcSidDel: state_d = StSidReq;
+              OpcAclAdd, OpcAclDel: state_d = StAclReq;
               OpcQueueOpen, OpcQueueClose, OpcQueueReplay: state_d = StQueueReq;
               OpcStatRead: state_d = StStatReq;
               OpcGroupSet: begin
@@ -293,6 +313,17 @@ module pna_tblmgr
       StSidWait: begin
         if (sid_done_valid_i) begin
           status_d = sid_done_status_i;
+          state_d  = StPost;
+        end
+      end
+
+      StAclReq: begin
+        if (acl_cmd_ready_i) state_d = StAclWait;
+      end
+
+      StAclWait: begin
+        if (acl_done_valid_i) begin
+          status_d = acl_done_status_i;
           state_d  = StPost;
         end
       end
@@ -391,6 +422,8 @@ module pna_tblmgr
   // ---------------------------------------------------------------------------
   assign sid_cmd_valid_o = (state_q == StSidReq);
   assign sid_cmd_o = sid_cmd;
+  assign acl_cmd_valid_o = (state_q == StAclReq);
+  assign acl_cmd_o = acl_cmd;
   assign qcmd_valid_o = (state_q == StQueueReq);
   assign qcmd_o = qcmd;
   assign stat_rd_valid_o = (state_q == StStatReq);
@@ -414,6 +447,8 @@ module pna_tblmgr
   `PNA_ASSERT(res_hold, (res_valid_o && !res_ready_i) |=> (res_valid_o && $stable(res_o)))
   `PNA_ASSERT(sid_cmd_hold, (sid_cmd_valid_o && !sid_cmd_ready_i) |=> (sid_cmd_valid_o && $stable
                             (sid_cmd_o)))
+  `PNA_ASSERT(acl_cmd_hold, (acl_cmd_valid_o && !acl_cmd_ready_i) |=> (acl_cmd_valid_o && $stable
+                            (acl_cmd_o)))
   `PNA_ASSERT(qcmd_hold, (qcmd_valid_o && !qcmd_ready_i) |=> (qcmd_valid_o && $stable(qcmd_o)))
   `PNA_ASSERT(stat_rd_hold, (stat_rd_valid_o && !stat_rd_ready_i) |=> (stat_rd_valid_o && $stable
                             (stat_rd_o)))
@@ -421,6 +456,7 @@ module pna_tblmgr
               (child_wr_valid_o && !child_wr_ready_i) |=> (child_wr_valid_o && $stable(child_wr_o)))
   `PNA_ASSERT(child_in_range, child_wr_valid_o |-> (32'(child_wr_o.idx) < NumChildren))
   `PNA_ASSERT(sid_done_expected, sid_done_valid_i |-> (state_q == StSidWait))
+  `PNA_ASSERT(acl_done_expected, acl_done_valid_i |-> (state_q == StAclWait))
   `PNA_ASSERT(qcmd_done_expected, qcmd_done_valid_i |-> (state_q == StQueueWait))
   `PNA_ASSERT(stat_rsp_expected, stat_rsp_valid_i |-> (state_q == StStatWait))
   `PNA_ASSERT(word_idx_in_range, (pop && (state_q == StCollect)) |-> (32'(word_idx_q) < NumWords))

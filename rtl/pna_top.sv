@@ -46,7 +46,7 @@ module pna_top
 
 `include "pna_assert.svh"
 
-  localparam int unsigned NumInit = 2;
+  localparam int unsigned NumInit = 4;
 
   // ---------------------------------------------------------------------------
   // RESET
@@ -64,6 +64,8 @@ module pna_top
   // ---------------------------------------------------------------------------
   logic init_done;
   logic sid_init_busy;
+  logic acl_init_busy;
+  logic repl_init_busy;
   logic ctx_init_busy;
 
   logic live_ver;
@@ -113,6 +115,7 @@ module pna_top
 
   logic [QidW-1:0] g_rd_qid;
   logic [CreditW-1:0] g_rd;
+  logic grp_rd_valid;
   logic [GidW-1:0] grp_rd_gid;
   logic grp_rd_ver;
   pna_grp_t grp_rd;
@@ -162,6 +165,17 @@ module pna_top
   pna_status_e sid_done_status;
   logic sid_reclaim;
   logic sid_reclaim_done;
+  logic acl_cmd_valid;
+  logic acl_cmd_ready;
+  pna_acl_cmd_t acl_cmd;
+  logic acl_done_valid;
+  pna_status_e acl_done_status;
+  logic acl_reclaim;
+  logic acl_reclaim_done;
+  logic acl_valid;
+  pna_acl_res_t acl_res;
+  logic lagg_take_valid;
+  logic lagg_take_ver;
   logic qcmd_valid;
   logic qcmd_ready;
   pna_qcmd_t qcmd;
@@ -242,6 +256,25 @@ module pna_top
       .reclaim_done_o(sid_reclaim_done)
   );
 
+  pna_acl u_acl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .init_busy_o   (acl_init_busy),
+      .lkup_valid_i  (lkup_valid),
+      .lkup_i        (lkup),
+      .res_valid_o   (acl_valid),
+      .res_o         (acl_res),
+      .cmd_valid_i   (acl_cmd_valid),
+      .cmd_ready_o   (acl_cmd_ready),
+      .cmd_i         (acl_cmd),
+      .done_valid_o  (acl_done_valid),
+      .done_status_o (acl_done_status),
+      .live_ver_i    (live_ver),
+      .commit_i      (commit),
+      .reclaim_i     (acl_reclaim),
+      .reclaim_done_o(acl_reclaim_done)
+  );
+
   // ---------------------------------------------------------------------------
   // DECISION
   // ---------------------------------------------------------------------------
@@ -259,10 +292,13 @@ module pna_top
       .hdr_i             (hdr),
       .lpm_valid_i       (lpm_valid),
       .lpm_i             (lpm_res),
+      .acl_valid_i       (acl_valid),
+      .acl_i             (acl_res),
       .dec_valid_o       (dec_valid),
       .dec_o             (dec),
       .g_rd_qid_o        (g_rd_qid),
       .g_rd_i            (g_rd),
+      .grp_rd_valid_o    (grp_rd_valid),
       .grp_rd_gid_o      (grp_rd_gid),
       .grp_rd_ver_o      (grp_rd_ver),
       .grp_rd_i          (grp_rd),
@@ -340,6 +376,7 @@ module pna_top
   pna_repl u_repl (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
+      .init_busy_o         (repl_init_busy),
       .rpl_valid_i         (rpl_in_valid),
       .rpl_ready_o         (rpl_in_ready),
       .rpl_i               (rpl_in_beat),
@@ -361,6 +398,7 @@ module pna_top
       .grp_wr_i            (grp_wr),
       .live_ver_i          (live_ver),
       .commit_i            (commit),
+      .grp_rd_valid_i      (grp_rd_valid),
       .grp_rd_gid_i        (grp_rd_gid),
       .grp_rd_ver_i        (grp_rd_ver),
       .grp_rd_o            (grp_rd),
@@ -369,6 +407,8 @@ module pna_top
       .child_rd_idx_i      (child_rd_idx),
       .child_rd_rsp_valid_o(child_rd_rsp_valid),
       .child_rd_rsp_o      (child_rd_rsp),
+      .lagg_take_valid_o   (lagg_take_valid),
+      .lagg_take_ver_o     (lagg_take_ver),
       .retire_valid_o      (retire_repl_valid),
       .retire_ver_o        (retire_repl_ver),
       .stat_valid_o        (stat_valid[5]),
@@ -458,6 +498,8 @@ module pna_top
       .commit_busy_o       (commit_busy),
       .issue_valid_i       (lkup_valid),
       .issue_ver_i         (lkup.ver),
+      .take_lagg_valid_i   (lagg_take_valid),
+      .take_lagg_ver_i     (lagg_take_ver),
       .retire_parse_valid_i(retire_parse_valid),
       .retire_parse_ver_i  (retire_parse_ver),
       .retire_repl_valid_i (retire_repl_valid),
@@ -469,6 +511,13 @@ module pna_top
       .sid_done_status_i   (sid_done_status),
       .sid_reclaim_o       (sid_reclaim),
       .sid_reclaim_done_i  (sid_reclaim_done),
+      .acl_cmd_valid_o     (acl_cmd_valid),
+      .acl_cmd_ready_i     (acl_cmd_ready),
+      .acl_cmd_o           (acl_cmd),
+      .acl_done_valid_i    (acl_done_valid),
+      .acl_done_status_i   (acl_done_status),
+      .acl_reclaim_o       (acl_reclaim),
+      .acl_reclaim_done_i  (acl_reclaim_done),
       .qcmd_valid_o        (qcmd_valid),
       .qcmd_ready_i        (qcmd_ready),
       .qcmd_o              (qcmd),
@@ -512,7 +561,7 @@ module pna_top
       .s_axil_rvalid_o (s_axil_rvalid_o),
       .s_axil_rready_i (s_axil_rready_i),
       .irq_o           (irq_o),
-      .init_busy_i     ({ctx_init_busy, sid_init_busy}),
+      .init_busy_i     ({repl_init_busy, acl_init_busy, ctx_init_busy, sid_init_busy}),
       .init_done_o     (init_done),
       .cmdw_valid_o    (cmdw_valid),
       .cmdw_ready_i    (cmdw_ready),

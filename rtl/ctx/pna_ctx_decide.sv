@@ -21,10 +21,16 @@ module pna_ctx_decide
     input pna_hdr_info_t hdr_i,
     input logic          lpm_valid_i,
     input pna_lpm_res_t  lpm_i,
+    input logic          acl_valid_i,
+    // The decision needs only the verdict, not the rule index
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pna_acl_res_t  acl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Granted count and group entry of the record at the head
     output logic     [   QidW-1:0] g_rd_qid_o,
     input  logic     [CreditW-1:0] g_rd_i,
+    output logic                   grp_rd_valid_o,
     output logic     [   GidW-1:0] grp_rd_gid_o,
     output logic                   grp_rd_ver_o,
     input  pna_grp_t               grp_rd_i,
@@ -119,30 +125,37 @@ module pna_ctx_decide
       .count_o    (hdr_count)
   );
 
-  // The SID result is used in the cycle it arrives, to meet the decision budget when it comes at
-  // its latest.
+  // The SID and ACL results arrive together and are used in the cycle they arrive, to meet the
+  // decision budget when they come at their latest.
+  pna_ctx_res_t                  res_in;
   logic                          lpm_push;
   logic                          lpm_ready;
   logic                          lpm_fifo_valid;
-  pna_lpm_res_t                  lpm_fifo_data;
+  pna_ctx_res_t                  lpm_fifo_data;
   logic         [FifoCountW-1:0] lpm_count;
   logic                          lpm_avail;
+  pna_ctx_res_t                  res_head;
   pna_lpm_res_t                  lpm_head;
+  logic                          acl_pass;
 
+  assign res_in.lpm = lpm_i;
+  assign res_in.acl_pass = acl_i.match && acl_i.permit;
   assign lpm_avail = lpm_fifo_valid || lpm_valid_i;
-  assign lpm_head  = lpm_fifo_valid ? lpm_fifo_data : lpm_i;
-  assign lpm_push  = lpm_valid_i && !(fire && !lpm_fifo_valid);
+  assign res_head = lpm_fifo_valid ? lpm_fifo_data : res_in;
+  assign lpm_head = res_head.lpm;
+  assign acl_pass = res_head.acl_pass;
+  assign lpm_push = lpm_valid_i && !(fire && !lpm_fifo_valid);
 
   pna_fifo #(
       .Depth(MaxLookups),
-      .Width($bits(pna_lpm_res_t))
+      .Width($bits(pna_ctx_res_t))
   ) u_lpm_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (lpm_push),
       .in_ready_o (lpm_ready),
-      .in_data_i  (lpm_i),
+      .in_data_i  (res_in),
       .out_valid_o(lpm_fifo_valid),
       .out_ready_i(fire && lpm_fifo_valid),
       .out_data_o (lpm_fifo_data),
@@ -168,6 +181,7 @@ module pna_ctx_decide
   assign fire_o = fire;
 
   assign g_rd_qid_o = (head_valid && head.qid_ok) ? head.qid : '0;
+  assign grp_rd_valid_o = head_valid && !head_stable_q;
   assign grp_rd_gid_o = head_valid ? head.qid : '0;
   assign grp_rd_ver_o = head_valid && head.ver;
   assign flag_qid_o = (head_valid && head.qid_ok) ? head.qid : '0;
@@ -236,6 +250,8 @@ module pna_ctx_decide
             err       = ErrMalformed;
             qid_known = 1'b0;
           end else if (!head.qid_ok) begin
+            err = ErrAclDeny;
+          end else if (!acl_pass) begin
             err = ErrAclDeny;
           end else if (!flags_i.open) begin
             err = ErrInactive;
@@ -592,6 +608,9 @@ module pna_ctx_decide
   `PNA_ASSERT(rec_no_overflow, rec_valid_i |-> rec_ready)
   `PNA_ASSERT(hdr_no_overflow, hdr_valid_i |-> hdr_ready)
   `PNA_ASSERT(lpm_no_overflow, lpm_push |-> lpm_ready)
+  `PNA_ASSERT(acl_with_lpm, acl_valid_i == lpm_valid_i)
+  `PNA_ASSERT(grp_rd_spacing, grp_rd_valid_o |=> !grp_rd_valid_o)
+  `PNA_ASSERT(grp_rd_before_fire, fire |-> !grp_rd_valid_o)
   // Up to two lookups sit in the read pipeline and one more may be arriving
   `PNA_ASSERT(hdr_after_lookup, 32'(hdr_count) <= 32'(rec_count) + 3)
   `PNA_ASSERT(lpm_after_lookup, 32'(lpm_count) <= 32'(rec_count) + 3)

@@ -67,6 +67,12 @@ package pna_ctx_pkg;
     logic [LenW-1:0] pay_bytes;
   } pna_ctx_hdr_t;
 
+  // SID result and ACL verdict of one lookup
+  typedef struct packed {
+    pna_lpm_res_t lpm;
+    logic         acl_pass;  // a live rule matches and the first match permits
+  } pna_ctx_res_t;
+
   // Queue flags seen by the decision
   typedef struct packed {
     logic open;

@@ -127,11 +127,21 @@ module pna_ctx_queue
   logic accept;
   logic cmd_busy;
   logic cmd_closed;
+  logic cmd_same_epoch;
 
-  assign qcmd_ready_o = state_q == StIdle;
-  assign accept       = qcmd_valid_i && qcmd_ready_o;
-  assign cmd_busy     = open_q[QAddrW'(qcmd_i.qid)];
-  assign cmd_closed   = !open_q[QAddrW'(qcmd_i.qid)];
+  // A replay reads its queue's descriptor before it is accepted, because one to the current epoch
+  // is refused without touching the queue. Old contributions still in flight would otherwise be
+  // taken as the new epoch's.
+  logic epoch_rd_q, epoch_rd_d;
+  logic epoch_wait;
+
+  assign epoch_wait     = qcmd_i.kind == QcmdReplay && !epoch_rd_q;
+  assign epoch_rd_d     = state_q == StIdle && qcmd_valid_i && epoch_wait && cfg_free_i;
+  assign qcmd_ready_o   = state_q == StIdle && !epoch_wait;
+  assign accept         = qcmd_valid_i && qcmd_ready_o;
+  assign cmd_busy       = open_q[QAddrW'(qcmd_i.qid)];
+  assign cmd_closed     = !open_q[QAddrW'(qcmd_i.qid)];
+  assign cmd_same_epoch = cfg_rdata_i.epoch == qcmd_i.epoch;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -207,6 +217,10 @@ module pna_ctx_queue
         cfg_addr_o  = init_idx_q;
         cfg_wdata_o = '0;
       end
+      StIdle: begin
+        cfg_req_o  = epoch_rd_d;
+        cfg_addr_o = QAddrW'(qcmd_i.qid);
+      end
       StCfgRead: begin
         cfg_req_o = cfg_free_i;
       end
@@ -252,6 +266,9 @@ module pna_ctx_queue
             end
           end else if (cmd_closed) begin
             status_d = StatusQueueClosed;
+            state_d  = StDone;
+          end else if (qcmd_i.kind == QcmdReplay && cmd_same_epoch) begin
+            status_d = StatusBadParam;
             state_d  = StDone;
           end else begin
             state_d = StSettle;
@@ -324,6 +341,7 @@ module pna_ctx_queue
       inval_q     <= 1'b0;
       ctx_left_q  <= '0;
       cnt_left_q  <= '0;
+      epoch_rd_q  <= 1'b0;
     end else begin
       state_q     <= state_d;
       status_q    <= status_d;
@@ -334,6 +352,7 @@ module pna_ctx_queue
       inval_q     <= inval_d;
       ctx_left_q  <= ctx_left_d;
       cnt_left_q  <= cnt_left_d;
+      epoch_rd_q  <= epoch_rd_d;
     end
   end
 
@@ -366,7 +385,8 @@ module pna_ctx_queue
     end
 
     // Command steps
-    if (state_q == StIdle && accept && qcmd_i.kind != QcmdOpen && !cmd_closed) begin
+    if (state_q == StIdle && accept && qcmd_i.kind != QcmdOpen && !cmd_closed
+        && !(qcmd_i.kind == QcmdReplay && cmd_same_epoch)) begin
       draining_d[QAddrW'(qcmd_i.qid)] = 1'b1;
     end
     if (state_q == StEvent && kind_q == QcmdOpen) begin
@@ -449,6 +469,7 @@ module pna_ctx_queue
   `PNA_ASSERT(qcmd_stable, qcmd_valid_i && !qcmd_ready_o |=> qcmd_valid_i && $stable(qcmd_i))
   `PNA_ASSERT(done_no_underflow, acc_done_valid_i |-> in_flight_q != '0)
   `PNA_ASSERT(lookups_in_flight, 32'(LookupCntW'(lkup_cnt_q - fire_cnt_q)) <= MaxLookups)
+  `PNA_ASSERT(replay_after_read, accept && qcmd_i.kind == QcmdReplay |-> epoch_rd_q)
   `PNA_ASSERT(one_draining_queue, $countones(draining_q) <= 1)
   `PNA_ASSERT(no_lookup_during_init, init_busy_o |-> !lkup_valid_i)
   `PNA_ASSERT(latch_only_open, latch_valid_i |-> open_q[QAddrW'(latch_qid_i)])
@@ -458,6 +479,8 @@ module pna_ctx_queue
   `PNA_COVER(drain_waits_for_contribution, state_q == StDrain && remaining_q != '0)
   `PNA_COVER(drain_waits_for_aggregate,
              state_q == StDrain && agg_tx_busy_i && agg_tx_qid_i == qid_q)
+  `PNA_COVER(replay_same_epoch,
+             accept && qcmd_i.kind == QcmdReplay && !cmd_closed && cmd_same_epoch)
   `PNA_COVER(activation_waits, state_q == StActivate && fire_cnt_q != thresh_q)
 
 endmodule

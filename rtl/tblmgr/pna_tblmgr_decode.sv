@@ -16,6 +16,7 @@ module pna_tblmgr_decode
     output logic check_done_o,
     output pna_status_e check_status_o,
     output pna_sid_cmd_t sid_cmd_o,
+    output pna_acl_cmd_t acl_cmd_o,
     output pna_qcmd_t qcmd_o,
     output pna_stat_rd_t stat_rd_o,
     output logic [GidW-1:0] gid_o,
@@ -42,6 +43,22 @@ module pna_tblmgr_decode
   assign sid_plen = words_i[2][PlenW-1:0];
   assign sid_behav = pna_behav_e'(words_i[2][9:8]);
   assign sid_arg = words_i[3];
+
+  logic [RuleW-1:0] acl_rule;
+  logic [LocFuncW-1:0] acl_prefix;
+  logic [PlenW-1:0] acl_plen;
+  logic [QidW-1:0] acl_qid_lo;
+  logic [QidW-1:0] acl_qid_hi;
+  logic [7:0] acl_pid_lo;  // 8-bit fields, checked against the 6-bit pid
+  logic [7:0] acl_pid_hi;
+
+  assign acl_rule   = words_i[0][RuleW-1:0];
+  assign acl_plen   = words_i[0][16+:PlenW];
+  assign acl_prefix = {words_i[1], words_i[2]};
+  assign acl_qid_lo = words_i[3][7:0];
+  assign acl_qid_hi = words_i[3][15:8];
+  assign acl_pid_lo = words_i[3][23:16];
+  assign acl_pid_hi = words_i[3][31:24];
 
   // Queue descriptor, also used by close and replay (qid and epoch of the first word)
   pna_qcfg_t cfg;
@@ -98,6 +115,21 @@ module pna_tblmgr_decode
   end
 
   always_comb begin
+    acl_cmd_o      = '0;
+    acl_cmd_o.del  = (opcode_i == OpcAclDel);
+    acl_cmd_o.rule = acl_rule;
+    if (opcode_i == OpcAclAdd) begin
+      acl_cmd_o.permit = words_i[0][8];
+      acl_cmd_o.prefix = acl_prefix;
+      acl_cmd_o.plen   = acl_plen;
+      acl_cmd_o.qid_lo = acl_qid_lo;
+      acl_cmd_o.qid_hi = acl_qid_hi;
+      acl_cmd_o.pid_lo = acl_pid_lo[PidW-1:0];
+      acl_cmd_o.pid_hi = acl_pid_hi[PidW-1:0];
+    end
+  end
+
+  always_comb begin
     qcmd_o       = '0;
     qcmd_o.qid   = qid;
     qcmd_o.epoch = words_i[0][31:16];
@@ -141,6 +173,13 @@ module pna_tblmgr_decode
       default: sid_arg_ok = (sid_arg == ArgNone);
     endcase
   end
+
+  logic acl_fields_ok;
+
+  assign acl_fields_ok = (acl_plen <= PlenW'(LocFuncW))
+      && ((acl_prefix & ({LocFuncW{1'b1}} >> acl_plen)) == '0)
+      && (acl_qid_lo <= acl_qid_hi) && (acl_pid_lo <= acl_pid_hi)
+      && (acl_pid_hi[7:PidW] == '0);
 
   logic qid_ok;
   logic open_fields_ok;
@@ -193,7 +232,9 @@ module pna_tblmgr_decode
       OpcSidDel: begin
         if (!sid_plen_ok || !sid_host_zero) pre_status = StatusBadParam;
       end
-      OpcAclAdd, OpcAclDel: pre_status = StatusUnsupported;
+      OpcAclAdd: begin
+        if (!acl_fields_ok) pre_status = StatusBadParam;
+      end
       OpcQueueOpen: begin
         if (!open_fields_ok) pre_status = StatusBadParam;
       end

@@ -13,12 +13,16 @@ module pna_tblmgr_ver #(
     output logic        commit_busy_o,
     input  logic        issue_valid_i,
     input  logic        issue_ver_i,
+    input  logic        take_lagg_valid_i,
+    input  logic        take_lagg_ver_i,
     input  logic        retire_parse_valid_i,
     input  logic        retire_parse_ver_i,
     input  logic        retire_repl_valid_i,
     input  logic        retire_repl_ver_i,
     output logic        sid_reclaim_o,
-    input  logic        sid_reclaim_done_i
+    input  logic        sid_reclaim_done_i,
+    output logic        acl_reclaim_o,
+    input  logic        acl_reclaim_done_i
 );
 
   `include "pna_assert.svh"
@@ -36,6 +40,8 @@ module pna_tblmgr_ver #(
   } state_e;
 
   state_e state_q, state_d;
+  logic sid_done_q, sid_done_d;  // SID trie reclaimed
+  logic acl_done_q, acl_done_d;  // ACL reclaimed
   logic live_ver_q;
   logic [31:0] version_q;
   logic [GuardW-1:0] guard_q, guard_d;
@@ -43,18 +49,22 @@ module pna_tblmgr_ver #(
   // ---------------------------------------------------------------------------
   // IN-FLIGHT COUNTS
   // ---------------------------------------------------------------------------
-  // An issue and both retires can land on one version in the same cycle.
+  // A lookup, a local aggregate and both retires can land on one version in the same cycle.
   logic [1:0][InflightW-1:0] inflight_q;
   logic [1:0][InflightW-1:0] inflight_d;
   logic [1:0] issue_hit;
+  logic [1:0] take_hit;
+  logic [1:0][1:0] enter_hits;
   logic [1:0][1:0] retire_hits;
 
   always_comb begin
     for (int v = 0; v < 2; v++) begin
       issue_hit[v] = issue_valid_i && (issue_ver_i == 1'(v));
+      take_hit[v] = take_lagg_valid_i && (take_lagg_ver_i == 1'(v));
+      enter_hits[v] = 2'(issue_hit[v]) + 2'(take_hit[v]);
       retire_hits[v] = 2'(retire_parse_valid_i && (retire_parse_ver_i == 1'(v)))
           + 2'(retire_repl_valid_i && (retire_repl_ver_i == 1'(v)));
-      inflight_d[v] = inflight_q[v] + InflightW'(issue_hit[v]) - InflightW'(retire_hits[v]);
+      inflight_d[v] = inflight_q[v] + InflightW'(enter_hits[v]) - InflightW'(retire_hits[v]);
     end
   end
 
@@ -73,7 +83,16 @@ module pna_tblmgr_ver #(
   logic old_drained;
 
   assign old_ver = !live_ver_q;
-  assign old_drained = (inflight_q[old_ver] == '0) && !issue_hit[old_ver];
+  assign old_drained = (inflight_q[old_ver] == '0) && (enter_hits[old_ver] == '0);
+
+  // The two tables reclaim independently and may finish in either order.
+  logic reclaiming;
+  logic reclaim_all_done;
+
+  assign reclaiming = state_q inside {StReclaim, StReclaimWait};
+  assign sid_done_d = reclaiming && (sid_done_q || sid_reclaim_done_i);
+  assign acl_done_d = reclaiming && (acl_done_q || acl_reclaim_done_i);
+  assign reclaim_all_done = sid_done_d && acl_done_d;
 
   always_comb begin
     state_d = state_q;
@@ -94,10 +113,10 @@ module pna_tblmgr_ver #(
         if (old_drained) state_d = StReclaim;
       end
       StReclaim: begin
-        state_d = sid_reclaim_done_i ? StDone : StReclaimWait;
+        state_d = reclaim_all_done ? StDone : StReclaimWait;
       end
       StReclaimWait: begin
-        if (sid_reclaim_done_i) state_d = StDone;
+        if (reclaim_all_done) state_d = StDone;
       end
       StDone:  state_d = StIdle;
       default: state_d = StIdle;
@@ -108,11 +127,15 @@ module pna_tblmgr_ver #(
     if (!rst_ni) begin
       state_q    <= StIdle;
       guard_q    <= '0;
+      sid_done_q <= 1'b0;
+      acl_done_q <= 1'b0;
       live_ver_q <= 1'b0;
       version_q  <= '0;
     end else begin
-      state_q <= state_d;
-      guard_q <= guard_d;
+      state_q    <= state_d;
+      guard_q    <= guard_d;
+      sid_done_q <= sid_done_d;
+      acl_done_q <= acl_done_d;
       if (state_q == StFlip) begin
         live_ver_q <= !live_ver_q;
         version_q  <= version_q + 32'd1;
@@ -124,6 +147,7 @@ module pna_tblmgr_ver #(
   assign version_o = version_q;
   assign commit_o = (state_q == StFlip);
   assign sid_reclaim_o = (state_q == StReclaim);
+  assign acl_reclaim_o = (state_q == StReclaim);
   assign commit_done_o = (state_q == StDone);
   assign commit_busy_o = (state_q != StIdle);
 
@@ -132,18 +156,21 @@ module pna_tblmgr_ver #(
   // ---------------------------------------------------------------------------
   for (genvar v = 0; v < 2; v++) begin : g_count_checks
     `PNA_ASSERT(no_underflow,
-                ({1'b0, inflight_q[v]} + (InflightW + 1)'(issue_hit[v]))
+                ({1'b0, inflight_q[v]} + (InflightW + 1)'(enter_hits[v]))
                 >= (InflightW + 1)'(retire_hits[v]))
-    `PNA_ASSERT(no_overflow, !(issue_hit[v] && (inflight_q[v] == '1)))
+    `PNA_ASSERT(no_overflow, inflight_q[v] <= {InflightW{1'b1}} - InflightW'(2))
   end
 
-  // Once the guard has passed, no lookup may carry the old tag.
+  // Once the guard has passed, no lookup or local aggregate may carry the old tag.
+  `PNA_ASSERT(no_old_issue,
+              (state_q == StDrain || reclaiming) |-> !(issue_valid_i && (issue_ver_i == old_ver)))
   `PNA_ASSERT(
-      no_old_issue,
-      (state_q inside {StDrain, StReclaim, StReclaimWait}) |-> !(issue_valid_i && (issue_ver_i == old_ver)))
+      no_old_take,
+      (state_q == StDrain || reclaiming) |-> !(take_lagg_valid_i && (take_lagg_ver_i == old_ver)))
   `PNA_ASSERT(start_when_idle, commit_start_i |-> (state_q == StIdle))
-  `PNA_ASSERT(reclaim_done_expected,
-              sid_reclaim_done_i |-> (state_q inside {StReclaim, StReclaimWait}))
+  `PNA_ASSERT(sid_reclaim_done_expected, sid_reclaim_done_i |-> reclaiming && !sid_done_q)
+  `PNA_ASSERT(acl_reclaim_done_expected, acl_reclaim_done_i |-> reclaiming && !acl_done_q)
+  `PNA_ASSERT_KNOWN(take_lagg_known, take_lagg_valid_i)
   `PNA_ASSERT_KNOWN(issue_known, issue_valid_i)
   `PNA_ASSERT_KNOWN(retire_parse_known, retire_parse_valid_i)
   `PNA_ASSERT_KNOWN(retire_repl_known, retire_repl_valid_i)

@@ -22,10 +22,13 @@ module tb_ctx;
   pna_hdr_info_t                 hdr;
   logic                          lpm_valid;
   pna_lpm_res_t                  lpm;
+  logic                          acl_valid;
+  pna_acl_res_t                  acl;
   logic                          dec_valid;
   pna_decision_t                 dec;
   logic          [     QidW-1:0] g_rd_qid;
   logic          [  CreditW-1:0] g_rd;
+  logic                          grp_rd_valid;
   logic          [     GidW-1:0] grp_rd_gid;
   logic                          grp_rd_ver;
   pna_grp_t                      grp_rd;
@@ -59,10 +62,13 @@ module tb_ctx;
       .hdr_i             (hdr),
       .lpm_valid_i       (lpm_valid),
       .lpm_i             (lpm),
+      .acl_valid_i       (acl_valid),
+      .acl_i             (acl),
       .dec_valid_o       (dec_valid),
       .dec_o             (dec),
       .g_rd_qid_o        (g_rd_qid),
       .g_rd_i            (g_rd),
+      .grp_rd_valid_o    (grp_rd_valid),
       .grp_rd_gid_o      (grp_rd_gid),
       .grp_rd_ver_o      (grp_rd_ver),
       .grp_rd_i          (grp_rd),
@@ -128,6 +134,8 @@ module tb_ctx;
   bit acc_hold;
   int errors;
   int decisions;
+  int lookups;
+  int grp_reads;
   int latch_pulses;
   int max_latency;
   int fwd_b2b;  // accepted contributions whose producer had one decided two cycles earlier
@@ -218,9 +226,14 @@ module tb_ctx;
     end
 
     if (latch_ev) latch_pulses++;
+    if (grp_rd_valid) grp_reads++;
 
     if (qcmd_valid && qcmd_ready && int'(qcmd.qid) < NumQueues) begin
-      if ((qcmd.kind == QcmdOpen) != model.is_open[qcmd.qid]) model.mark_busy(int'(qcmd.qid), t);
+      if ((qcmd.kind == QcmdOpen) != model.is_open[qcmd.qid]
+          && !(qcmd.kind == QcmdReplay && model.replay_refused(int'(qcmd.qid), int'(qcmd.epoch))))
+      begin
+        model.mark_busy(int'(qcmd.qid), t);
+      end
     end
 
     if (qcmd_done_valid) begin
@@ -329,9 +342,11 @@ module tb_ctx;
     lkup_valid     <= 1'b0;
     hdr_valid      <= 1'b0;
     lpm_valid      <= 1'b0;
+    acl_valid      <= 1'b0;
     acc_done_valid <= 1'b0;
     g_rd           <= model.g[g_rd_qid];
-    grp_rd         <= model.grp[grp_rd_ver][grp_rd_gid];
+    // The group entry is answered only after a valid read and held until the next one
+    if (grp_rd_valid) grp_rd <= model.grp[grp_rd_ver][grp_rd_gid];
     if (!rst_n || init_busy) return;
 
     // Lookup
@@ -341,6 +356,7 @@ module tb_ctx;
       int     hd = (p.hdr_delay >= 0) ? p.hdr_delay : $urandom_range(5, 0);
       int     ld = $urandom_range(15, lpm_min);
       p.t_lkup = cyc;
+      lookups++;
       lkup_valid  <= 1'b1;
       lkup.da     <= {64'hfc00_000a_0001_0017, 8'(p.qid), 6'(p.pid), 16'(p.seq), 34'h0};
       lkup.sa_pfx <= p.sa;
@@ -377,6 +393,10 @@ module tb_ctx;
       lpm_valid <= 1'b1;
       lpm.hit   <= s.p.hit;
       lpm.behav <= s.p.behav;
+      acl_valid <= 1'b1;
+      acl.match <= s.p.acl_match;
+      acl.permit <= s.p.acl_match && s.p.acl_permit;
+      acl.rule <= 8'($urandom);
       set_time(s.p.id, 1);
     end
 
@@ -441,7 +461,8 @@ module tb_ctx;
     status = cmd_rsp_q.pop_front();
   endtask
 
-  // A reset in the middle of a command abandons it; the caller then sees StatusUnsupported.
+  // A reset in the middle of a command abandons it; the caller then sees StatusBadOpcode, which
+  // pna_ctx never returns.
   bit cmd_abort;
 
   initial begin
@@ -462,7 +483,7 @@ module tb_ctx;
       qcmd_valid <= 1'b0;
       while (done_q.size() == 0 && !cmd_abort) @(posedge clk);
       if (cmd_abort) begin
-        status = StatusUnsupported;
+        status = StatusBadOpcode;
       end else begin
         status = done_q.pop_front();
         void'(done_t_q.pop_front());
@@ -612,6 +633,8 @@ module tb_ctx;
     hdr            = '0;
     lpm_valid      = 1'b0;
     lpm            = '0;
+    acl_valid      = 1'b0;
+    acl            = '0;
     acc_done_valid = 1'b0;
     acc_done       = '0;
     agg_tx_busy    = 1'b0;
@@ -635,6 +658,8 @@ module tb_ctx;
     cmd_abort      = 1'b0;
     errors         = 0;
     decisions      = 0;
+    lookups        = 0;
+    grp_reads      = 0;
     latch_pulses   = 0;
     max_latency    = 0;
     fwd_b2b        = 0;
@@ -656,6 +681,7 @@ module tb_ctx;
       "b2b":         test_b2b();
       "queue_cmds":  test_queue_cmds();
       "replay_race": test_replay_race();
+      "replay_epoch": test_replay_epoch();
       "random":      test_random();
       "reset":       test_reset();
       default: begin
@@ -668,6 +694,9 @@ module tb_ctx;
     check_active();
     if (flight_q.size() != 0 || stim.pending.size() != 0) fail("packets left without a decision");
     if (max_latency > int'(DecBudget)) fail($sformatf("latency %0d cycles", max_latency));
+    if (test_name != "reset" && grp_reads != lookups) begin
+      fail($sformatf("%0d group reads for %0d lookups", grp_reads, lookups));
+    end
     if (errors != 0) begin
       $display("FAIL %s: %0d errors", test_name, errors);
       $fatal(1, "test failed");

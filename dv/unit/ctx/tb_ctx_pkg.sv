@@ -31,6 +31,8 @@ package tb_ctx_pkg;
     bit          malformed;
     bit          da_match;
     bit          sl_zero;
+    bit          acl_match;    // a live ACL rule matches
+    bit          acl_permit;   // action of the first matching rule
     int          hdr_bytes;
     int          pay_bytes;
     bit          acc_len_err;  // the contribution fails its length check at tlast
@@ -75,6 +77,8 @@ package tb_ctx_pkg;
     p.malformed   = 1'b0;
     p.da_match    = 1'b1;
     p.sl_zero     = 1'b0;
+    p.acl_match   = 1'b1;
+    p.acl_permit  = 1'b1;
     p.hdr_bytes   = 110;
     p.pay_bytes   = 64;
     p.acc_len_err = 1'b0;
@@ -208,6 +212,11 @@ package tb_ctx_pkg;
 
     // A command takes effect for decisions made after the cycle it is accepted in; decisions leave
     // the unit two cycles after they are made.
+    // A replay to the current epoch of an open queue is refused and changes nothing
+    function automatic bit replay_refused(int q, int epoch);
+      return is_open[q] && epoch == int'(cfg[q].epoch);
+    endfunction
+
     function automatic void mark_busy(int q, longint accept_t);
       busy[q]      = 1'b1;
       busy_from[q] = accept_t + 3;
@@ -261,7 +270,8 @@ package tb_ctx_pkg;
           else begin
             e.qid       = p.qid;
             e.qid_valid = 1'b1;
-            if (!is_open[p.qid]) e.err = ErrInactive;
+            if (!p.acl_match || !p.acl_permit) e.err = ErrAclDeny;
+            else if (!is_open[p.qid]) e.err = ErrInactive;
             else if (p.pid >= int'(c.fanin)) e.err = ErrAclDeny;
             else if (latched[p.qid] || q_busy) e.err = ErrInactive;
             else if (p.tag != int'(c.epoch)) e.err = ErrStale;

@@ -59,6 +59,34 @@ task automatic test_checks();
   stim.expect_class(stim.reduce(q, 0, 1), ErrNone);
   stim.expect_class(stim.reduce(q, 1, 0), ErrNone);
 
+  // ACL verdict: no live match and a denying first match, before the queue state checks
+  p = stim.reduce(q, 1, 1);
+  p.acl_match = 1'b0;
+  stim.expect_class(p, ErrAclDeny);
+  p = stim.reduce(q, 1, 1);
+  p.acl_permit = 1'b0;
+  stim.expect_class(p, ErrAclDeny);
+  p = stim.reduce(q, 1, 1);
+  p.acl_match = 1'b0;
+  p.tag = 0;
+  p.pay_bytes = 1;
+  stim.expect_class(p, ErrAclDeny);
+  p = pkt_default();
+  p.qid = 7;
+  p.acl_permit = 1'b0;
+  stim.expect_class(p, ErrAclDeny);
+  p = pkt_default();
+  p.qid = 220;
+  p.acl_match = 1'b0;
+  stim.expect_class(p, ErrAclDeny);
+  p = stim.reduce(q, 1, 1);
+  p.acl_match = 1'b0;
+  p.malformed = 1'b1;
+  stim.expect_class(p, ErrMalformed);
+  p = stim.reduce(q, 7, 1);
+  stim.expect_class(p, ErrAclDeny);
+  stim.expect_class(stim.reduce(q, 1, 1), ErrNone);
+
   // Two failures at once: the earlier check wins
   p = pkt_default();
   p.qid = 230;
@@ -213,6 +241,10 @@ task automatic test_checks();
   p.malformed = 1'b1;
   p.qid = 222;
   stim.expect_class(p, ErrMalformed);
+  // CREDIT frames do not use the ACL verdict
+  p = stim.credit(q);
+  p.acl_match = 1'b0;
+  stim.expect_class(p, ErrNone);
   wait_quiet();
   // A credit frame length error does not latch the queue
   check_active();
@@ -226,6 +258,12 @@ task automatic test_checks();
   p = stim.replicate(9, 0);
   p.malformed = 1'b1;
   stim.expect_class(p, ErrMalformed);
+  p = stim.replicate(9, 1);
+  p.acl_match = 1'b0;
+  stim.expect_class(p, ErrNone);
+  p = stim.replicate(9, 0);
+  p.acl_permit = 1'b0;
+  stim.expect_class(p, ErrNone);
   p = stim.replicate(9, 0);
   p.da_match = 1'b0;
   p.sl_zero = 1'b1;
@@ -711,7 +749,8 @@ task automatic test_random();
       int q = rq[k];
       int roll = $urandom_range(9, 0);
       if (model.latched[q] || roll == 0) begin
-        expect_status(QcmdReplay, q, $urandom_range(65535, 0), '0, StatusOk);
+        expect_status(QcmdReplay, q, (int'(model.cfg[q].epoch) + $urandom_range(65535, 1)) % 65536,
+                      '0, StatusOk);
         stim.restart(q);
       end else if (roll == 1) begin
         expect_status(QcmdClose, q, 0, '0, StatusOk);
@@ -822,4 +861,82 @@ task automatic test_reset();
     for (int pid = 0; pid < 3; pid++) stim.send_next(q, pid);
   end
   wait_quiet();
+endtask
+
+// ---------------------------------------------------------------------------
+// REPLAY TO THE CURRENT EPOCH
+// ---------------------------------------------------------------------------
+// Refused with BAD_PARAM while contributions of that epoch are still in flight, without a drain
+// and without touching the queue.
+task automatic test_replay_epoch();
+  pna_qcfg_t   c;
+  pkt_t        p;
+  pna_status_e st;
+  longint      t0;
+  int          q = 12;
+
+  c = cfg_default();
+  c.fanin = 3;
+  c.slots = 16;
+  c.lines = 2;
+  c.epoch = 30;
+  c = place(c);
+  expect_status(QcmdOpen, q, 0, c, StatusOk);
+  stim.restart(q);
+
+  // Accepted contributions held in the accumulator and lookups held before the decision
+  acc_hold = 1'b1;
+  for (int s = 0; s < 2; s++) for (int pid = 0; pid < 3; pid++) stim.send_next(q, pid);
+  wait_decided();
+  lpm_hold = 1'b1;
+  for (int pid = 0; pid < 3; pid++) begin
+    p = stim.reduce(q, pid, stim.next_seq(q, pid));
+    p.hold_lpm = 1'b1;
+    stim.expect_class(p, ErrNone);
+    stim.prod_seq[q*64+pid] = stim.next_seq(q, pid) + 1;
+  end
+  while (stim.pending.size() != 0) @(posedge clk);
+  wait_cycles(4);
+
+  t0 = cyc;
+  queue_cmd(QcmdReplay, q, 30, '0, st);
+  if (st != StatusBadParam) fail($sformatf("replay to the current epoch: status %s", st.name()));
+  if (cyc - t0 > 20) fail($sformatf("refused replay took %0d cycles", cyc - t0));
+  check_active();
+  if (!q_active[q]) fail("refused replay made the queue inactive");
+
+  // The held contributions are still taken at the old epoch
+  wait_cycles(30);
+  lpm_hold = 1'b0;
+  acc_hold = 1'b0;
+  wait_quiet();
+  for (int pid = 0; pid < 3; pid++) stim.send_next(q, pid);
+  wait_quiet();
+  check_active();
+
+  // A new epoch is taken, and the same one again is refused
+  expect_status(QcmdReplay, q, 31, '0, StatusOk);
+  stim.restart(q);
+  for (int pid = 0; pid < 3; pid++) stim.send_next(q, pid);
+  wait_quiet();
+  expect_status(QcmdReplay, q, 31, '0, StatusBadParam);
+  for (int pid = 0; pid < 3; pid++) stim.send_next(q, pid);
+  wait_quiet();
+  check_active();
+
+  // A latched queue is refused too, and stays latched
+  p = stim.reduce(q, 0, stim.next_seq(q, 0) + 3);
+  stim.expect_class(p, ErrSeq);
+  wait_quiet();
+  expect_status(QcmdReplay, q, 31, '0, StatusBadParam);
+  check_active();
+  if (q_active[q]) fail("refused replay cleared the latch");
+  expect_status(QcmdReplay, q, 32, '0, StatusOk);
+  stim.restart(q);
+
+  // A closed queue gives QUEUE_CLOSED whatever the epoch
+  expect_status(QcmdClose, q, 0, '0, StatusOk);
+  expect_status(QcmdReplay, q, 32, '0, StatusQueueClosed);
+  expect_status(QcmdReplay, q, 0, '0, StatusQueueClosed);
+  check_active();
 endtask

@@ -28,6 +28,8 @@ module tb_tblmgr;
   logic commit_busy;
   logic issue_valid;
   logic issue_ver;
+  logic take_lagg_valid;
+  logic take_lagg_ver;
   logic retire_parse_valid;
   logic retire_parse_ver;
   logic retire_repl_valid;
@@ -39,6 +41,13 @@ module tb_tblmgr;
   pna_status_e sid_done_status;
   logic sid_reclaim;
   logic sid_reclaim_done;
+  logic acl_cmd_valid;
+  logic acl_cmd_ready;
+  pna_acl_cmd_t acl_cmd;
+  logic acl_done_valid;
+  pna_status_e acl_done_status;
+  logic acl_reclaim;
+  logic acl_reclaim_done;
   logic qcmd_valid;
   logic qcmd_ready;
   pna_qcmd_t qcmd;
@@ -57,8 +66,10 @@ module tb_tblmgr;
 
   always #1 clk = ~clk;
 
-  // Parse stamps the live version on every lookup it issues
+  // Parse stamps the live version on every lookup it issues, and the replica buffer on every local
+  // aggregate it takes in
   assign issue_ver = live_ver;
+  assign take_lagg_ver = live_ver;
 
   pna_tblmgr #(
       .NumQueues(NumQueues),
@@ -80,6 +91,8 @@ module tb_tblmgr;
       .commit_busy_o       (commit_busy),
       .issue_valid_i       (issue_valid),
       .issue_ver_i         (issue_ver),
+      .take_lagg_valid_i   (take_lagg_valid),
+      .take_lagg_ver_i     (take_lagg_ver),
       .retire_parse_valid_i(retire_parse_valid),
       .retire_parse_ver_i  (retire_parse_ver),
       .retire_repl_valid_i (retire_repl_valid),
@@ -91,6 +104,13 @@ module tb_tblmgr;
       .sid_done_status_i   (sid_done_status),
       .sid_reclaim_o       (sid_reclaim),
       .sid_reclaim_done_i  (sid_reclaim_done),
+      .acl_cmd_valid_o     (acl_cmd_valid),
+      .acl_cmd_ready_i     (acl_cmd_ready),
+      .acl_cmd_o           (acl_cmd),
+      .acl_done_valid_i    (acl_done_valid),
+      .acl_done_status_i   (acl_done_status),
+      .acl_reclaim_o       (acl_reclaim),
+      .acl_reclaim_done_i  (acl_reclaim_done),
       .qcmd_valid_o        (qcmd_valid),
       .qcmd_ready_i        (qcmd_ready),
       .qcmd_o              (qcmd),
@@ -124,6 +144,8 @@ module tb_tblmgr;
   int unsigned unit_delay_max = 12;
   int unsigned pop_pct = 100;  // software pops of the result FIFO
   int unsigned issue_pct = 0;  // lookups issued per cycle
+  int unsigned take_pct = 0;  // local aggregates taken in per cycle
+  int unsigned table_full_pct = 5;  // ACL adds the model rejects as full
   int unsigned life_max = 40;
   int unsigned long_life_pct = 0;
   int unsigned long_life = 400;
@@ -181,17 +203,17 @@ module tb_tblmgr;
         f[4] = c.arg;
       end
       KindAclAdd: begin
-        f[0] = c.gid;
-        f[1] = 1;
+        f[0] = c.rule;
+        f[1] = c.permit;
         f[2] = c.prefix[63:32];
         f[3] = c.prefix[31:0];
         f[4] = c.plen;
-        f[5] = 8'h00;
-        f[6] = 8'h11;
-        f[7] = 6'h07;
-        f[8] = 6'h03;
+        f[5] = c.qid_lo;
+        f[6] = c.qid_hi;
+        f[7] = c.pid_lo;
+        f[8] = c.pid_hi;
       end
-      KindAclDel: f[0] = c.gid;
+      KindAclDel: f[0] = c.rule;
       KindQueueOpen: begin
         f[0]  = c.q.qid;
         f[1]  = c.q.fanin;
@@ -318,8 +340,9 @@ module tb_tblmgr;
     end
     // Unit traffic of the command
     begin
-      int exp_sid, exp_q, exp_stat, exp_child, exp_grp, exp_commit;
+      int exp_sid, exp_acl, exp_q, exp_stat, exp_child, exp_grp, exp_commit;
       exp_sid = 0;
+      exp_acl = 0;
       exp_q = 0;
       exp_stat = 0;
       exp_child = 0;
@@ -328,6 +351,7 @@ module tb_tblmgr;
       if (c.unit_decides) begin
         unique case (c.opcode)
           1, 2: exp_sid = 1;
+          3, 4: exp_acl = 1;
           5, 6, 7: exp_q = 1;
           10: exp_stat = 1;
           default: ;
@@ -339,23 +363,32 @@ module tb_tblmgr;
         end
         if (c.opcode == 9) exp_commit = 1;
       end
-      if ((c.n_sid != exp_sid) || (c.n_qcmd != exp_q) || (c.n_stat != exp_stat)
-          || (c.n_child != exp_child) || (c.n_grp != exp_grp) || (c.n_commit != exp_commit)
-          || (c.n_reclaim != exp_commit)) begin
+      if ((c.n_sid != exp_sid) || (c.n_acl != exp_acl) || (c.n_qcmd != exp_q)
+          || (c.n_stat != exp_stat) || (c.n_child != exp_child) || (c.n_grp != exp_grp)
+          || (c.n_commit != exp_commit) || (c.n_reclaim != exp_commit)
+          || (c.n_acl_reclaim != exp_commit)) begin
         fail($sformatf(
-             "%s: unit traffic sid=%0d qcmd=%0d stat=%0d child=%0d grp=%0d commit=%0d reclaim=%0d",
+             "%s: unit traffic sid=%0d acl=%0d qcmd=%0d stat=%0d child=%0d grp=%0d commit=%0d reclaim=%0d/%0d",
              c.describe(),
              c.n_sid,
+             c.n_acl,
              c.n_qcmd,
              c.n_stat,
              c.n_child,
              c.n_grp,
              c.n_commit,
-             c.n_reclaim
+             c.n_reclaim,
+             c.n_acl_reclaim
              ));
       end
     end
-    if (c.opcode == 9) commit_open = 1'b0;
+    if (c.opcode == 9) begin
+      if (sid_reclaim_busy || acl_reclaim_busy) begin
+        fail($sformatf("%s: result posted before both tables reclaimed (SID %0d, ACL %0d)",
+                       c.describe(), sid_reclaim_busy, acl_reclaim_busy));
+      end
+      commit_open = 1'b0;
+    end
   endtask
 
   always @(posedge clk) begin
@@ -424,6 +457,71 @@ module tb_tblmgr;
         sid_done_at = -1;
       end
       sid_cmd_ready <= ($urandom_range(99) < unit_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ACL MODEL
+  // ---------------------------------------------------------------------------
+  // An index is busy from its add until the commit after its delete has reclaimed it.
+  bit acl_pending[NumAclRules];
+  bit acl_busy[NumAclRules];
+  int acl_done_at = -1;
+  pna_status_e acl_next_status;
+
+  function automatic void acl_free_deleted();
+    foreach (acl_busy[i]) acl_busy[i] = acl_pending[i];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acl_cmd_ready  <= 1'b0;
+      acl_done_valid <= 1'b0;
+      foreach (acl_pending[i]) begin
+        acl_pending[i] = 1'b0;
+        acl_busy[i] = 1'b0;
+      end
+    end else begin
+      acl_done_valid <= 1'b0;
+      if (acl_cmd_valid && acl_cmd_ready) begin
+        tb_cmd c;
+        c = current_cmd("unit request");
+        c.n_acl++;
+        if (between_commit_and_reclaim) fail("ACL command between commit and reclaim");
+        if (!(c.opcode inside {3, 4})) fail($sformatf("%s: unexpected ACL command", c.describe()));
+        else begin
+          if (acl_cmd.del != (c.opcode == 4)) fail($sformatf("%s: acl del flag", c.describe()));
+          if (int'(acl_cmd.rule) != c.rule) begin
+            fail($sformatf("%s: acl rule %0d", c.describe(), acl_cmd.rule));
+          end
+          if ((c.opcode == 3) && ((acl_cmd.permit != c.permit) || (acl_cmd.prefix != c.prefix)
+              || (int'(acl_cmd.plen) != c.plen) || (int'(acl_cmd.qid_lo) != c.qid_lo)
+              || (int'(acl_cmd.qid_hi) != c.qid_hi) || (int'(acl_cmd.pid_lo) != c.pid_lo)
+              || (int'(acl_cmd.pid_hi) != c.pid_hi))) begin
+            fail($sformatf("%s: acl command %p", c.describe(), acl_cmd));
+          end
+        end
+        if (acl_cmd.del) begin
+          acl_next_status = acl_pending[acl_cmd.rule] ? StatusOk : StatusNotFound;
+          acl_pending[acl_cmd.rule] = 1'b0;
+        end else if (acl_busy[acl_cmd.rule]) begin
+          acl_next_status = StatusIndexBusy;
+        end else if ($urandom_range(99) < table_full_pct) begin
+          acl_next_status = StatusTableFull;
+        end else begin
+          acl_next_status = StatusOk;
+          acl_pending[acl_cmd.rule] = 1'b1;
+          acl_busy[acl_cmd.rule] = 1'b1;
+        end
+        if (c.unit_decides) c.expected_status = acl_next_status;
+        acl_done_at = cyc + 1 + $urandom_range(unit_delay_max);
+      end
+      if ((acl_done_at >= 0) && (cyc >= acl_done_at)) begin
+        acl_done_valid  <= 1'b1;
+        acl_done_status <= acl_next_status;
+        acl_done_at = -1;
+      end
+      acl_cmd_ready <= ($urandom_range(99) < unit_ready_pct);
     end
   end
 
@@ -597,6 +695,13 @@ module tb_tblmgr;
   bit draining = 1'b0;
   bit drain_ver;
   int reclaim_done_at = -1;
+  int acl_reclaim_done_at = -1;
+  bit sid_reclaim_busy = 1'b0;
+  bit acl_reclaim_busy = 1'b0;
+  int unsigned reclaim_acl_first = 0;  // commits whose ACL reclaim finished before the SID one
+  int unsigned reclaim_sid_first = 0;
+  int unsigned reclaim_together = 0;
+  int unsigned takes = 0;
 
   function automatic int count_ver(bit v);
     int n = 0;
@@ -607,9 +712,11 @@ module tb_tblmgr;
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid <= 1'b0;
+      take_lagg_valid <= 1'b0;
       retire_parse_valid <= 1'b0;
       retire_repl_valid <= 1'b0;
       sid_reclaim_done <= 1'b0;
+      acl_reclaim_done <= 1'b0;
       frames.delete();
     end else begin
       // Version outputs move in the cycle after the pulse
@@ -636,6 +743,15 @@ module tb_tblmgr;
             (($urandom_range(99) < long_life_pct) ? long_life : $urandom_range(life_max));
         frames.push_back(f);
       end
+      if (take_lagg_valid) begin
+        frame_t f;
+        f.ver = take_lagg_ver;
+        f.by_repl = 1'b1;
+        f.retire_at = cyc + 1 +
+            (($urandom_range(99) < long_life_pct) ? long_life : $urandom_range(life_max));
+        frames.push_back(f);
+        takes++;
+      end
 
       // Commit pulse, drain and reclaim
       if (commit) begin
@@ -654,11 +770,21 @@ module tb_tblmgr;
       if (draining && (old_zero_cyc < 0) && (count_ver(drain_ver) == 0) && (cyc > flip_cyc)) begin
         old_zero_cyc = cyc;
       end
+      if (acl_reclaim != sid_reclaim) fail("SID and ACL reclaims started apart");
+      if (acl_reclaim) begin
+        tb_cmd c;
+        c = current_cmd("ACL reclaim");
+        c.n_acl_reclaim++;
+        acl_reclaim_busy = 1'b1;
+        acl_free_deleted();
+        acl_reclaim_done_at = cyc + $urandom_range(3 * unit_delay_max);
+      end
       if (sid_reclaim) begin
         tb_cmd c;
         int ready_cyc;
         c = current_cmd("reclaim");
         c.n_reclaim++;
+        sid_reclaim_busy = 1'b1;
         if (c.opcode != 9) fail("reclaim outside a commit command");
         if (!draining) fail("reclaim without a commit");
         if (count_ver(drain_ver) != 0) begin
@@ -671,17 +797,30 @@ module tb_tblmgr;
                ));
         end
         draining = 1'b0;
-        reclaim_done_at = cyc + $urandom_range(unit_delay_max);
+        reclaim_done_at = cyc + $urandom_range(3 * unit_delay_max);
       end
-      if (sid_reclaim_done) between_commit_and_reclaim = 1'b0;
+      if (sid_reclaim_done) sid_reclaim_busy = 1'b0;
+      if (acl_reclaim_done) acl_reclaim_busy = 1'b0;
+      if ((sid_reclaim_done || acl_reclaim_done) && !sid_reclaim_busy && !acl_reclaim_busy) begin
+        if (sid_reclaim_done && acl_reclaim_done) reclaim_together++;
+        else if (sid_reclaim_done) reclaim_acl_first++;
+        else reclaim_sid_first++;
+        between_commit_and_reclaim = 1'b0;
+      end
       sid_reclaim_done <= 1'b0;
+      acl_reclaim_done <= 1'b0;
       if ((reclaim_done_at >= 0) && (int'(cyc) >= reclaim_done_at)) begin
         sid_reclaim_done <= 1'b1;
         reclaim_done_at = -1;
       end
+      if ((acl_reclaim_done_at >= 0) && (int'(cyc) >= acl_reclaim_done_at)) begin
+        acl_reclaim_done <= 1'b1;
+        acl_reclaim_done_at = -1;
+      end
 
       // Drive the next cycle
       issue_valid <= init_done && ($urandom_range(99) < issue_pct);
+      take_lagg_valid <= init_done && ($urandom_range(99) < take_pct);
       retire_parse_valid <= 1'b0;
       retire_repl_valid <= 1'b0;
       begin
@@ -831,14 +970,40 @@ module tb_tblmgr;
     return c;
   endfunction
 
-  function automatic tb_cmd mk_simple(tb_kind_e k);
+  function automatic tb_cmd mk_acl_add(int unsigned rule, bit permit, logic [63:0] prefix,
+                                       int unsigned plen, int unsigned qid_lo, int unsigned qid_hi,
+                                       int unsigned pid_lo, int unsigned pid_hi);
     tb_cmd c;
-    c = new_cmd(k);
-    c.gid = $urandom_range(255);
-    c.prefix = rand64();
-    c.plen = $urandom_range(64);
+    c = new_cmd(KindAclAdd);
+    c.rule = rule;
+    c.permit = permit;
+    c.prefix = prefix;
+    c.plen = plen;
+    c.qid_lo = qid_lo;
+    c.qid_hi = qid_hi;
+    c.pid_lo = pid_lo;
+    c.pid_hi = pid_hi;
     c.encode();
     return c;
+  endfunction
+
+  function automatic tb_cmd mk_acl_del(int unsigned rule);
+    tb_cmd c;
+    c = new_cmd(KindAclDel);
+    c.rule = rule;
+    c.encode();
+    return c;
+  endfunction
+
+  // A valid rule; small index ranges make busy and missing indices common
+  function automatic tb_cmd mk_acl_ok(bit del);
+    int unsigned plen, qlo, plo;
+    if (del) return mk_acl_del($urandom_range(15));
+    plen = $urandom_range(64);
+    qlo  = $urandom_range(255);
+    plo  = $urandom_range(63);
+    return mk_acl_add($urandom_range(15), 1'($urandom_range(1)), rand_prefix(plen), plen, qlo,
+                      $urandom_range(255, qlo), plo, $urandom_range(63, plo));
   endfunction
 
   // The same command with another length: words are cut or padded to match the header
@@ -880,7 +1045,7 @@ module tb_tblmgr;
         int unsigned ids[12] = '{1, 3, 4, 6, 7, 10, 11, 12, 13, 14, 15, 17};
         return mk_stat($urandom_range(NumQueues - 1), ids[$urandom_range(11)], 1'b0);
       end
-      default: return mk_simple(($urandom_range(1) == 0) ? KindAclAdd : KindAclDel);
+      default: return mk_acl_ok(1'($urandom_range(1)));
     endcase
   endfunction
 
@@ -907,8 +1072,10 @@ module tb_tblmgr;
     submit(relength(mk_sid_ok(1'b0), 6));
     submit(relength(mk_sid_ok(1'b1), 5));
     submit(relength(mk_sid_ok(1'b1), 0));
-    submit(relength(mk_simple(KindAclAdd), 2));
-    submit(relength(mk_simple(KindAclDel), 1));
+    submit(relength(mk_acl_ok(1'b0), 2));
+    submit(relength(mk_acl_ok(1'b0), 6));
+    submit(relength(mk_acl_ok(1'b1), 1));
+    submit(relength(mk_acl_ok(1'b1), 3));
     submit(relength(mk_qopen(rand_qopen()), 9));
     submit(relength(mk_qopen(rand_qopen()), 11));
     submit(relength(mk_qclose(1, 1'b0, 0), 1));
@@ -935,9 +1102,21 @@ module tb_tblmgr;
     submit(mk_sid(1'b0, rand_prefix(48), 48, 1, 32'h0000_0108));
     submit(mk_sid(1'b0, rand_prefix(48), 48, 2, 32'h0000_0007));
     submit(mk_sid(1'b0, rand_prefix(48), 48, 3, 32'h0000_0008));
-    // ACL commands are not supported yet
-    submit(mk_simple(KindAclAdd));
-    submit(mk_simple(KindAclDel));
+    // ACL parameters, one wrong at a time, then the model answers busy and not found
+    submit(mk_acl_add(20, 1'b1, 64'h2001_0db8_0000_0040, 58, 17, 17, 0, 7));  // valid
+    submit(mk_acl_add(21, 1'b1, 64'h2001_0db8_0000_0040, 65, 17, 17, 0, 7));
+    submit(mk_acl_add(21, 1'b1, 64'h2001_0db8_0000_0041, 58, 17, 17, 0, 7));
+    submit(mk_acl_add(21, 1'b1, 64'h0000_0000_0000_0001, 0, 0, 255, 0, 63));
+    submit(mk_acl_add(21, 1'b0, 64'h2001_0db8_0000_0040, 58, 18, 17, 0, 7));
+    submit(mk_acl_add(21, 1'b0, 64'h2001_0db8_0000_0040, 58, 17, 17, 8, 7));
+    submit(mk_acl_add(21, 1'b0, 64'h2001_0db8_0000_0040, 58, 17, 17, 0, 64));
+    submit(mk_acl_add(21, 1'b0, 64'h2001_0db8_0000_0040, 58, 17, 17, 64, 255));
+    submit(mk_acl_add(22, 1'b0, 64'h0, 0, 0, 255, 0, 63));  // valid at every limit
+    submit(mk_acl_add(23, 1'b1, 64'hffff_ffff_ffff_ffff, 64, 255, 255, 63, 63));  // valid
+    submit(mk_acl_add(20, 1'b1, 64'h2001_0db8_0000_0000, 48, 0, 0, 0, 0));
+    submit(mk_acl_del(24));
+    submit(mk_acl_del(22));
+    submit(mk_acl_del(22));
     // Queue open, one parameter wrong at a time
     base_q = rand_qopen();
     base_q.qid = 3;
@@ -1089,8 +1268,8 @@ module tb_tblmgr;
     submit(mk_sid(1'b0, 64'hfc00_000a_0001_0000, 48, 2, arg_of(2)));
     submit(mk_sid(1'b0, 64'hfc00_0000_0000_0000, 16, 3, arg_of(3)));
     submit(mk_sid(1'b1, 64'hfc00_000a_0001_0000, 48, 0, 0));
-    submit(mk_simple(KindAclAdd));
-    submit(mk_simple(KindAclDel));
+    submit(mk_acl_add(12, 1'b1, 64'h2001_0db8_0000_0040, 58, 17, 17, 0, 7));
+    submit(mk_acl_del(12));
     q = rand_qopen();
     q.qid = 17;
     submit(mk_qopen(q));
@@ -1126,6 +1305,7 @@ module tb_tblmgr;
         submit_decodes();
       end
       "reject": begin
+        table_full_pct = 0;
         submit_rejections();
       end
       "init": begin
@@ -1135,6 +1315,7 @@ module tb_tblmgr;
       end
       "commit": begin
         issue_pct = 70;
+        take_pct = 10;
         life_max = 60;
         long_life_pct = 3;
         long_life = 300;
@@ -1148,6 +1329,22 @@ module tb_tblmgr;
           submit(mk_stat(0, 0, 1'b1));
         end
       end
+      "acl": begin
+        // Rule batches and commits under lookups and local aggregates, with the two reclaims
+        // finishing in either order
+        issue_pct = 50;
+        take_pct = 10;
+        life_max = 60;
+        long_life_pct = 2;
+        long_life = 300;
+        for (int i = 0; i < 24; i++) begin
+          int unsigned n;
+          n = $urandom_range(6, 1);
+          for (int k = 0; k < n; k++) submit(mk_acl_ok(1'($urandom_range(3) == 0)));
+          if ($urandom_range(1) == 0) submit(mk_sid_ok(1'b0));
+          submit(new_cmd_commit());
+        end
+      end
       "resfull": begin
         pop_pct = 2;
         for (int i = 0; i < 120; i++) begin
@@ -1157,6 +1354,7 @@ module tb_tblmgr;
       end
       default: begin  // random
         issue_pct = 40;
+        take_pct = 5;
         life_max = 80;
         long_life_pct = 1;
         gap_pct = 40;
@@ -1196,13 +1394,23 @@ module tb_tblmgr;
 
     if (word_q.size() != 0) fail($sformatf("%0d command words left unread", word_q.size()));
     if ((mode == "commit") && (coincident == 0)) fail("no issue coincided with both retires");
+    if (mode == "acl") begin
+      if (takes == 0) fail("no local aggregate taken in");
+      if ((reclaim_acl_first == 0) || (reclaim_sid_first == 0)) begin
+        fail($sformatf("reclaim orders not covered: ACL first %0d, SID first %0d",
+                       reclaim_acl_first, reclaim_sid_first));
+      end
+      if (!status_seen.exists(StatusIndexBusy) || !status_seen.exists(StatusNotFound)) begin
+        fail("ACL model never answered INDEX_BUSY and NOT_FOUND");
+      end
+    end
     if (mode == "reject") begin
       pna_status_e want[] = '{
           StatusBadOpcode,
           StatusBadLength,
           StatusBadParam,
           StatusBadArg,
-          StatusUnsupported,
+          StatusIndexBusy,
           StatusDuplicate,
           StatusNotFound,
           StatusQueueBusy,
@@ -1216,9 +1424,10 @@ module tb_tblmgr;
     end
     foreach (status_seen[st]) $display("status %s: %0d", st.name(), status_seen[st]);
     if (errors == 0) begin
-      $display("PASS %s commands=%0d results=%0d commits=%0d coincident=%0d packed=%0d cycles=%0d",
-               test_name, all_cmds.size(), results_seen, tb_version, coincident, packed_checked,
-               cyc);
+      $display(
+          "PASS %s commands=%0d results=%0d commits=%0d coincident=%0d takes=%0d reclaim order acl/sid/both=%0d/%0d/%0d packed=%0d cycles=%0d",
+          test_name, all_cmds.size(), results_seen, tb_version, coincident, takes,
+          reclaim_acl_first, reclaim_sid_first, reclaim_together, packed_checked, cyc);
       $finish;
     end else begin
       $display("FAIL %s: %0d errors", test_name, errors);

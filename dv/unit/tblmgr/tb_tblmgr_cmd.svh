@@ -49,6 +49,14 @@ class tb_cmd;
   int unsigned behav;
   logic [31:0] arg;
 
+  // ACL fields (the source prefix and length are the SID fields)
+  int unsigned rule;
+  bit permit;
+  int unsigned qid_lo;
+  int unsigned qid_hi;
+  int unsigned pid_lo;
+  int unsigned pid_hi;
+
   // Queue fields (close and replay use qid and epoch)
   tb_qopen_t q;
 
@@ -68,6 +76,8 @@ class tb_cmd;
   pna_status_e expected_status;
   logic [63:0] expected_data;
   int n_sid;
+  int n_acl;
+  int n_acl_reclaim;
   int n_qcmd;
   int n_stat;
   int n_child;
@@ -104,14 +114,14 @@ class tb_cmd;
       end
       KindAclAdd: begin
         opcode = 3;
-        words.push_back({9'd0, plen[6:0], 7'd0, 1'b1, 8'(gid)});
+        words.push_back({9'd0, plen[6:0], 7'd0, permit, rule[7:0]});
         words.push_back(prefix[63:32]);
         words.push_back(prefix[31:0]);
-        words.push_back(32'h0307_1100);
+        words.push_back({pid_hi[7:0], pid_lo[7:0], qid_hi[7:0], qid_lo[7:0]});
       end
       KindAclDel: begin
         opcode = 4;
-        words.push_back({24'd0, 8'(gid)});
+        words.push_back({24'd0, rule[7:0]});
       end
       KindQueueOpen: begin
         opcode = 5;
@@ -209,7 +219,23 @@ class tb_cmd;
           unit_decides = 1'b1;
         end
       end
-      3, 4: expected_status = StatusUnsupported;
+      3: begin
+        logic [63:0] host;
+        int unsigned wplen;
+        logic [63:0] wprefix;
+        logic [31:0] w4;
+        wprefix = {words[1], words[2]};
+        wplen = words[0][22:16];
+        w4 = words[3];
+        host = (wplen >= 64) ? 64'd0 : (64'hffff_ffff_ffff_ffff >> wplen);
+        if ((wplen > 64) || ((wprefix & host) != 0) || (w4[7:0] > w4[15:8])
+            || (w4[23:16] > w4[31:24]) || (w4[31:24] > 63)) begin
+          expected_status = StatusBadParam;
+        end else begin
+          unit_decides = 1'b1;
+        end
+      end
+      4: unit_decides = 1'b1;
       5: begin
         bit ok;
         bit signed_sat;
