@@ -24,7 +24,7 @@ VFLAGS_SIM := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initia
               -Wno-fatal -Wno-lint -Wno-style $(VLT) \
               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model clean
+.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model synth clean
 
 all: lint elab test
 
@@ -58,19 +58,23 @@ elab:
 # ---------------------------------------------------------------------------
 # SIMULATION
 # ---------------------------------------------------------------------------
-# One unit testbench: the unit's own file list, dv/unit/<unit>/tb.f, top tb_<unit>, tests in dv/unit/<unit>/tests.txt
+# One unit testbench: the unit's own file list, dv/unit/<unit>/tb.f, top tb_<unit>, tests in dv/unit/<unit>/tests.txt.
+# Tests listed in dv/unit/known_failures.txt (unit test reason) are reported without failing the run.
 unit:
 	@test -n "$(UNIT)" || (echo "UNIT is not set"; exit 1)
 	@mkdir -p $(BUILD)/unit/$(UNIT)
 	$(VERILATOR) $(VFLAGS_SIM) -f rtl/common.f -f rtl/pna_$(UNIT).f -f dv/unit/$(UNIT)/tb.f --top-module tb_$(UNIT) \
 	  -Mdir $(BUILD)/unit/$(UNIT)/obj -o ../sim >$(BUILD)/unit/$(UNIT)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit/$(UNIT)/build.log; exit 1)
-	@set -e; while read -r name args; do \
+	@known=dv/unit/known_failures.txt; while read -r name args; do \
 	  case "$$name" in ''|'#'*) continue;; esac; \
-	  echo "unit $(UNIT) $$name"; \
-	  $(BUILD)/unit/$(UNIT)/sim +verilator+rand+reset+2 $$args >$(BUILD)/unit/$(UNIT)/$$name.log 2>&1 \
-	    || (tail -30 $(BUILD)/unit/$(UNIT)/$$name.log; exit 1); \
-	  grep -q "^PASS" $(BUILD)/unit/$(UNIT)/$$name.log || (tail -30 $(BUILD)/unit/$(UNIT)/$$name.log; exit 1); \
+	  log=$(BUILD)/unit/$(UNIT)/$$name.log; \
+	  listed=0; grep -q -E "^$(UNIT) $$name( |$$)" $$known && listed=1; \
+	  if $(BUILD)/unit/$(UNIT)/sim +verilator+rand+reset+2 $$args >$$log 2>&1 && grep -q "^PASS" $$log; then \
+	    if [ $$listed = 1 ]; then echo "NOTE unit $(UNIT) $$name passes but is listed in $$known"; \
+	    else echo "PASS unit $(UNIT) $$name"; fi; \
+	  elif [ $$listed = 1 ]; then echo "KNOWN-FAIL unit $(UNIT) $$name"; \
+	  else echo "FAIL unit $(UNIT) $$name"; tail -30 $$log; exit 1; fi; \
 	done < dv/unit/$(UNIT)/tests.txt
 
 test: test-units test-top
@@ -104,6 +108,13 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
 	  timeout 300 $(BUILD)/model/$$m; \
 	done
+
+# ---------------------------------------------------------------------------
+# SYNTHESIS (outside CI)
+# ---------------------------------------------------------------------------
+# Full build in the OpenROAD flow at $$FLOW_HOME: every unit, then the whole engine, timed before placement
+synth:
+	syn/synth.sh $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

@@ -41,6 +41,8 @@ endif
 # against 4 minutes this way, and the kept module names show where a path runs. The black boxes of
 # pna_top have no size, which hierarchical synthesis needs, so pna_top is flat.
 export SYNTH_HDL_FRONTEND = slang
+# The trie's bitmap functions unroll past the frontend's default limit of 4,000 in the ACL source trie.
+export SYNTH_SLANG_ARGS   = --unroll-limit=65536
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = $(if $(filter top,$(PNA_UNIT)),0,1)
 export ADDER_MAP_FILE    :=

@@ -4,27 +4,66 @@ load_design 1_synth.odb 1_synth.sdc
 set unit $::env(DESIGN_NAME)
 set reports $::env(REPORTS_DIR)
 set scene WC
-set path_count 10
+set path_count 20
 
 # NETLIST CONTENTS
-# Macros are the platform memories. Flops are the library's sequential cells.
+# Macros are the platform memories. Flops are the library's sequential cells. In the whole engine every
+# instance is counted against the unit whose instance (u_<unit>) holds it, and the rest against pna_top.
+# A unit run counts its sub-module instances instead.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set units [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : {}}]
+
+# A unit run names the sub-module instead
+proc unit_of {name} {
+  set top [lindex [split $name /] 0]
+  if {$top eq $name} {
+    return $::unit
+  }
+  if {[llength $::units] == 0} {
+    return "$::unit/$top"
+  }
+  if {[string match u_* $top] && [lsearch -exact $::units "pna_[string range $top 2 end]"] >= 0} {
+    return "pna_[string range $top 2 end]"
+  }
+  return $::unit
+}
+
+# A path point is a port or an instance pin, and the pin name is not part of the owner.
+proc owner_of {point} {
+  set slash [string last / $point]
+  return [unit_of [expr {$slash < 0 ? $point : [string range $point 0 [expr {$slash - 1}]]}]]
+}
+
 set cells 0
 set flops 0
 set cell_area 0.0
+set macro_area 0.0
 set macros [dict create]
+set per_unit [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set owner [unit_of [$inst getName]]
+  if {![dict exists $per_unit $owner]} {
+    dict set per_unit $owner {0 0 0.0 0}
+  }
+  lassign [dict get $per_unit $owner] unit_cells unit_flops unit_area unit_macros
   if {[$master isBlock]} {
     dict incr macros [$master getName]
+    set macro_area [expr {$macro_area + $area}]
+    incr unit_macros
   } else {
     incr cells
-    set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+    incr unit_cells
+    set cell_area [expr {$cell_area + $area}]
+    set unit_area [expr {$unit_area + $area}]
     if {[regexp {^(ASYNC_)?DFF|^DHL|^DLL} [$master getName]]} {
       incr flops
+      incr unit_flops
     }
   }
+  dict set per_unit $owner [list $unit_cells $unit_flops $unit_area $unit_macros]
 }
 set macro_count 0
 set macro_kinds {}
@@ -46,21 +85,26 @@ proc report_paths {file} {
 }
 
 # SYNTHESIZED NETLIST
-# Synthesis leaves the reset nets, the ports and the memory pins unbuffered, so this figure is kept in
-# the summary only, with data pins alone timed.
+# Synthesis leaves the reset nets, the ports and the memory pins unbuffered. Recovery and removal checks
+# stay off in every figure below, because the reset tree is only built at placement, so data pins alone
+# are timed.
 check_setup -verbose > $reports/pna_check_setup.txt
 set setup_problems [exec wc -l < $reports/pna_check_setup.txt]
 sta::set_recovery_removal_checks_enabled 0
 set wns_unbuffered [worst_slack -max -scene $scene]
-sta::set_recovery_removal_checks_enabled 1
 
 # FAN-OUT BUFFERING
 # Synthesis buffers large fan-outs as long chains. They are removed, and the resizer's pre-placement
-# mode rebuilds every large fan-out as a buffer tree. Every pin is then timed, with no wire load, so
-# the slack is an upper bound.
-remove_buffers
-buffer_ports
-repair_design -pre_placement
+# mode rebuilds every large fan-out as a buffer tree. The figures have no wire load, so the slack is an
+# upper bound.
+# PNA_FANOUT_REPAIR=0 skips this step and times the netlist with the synthesis buffering as it stands.
+# On the whole engine the repair alone took most of 40 minutes.
+set fanout_repair [expr {![info exists ::env(PNA_FANOUT_REPAIR)] || $::env(PNA_FANOUT_REPAIR) != 0}]
+if {$fanout_repair} {
+  remove_buffers
+  buffer_ports
+  repair_design -pre_placement
+}
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $reports/pna_electrical.txt
 report_paths $reports/pna_timing.txt
 
@@ -75,13 +119,14 @@ set path_rows {}
 foreach path [lrange $paths 0 [expr {$path_count - 1}]] {
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
-  lappend path_rows "[format %.0f [get_property $path slack]] $start $end"
+  lappend path_rows "[format %.0f [get_property $path slack]] [owner_of $start] [owner_of $end] $start $end"
 }
+set negative [sta::endpoint_violation_count max]
 
 # UNIT INTERFACES
 # In the whole engine, the worst paths through the nets of pna_top itself show where the budgets of
-# two units add up. The nets are taken worst first by the slack at their driver, and one path is kept
-# for each pair of units it joins.
+# two units add up. Only the 40 worst nets by the slack at their driver are searched, because every
+# search walks the whole engine, and one path is kept for each pair of units it joins.
 set interfaces {}
 if {$unit == "pna_top"} {
   set clock_ports [lmap port [all_inputs] {get_full_name $port}]
@@ -103,7 +148,7 @@ if {$unit == "pna_top"} {
   }
   set pairs [dict create]
   close [open $reports/pna_interfaces.txt w]
-  foreach row [lrange [lsort -real -index 0 $nets] 0 99] {
+  foreach row [lrange [lsort -real -index 0 $nets] 0 39] {
     lassign $row slack net name
     set path [lindex [find_timing_paths -path_delay max -scene $scene -through $net] 0]
     if {$path == ""} {
@@ -133,12 +178,21 @@ puts $fh "unit $unit"
 puts $fh "cells $cells"
 puts $fh "flops $flops"
 puts $fh "cell_area_um2 [format %.0f $cell_area]"
+puts $fh "macro_area_um2 [format %.0f $macro_area]"
 puts $fh "macros $macro_count"
 puts $fh "macro_kinds [join $macro_kinds {, }]"
 puts $fh "setup_problems $setup_problems"
 puts $fh "wns_unbuffered_ps [format %.0f $wns_unbuffered]"
 puts $fh "wns_ps [format %.0f $wns]"
 puts $fh "tns_ps [format %.0f $tns]"
+puts $fh "negative_endpoints $negative"
+if {!$fanout_repair} {
+  puts $fh "fanout_repair no"
+}
+foreach owner [lsort [dict keys $per_unit]] {
+  lassign [dict get $per_unit $owner] unit_cells unit_flops unit_area unit_macros
+  puts $fh "part $owner $unit_cells $unit_flops [format %.0f $unit_area] $unit_macros"
+}
 foreach row $path_rows {
   puts $fh "path $row"
 }

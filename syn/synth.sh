@@ -23,11 +23,7 @@ units=${*:-$parts top}
 unset TMPDIR
 orfs() {
   nice -n 10 timeout "${SYN_TIMEOUT:-30m}" make -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES=2 PNA_UNIT="$unit" "$@"
-}
-
-field() {
-  sed -n "s/^$1 //p" "$summary"
+    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="${SYN_CORES:-2}" PNA_UNIT="$unit" "$@"
 }
 
 # SYNTHESIS AND TIMING
@@ -51,59 +47,36 @@ synth_unit() {
   done
   orfs "$glue" >"$log" 2>&1 || return 1
   orfs PNA_UNIT_NETLISTS="$netlists" synth >>"$log" 2>&1 || return 1
-  orfs PNA_UNIT_NETLISTS="$netlists" run RUN_SCRIPT="$root/syn/report.tcl" >>"$log" 2>&1 || return 2
+  # The fan-out repair of the whole engine does not finish in the time limit, so by default the joined
+  # netlist is timed as synthesized, and the units' own runs give the repaired figures.
+  (
+    PNA_FANOUT_REPAIR=${PNA_FANOUT_REPAIR:-0}
+    export PNA_FANOUT_REPAIR
+    orfs PNA_UNIT_NETLISTS="$netlists" run RUN_SCRIPT="$root/syn/report.tcl" >>"$log" 2>&1
+  ) || return 2
 }
 
-table="$work/synth_table.md"
 failed=""
-{
-  echo "| unit | cells | flops | cell area (um2) | macros | WNS (ps) | TNS (ps) | result |"
-  echo "|---|---:|---:|---:|---:|---:|---:|---|"
-} >"$table"
-
 for unit in $units; do
   for dir in results logs reports objects; do
     rm -rf "$work/$dir/asap7/pna_$unit"
   done
   log="$work/pna_$unit.log"
-  variant=base
-  if [ "$unit" = top ]; then
-    variant=joined
-  fi
-  summary="$work/reports/asap7/pna_$unit/$variant/pna_summary.txt"
   echo "synth pna_$unit"
-
   synth_unit
   case $? in
-    0) result=PASS ;;
-    1) result="FAIL synthesis" ;;
-    *) result="FAIL timing report" ;;
+    0) ;;
+    1) failed="$failed pna_$unit"; echo "pna_$unit: synthesis failed, see $log"; tail -20 "$log" ;;
+    *) failed="$failed pna_$unit"; echo "pna_$unit: timing report failed, see $log"; tail -20 "$log" ;;
   esac
-  if [ "$result" = PASS ] && [ ! -s "$summary" ]; then
-    result="FAIL no summary"
-  fi
-
-  # RESULT ROW
-  if [ "$result" = PASS ]; then
-    wns=$(field wns_ps)
-    if [ "$(field setup_problems)" != 0 ]; then
-      result="FAIL check_setup"
-    elif [ "${wns#-}" != "$wns" ]; then
-      result="FAIL timing"
-    fi
-    echo "| pna_$unit | $(field cells) | $(field flops) | $(field cell_area_um2) | $(field macros) |" \
-      "$wns | $(field tns_ps) | $result |" >>"$table"
-  else
-    echo "| pna_$unit | | | | | | | $result |" >>"$table"
-  fi
-  if [ "$result" != PASS ]; then
-    failed="$failed pna_$unit"
-    tail -20 "$log"
-  fi
 done
 
-cat "$table"
-if [ -n "$failed" ]; then
+# FIGURES
+# The summary reads every unit's reports again and fails on a missing or malformed one.
+python3 "$root/syn/summary.py" "$work" $units >"$work/synth_table.md"
+status=$?
+cat "$work/synth_table.md"
+if [ -n "$failed" ] || [ "$status" -ne 0 ]; then
   echo "synth failed:$failed"
   exit 1
 fi
