@@ -56,7 +56,7 @@ while read -r name build args; do
     fi
   fi
   secs=$(( $(date +%s) - start ))
-  measure=$(grep -E '^(LATENCY|INTAKE|HITLESS|ROOT|GROUP_COMMIT|STAGED_DROPS) ' "$log" | tr '\n' ' ')
+  measure=$(grep -E '^(LATENCY|INTAKE|HITLESS|HITLESS_DETAIL|ROOT|GROUP_COMMIT|LOCAL_COMMIT|STAGED_DROPS|REFILL|ACL) ' "$log" | tr '\n' ' ')
   if [ $status = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $name $build (${secs}s) $measure"

@@ -372,8 +372,8 @@ class tb_cmd;
         body.push_back(prefix[127:96]);
         body.push_back(prefix[95:64]);
         body.push_back(
-            (qid_lo & 8'hff) | ((qid_hi & 8'hff) << 8) | ((pid_lo & 8'h3f) << 16) |
-                       ((pid_hi & 8'h3f) << 24));
+            (qid_lo & 8'hff) | ((qid_hi & 8'hff) << 8) | ((pid_lo & 8'hff) << 16) |
+                       ((pid_hi & 8'hff) << 24));
       end
       OpcAclDel: body.push_back(rule & 8'hff);
       OpcQueueOpen: begin

@@ -159,6 +159,7 @@ class tb_axis_monitor;
       end
       if (vif.m_tkeep == '0) env.error("m_axis: beat with no byte kept");
     end
+    if (frame.size() <= BeatBytes) env.frame_begin(frame);
     if (vif.m_tlast === 1'b1) begin
       in_frame = 0;
       frames++;

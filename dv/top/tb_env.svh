@@ -51,6 +51,7 @@ class tb_env;
   int repl_gids[$];
   int pass_mark = 0;
   tb_gen gen;
+  int gen_key = -1;  // producer of the frame the generator made last
   int burst_len = 1;  // frames a picked producer sends in a row
   tb_producer burst_prod;
   int burst_left = 0;
@@ -60,6 +61,7 @@ class tb_env;
   tb_axil_req armed_w[$];  // started in the first cycle after reset
   tb_axil_req armed_r[$];
   longint unsigned stall_out_idle = 0;
+  longint unsigned stall_by_opcode[16];
   bit egress_off = 0;  // output frames come from elsewhere (environment self-test)
   bit check_counts = 1;
 
@@ -149,6 +151,9 @@ class tb_env;
     end
     if (ing.count_stalls && vif.s_tvalid === 1'b1 && vif.s_tready !== 1'b1 && vif.m_tvalid !== 1'b1)
       stall_out_idle++;
+    // stalls charged to the oldest command without a result, which is the one executing or just done
+    if (ing.count_stalls && vif.s_tvalid === 1'b1 && vif.s_tready !== 1'b1)
+      stall_by_opcode[(outstanding.size() > 0) ? outstanding[0].opcode : 0]++;
     for (int i = 0; i < deliveries.size(); i++) begin
       if (deliveries[i].due <= cycle) begin
         if (deliveries[i].epoch == deliveries[i].producer.epoch) begin
@@ -230,7 +235,13 @@ class tb_env;
     if (!traffic_on) return null;
     total = w_reduce + w_pass + w_repl;
     if (total == 0 && gen == null) return null;
-    if (gen != null) return wrap_opt(gen.next(this));
+    if (gen != null) begin
+      tb_in_frame f;
+      gen_key = -1;
+      f = wrap_opt(gen.next(this));
+      if (f != null) f.producer_key = gen_key;
+      return f;
+    end
     pick = rng.range(0, total - 1);
     if (pick < w_reduce) return wrap_opt(reduce_frame());
     if (pick < w_reduce + w_pass) return wrap(pass_frame());
@@ -290,9 +301,36 @@ class tb_env;
     return s.build();
   endfunction
 
+  // OUTPUT STALLS SET BY A TEST
+  bit [127:0] stall_da;  // the output stops after the first beat of a frame to this DA
+  bit stall_da_on = 0;
+  bit stall_hit = 0;
+
+  function void frame_begin(const ref bytes_t f);
+    model.frame_started(f);
+    if (stall_da_on && f.size() >= 54 && get128(f, 38) == stall_da) begin
+      egr.ready_pct = 0;
+      stall_da_on = 0;
+      stall_hit = 1;
+    end
+  endfunction
+
   // CALLBACKS FROM THE AGENTS
   virtual function void frame_accepted(tb_in_frame in);
     model.ingress(in);
+    apply_rollbacks();
+  endfunction
+
+  // a producer's contribution that was not combined is sent again with the same seq
+  function void apply_rollbacks();
+    foreach (model.rollback_q[i]) begin
+      tb_producer p = producer(model.rollback_q[i] / 64, model.rollback_q[i] % 64);
+      if (p == null) continue;
+      p.seq  = (p.seq - 1) & 16'hffff;
+      p.used = p.used - 1;
+      p.sent = p.sent - 1;
+    end
+    model.rollback_q.delete();
   endfunction
 
   function void frame_out(const ref bytes_t f, input bit gap, input longint unsigned first,
@@ -581,15 +619,15 @@ class tb_env;
     end while (status[0]);
   endtask
 
-  // registers, the three local SIDs and the locator, committed
-  task automatic setup_engine();
+  // registers, the three local SIDs, the locator and a rule that permits every producer, committed
+  task automatic setup_engine(bit permit_all = 1);
     wait_init();
     program_regs();
     cmd_($sformatf("sid_add %s/64 behav=REDUCE arg=qid:8,pid:6,seq:16", ip6_str(reduce_sid)));
     cmd_($sformatf("sid_add %s/64 behav=REPLICATE arg=gid:8", ip6_str(repl_sid)));
     cmd_($sformatf("sid_add %s/64 behav=CREDIT arg=qid:8", ip6_str(credit_sid)));
     cmd_($sformatf("sid_add %s/48 behav=LOCATOR arg=none", ip6_str(locator)));
-    if (model.acl_on) cmd_("acl_add prio=255 src=::/0 qid=0-255 pid=0-63 permit");
+    if (permit_all) cmd_("acl_add prio=255 src=::/0 qid=0-255 pid=0-63 permit");
     cmd_("commit");
     sync();
   endtask
@@ -689,8 +727,11 @@ class tb_env;
   endfunction
 
   task automatic replay(int qid, int epoch);
-    cmd_($sformatf("queue_replay qid=%0d epoch=%0d", qid, epoch));
+    tb_cmd c;
+    cmd($sformatf("queue_replay qid=%0d epoch=%0d", qid, epoch), c);
     sync();
+    // a replay to the current epoch is rejected and changes nothing
+    if (c.got_status != StatusOk) return;
     foreach (producers[i]) if (producers[i].qid == qid) producers[i].restart(epoch);
     foreach (producers[i]) if (producers[i].qid == qid) producers[i].enabled = 1;
     parent_owed[qid] = 0;
@@ -710,7 +751,9 @@ class tb_env;
   task automatic drain(int quiet = 2000, int timeout = 400000);
     longint unsigned start = cycle;
     forever begin
-      if (sources_idle() && cycle - egr.last_beat_cycle > quiet && cycle - ing_last() > quiet)
+      // quiet is counted from the call too, so a frame presented to a stopped output gets its chance
+      if (sources_idle() && cycle - egr.last_beat_cycle > quiet && cycle - start > quiet &&
+          cycle - ing_last() > quiet)
         break;
       if (cycle - start > timeout) begin
         error($sformatf(
@@ -829,7 +872,10 @@ class tb_env;
     gen = null;
     if (w_reduce == 0) traffic_on = 0;
     drain();
+    model.resolve_probes();
+    apply_rollbacks();
     model.final_check();
+    if (model.version_order() > 0) error("packets used the old tables after others used the new");
     check_credit_invariant();
     if (counters && check_counts) check_counters(queues_used);
     if (pcap != null) pcap.close();

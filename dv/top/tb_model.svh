@@ -1,3 +1,5 @@
+typedef class tb_probe;
+
 // EXPECTED OUTPUT FRAMES
 typedef enum int {
   ExpPass,
@@ -17,6 +19,7 @@ class tb_exp;
   int src_index = -1;  // input frame number
   bit seen = 0;
   longint unsigned out_first_cycle;
+  tb_probe probe;
 endclass
 
 // Copies of one replicated frame, sent in child order
@@ -30,7 +33,28 @@ class tb_repl_src;
   int qid = -1;  // local aggregate of this queue, or -1 for an ingress Replicate frame
   int generation = 0;  // of the queue when the aggregate was made
   bit optional = 0;
+  bit entered = 0;  // local aggregate seen starting its first copy, so it is in the replica buffer
   int src_index;
+  tb_probe probe;
+endclass
+
+// Contribution that one version combines and the other drops or replicates
+class tb_probe;
+  int src_index;
+  int window;
+  longint unsigned first_cycle;
+  int qid;
+  int pid;
+  int accept_version;  // version in which it is combined
+  bit is_acl;  // the ACL result differs; otherwise the SID moves between REDUCE and REPLICATE
+  tb_exp agg;
+  tb_repl_src repl;  // copies in the other version
+  int saved_ptr;
+  int saved_seq;
+  int saved_used;
+  bit seen_agg = 0;
+  bit seen_repl = 0;
+  int version_used = -1;
 endclass
 
 // Packet whose SID result differs between the two live table versions
@@ -110,6 +134,7 @@ class tb_queue;
   tb_slot slots[int];
   int completed = 0;  // slots completed in this epoch that may be emitted
   int frees = 0;  // slots seen leaving in this epoch
+  int frees_known = 0;  // slots a test knows are free although their aggregates have not left
   int parent_avail = 0;  // up_credits plus every accepted parent credit of this epoch
   int agg_seen = 0;
   tb_exp agg_q[$];  // aggregates (or local aggregates) not yet seen, in slot order
@@ -118,10 +143,13 @@ class tb_queue;
   longint late_latch_cycle = -1;  // tlast of a contribution that latches the queue late
   int opened_count = 0;
   bit [127:0] ret_sid[64];
+  bit probe_pending = 0;  // a probe of this queue is not settled yet
+  bit drain_held = 0;  // set by a test that holds the queue's drain: contributions now are dropped
+  int local_new_window = -1;  // last commit in which a local aggregate of this queue used the new group
 
   // a credit packet seen means the granted count has already grown
   function int g_lo();
-    int jobs = frees / cfg.cbatch;
+    int jobs = (frees + frees_known) / cfg.cbatch;
     for (int p = 0; p < cfg.fanin; p++) if (credit_seen[p] > jobs) jobs = credit_seen[p];
     return cfg.slots + cfg.cbatch * jobs;
   endfunction
@@ -147,6 +175,7 @@ class tb_queue;
     slots.delete();
     completed = 0;
     frees = 0;
+    frees_known = 0;
     parent_avail = cfg.up_credits;
     agg_seen = 0;
     agg_q.delete();
@@ -160,6 +189,7 @@ typedef class tb_model;
 class tb_in_frame;
   bytes_t frame;
   int index;
+  int producer_key = -1;  // qid * 64 + pid of a producer that counts this frame as sent
   longint unsigned first_cycle;
   longint unsigned last_cycle;
 endclass
@@ -194,6 +224,7 @@ class tb_model;
   // queues: traffic view, and the command view used for result statuses
   tb_queue queues[256];
   bit cmd_open[256];
+  int cmd_epoch[256];  // epoch after the queue commands issued so far
   int ret_owner_q[bit [127:0]];
   int ret_owner_p[bit [127:0]];
 
@@ -218,12 +249,14 @@ class tb_model;
   bit optional_mode = 0;  // aggregates made now may or may not leave
   bit verbose = 0;
 
-  // ACL: off until the engine has its ACL unit (acl commands are then UNSUPPORTED)
-  bit acl_on = 0;
+  // ACL: traffic view (live, and the snapshot taken at a commit in flight) and command view (pending, the
+  // version committed last, and the indices deleted since that commit)
   tb_acl_rule acl_live[256];
   tb_acl_rule acl_pend[256];
   tb_acl_rule acl_next[256];
-  int acl_amb = 0;  // contributions whose ACL result differs between the two live versions
+  tb_acl_rule acl_cmd_live[256];
+  bit acl_dirty[256];
+  localparam int AclMaxPrefixes = 512;
 
   // first matching rule of one version; no match denies
   function bit acl_permit(ref tb_acl_rule rules[256], input bit [63:0] sa, input int qid,
@@ -232,6 +265,25 @@ class tb_model;
     if (rules[i] != null && rules[i].match(sa, qid, pid)) return rules[i].permit;
     return 0;
   endfunction
+
+  // distinct source prefixes that the live and the pending version refer to
+  function int acl_prefixes(bit [70:0] extra, output bit extra_new);
+    bit seen[bit [70:0]];
+    for (int i = 0; i < 256; i++) begin
+      if (acl_cmd_live[i] != null)
+        seen[tb_sid_table::key(acl_cmd_live[i].prefix, acl_cmd_live[i].plen)] = 1;
+      if (acl_pend[i] != null) seen[tb_sid_table::key(acl_pend[i].prefix, acl_pend[i].plen)] = 1;
+    end
+    extra_new = !seen.exists(extra);
+    return seen.size();
+  endfunction
+
+  function int acl_rule_count(ref tb_acl_rule rules[256]);
+    int n = 0;
+    foreach (rules[i]) if (rules[i] != null) n++;
+    return n;
+  endfunction
+
   int late_window = 64;  // cycles after a late length error in which the latch may not be seen yet
   bit ignore_repl_order = 0;
 
@@ -256,6 +308,13 @@ class tb_model;
     commit_window = 0;
     version = 0;
     cmd_version = 0;
+    for (int i = 0; i < 256; i++) begin
+      acl_live[i] = null;
+      acl_pend[i] = null;
+      acl_next[i] = null;
+      acl_cmd_live[i] = null;
+      acl_dirty[i] = 0;
+    end
     for (int g = 0; g < 256; g++) begin
       grp_base_live[g] = 0;
       grp_cnt_live[g]  = 0;
@@ -267,6 +326,7 @@ class tb_model;
       queues[q] = new;
       queues[q].cfg = new;
       cmd_open[q] = 0;
+      cmd_epoch[q] = -1;
       for (int id = 0; id < NumCnt; id++) begin
         qcnt_lo[q][id] = 0;
         qcnt_hi[q][id] = 0;
@@ -282,6 +342,9 @@ class tb_model;
     repl_q.delete();
     amb_q.delete();
     repl_amb_q.delete();
+    probes.delete();
+    probes_done.delete();
+    rollback_q.delete();
     reg_hop_limit = 8'd64;
     reg_src_addr  = '0;
     reg_eth_dst   = '0;
@@ -370,11 +433,13 @@ class tb_model;
         else sid_pend.behav.delete(tb_sid_table::key(pfx, c.plen));
       end
       OpcAclAdd: begin
-        if (!acl_on) c.exp_status = StatusUnsupported;
-        else if (c.rule > 255 || c.plen > 64 || c.qid_lo > c.qid_hi || c.pid_lo > c.pid_hi)
+        bit [70:0] k = tb_sid_table::key(c.prefix[127:64], c.plen);
+        bit fresh;
+        if (c.plen > 64 || ((c.prefix & ~prefix_mask(c.plen)) >> 64) != 0 || c.qid_lo > c.qid_hi ||
+            c.pid_lo > c.pid_hi || c.pid_hi > 63)
           c.exp_status = StatusBadParam;
-        else if (acl_pend[c.rule] != null || acl_live[c.rule] != null || (commit_window && acl_next[c.rule] != null))
-          c.exp_status = StatusIndexBusy;
+        else if (acl_pend[c.rule] != null || acl_dirty[c.rule]) c.exp_status = StatusIndexBusy;
+        else if (acl_prefixes(k, fresh) >= AclMaxPrefixes && fresh) c.exp_status = StatusTableFull;
         else begin
           tb_acl_rule r = new;
           r.permit = c.permit;
@@ -388,9 +453,11 @@ class tb_model;
         end
       end
       OpcAclDel: begin
-        if (!acl_on) c.exp_status = StatusUnsupported;
-        else if (acl_pend[c.rule] == null) c.exp_status = StatusNotFound;
-        else acl_pend[c.rule] = null;
+        if (acl_pend[c.rule] == null) c.exp_status = StatusNotFound;
+        else begin
+          acl_pend[c.rule]  = null;
+          acl_dirty[c.rule] = 1;
+        end
       end
       OpcQueueOpen: begin
         tb_qcfg q = c.cfg;
@@ -405,13 +472,17 @@ class tb_model;
         else if (cmd_open[q.qid]) c.exp_status = StatusQueueBusy;
         else begin
           cmd_open[q.qid] = 1;
+          cmd_epoch[q.qid] = q.epoch & 16'hffff;
           queues[q.qid].busy = 1;
         end
       end
       OpcQueueClose, OpcQueueReplay: begin
         if (c.cfg.qid >= num_queues) c.exp_status = StatusBadParam;
         else if (!cmd_open[c.cfg.qid]) c.exp_status = StatusQueueClosed;
+        else if (c.opcode == OpcQueueReplay && (c.cfg.epoch & 16'hffff) == cmd_epoch[c.cfg.qid])
+          c.exp_status = StatusBadParam;
         else if (c.opcode == OpcQueueClose) cmd_open[c.cfg.qid] = 0;
+        else cmd_epoch[c.cfg.qid] = c.cfg.epoch & 16'hffff;
         if (c.exp_status == StatusOk) begin
           // complete but unsent slots may be discarded by the drain
           tb_queue q = queues[c.cfg.qid];
@@ -419,7 +490,8 @@ class tb_model;
           q.busy = 1;
           foreach (q.agg_q[i]) q.agg_q[i].optional = 1;
           foreach (repl_q[i])
-          if (repl_q[i].qid == q.cfg.qid && repl_q[i].next == 0) repl_q[i].optional = 1;
+          if (repl_q[i].qid == q.cfg.qid && repl_q[i].next == 0 && !repl_q[i].entered)
+            repl_q[i].optional = 1;
         end
       end
       OpcGroupSet: begin
@@ -442,7 +514,11 @@ class tb_model;
         grp_base_next = grp_base_pend;
         grp_cnt_next = grp_cnt_pend;
         acl_next = acl_pend;
+        // commands behind the commit run after its result, when the deleted indices are free again
+        acl_cmd_live = acl_pend;
+        foreach (acl_dirty[i]) acl_dirty[i] = 0;
         commit_window = 1;
+        foreach (repl_q[i]) if (repl_q[i].qid >= 0) local_alt(repl_q[i]);
       end
       OpcStatRead: begin
         if (c.stat_id >= NumCnt || (!c.stat_global && (c.cfg.qid >= num_queues || !cnt_per_queue(
@@ -528,6 +604,12 @@ class tb_model;
         acl_live = acl_next;
         commit_window = 0;
         version++;
+        // the result waits for every local aggregate of the old version, so one not seen yet takes the new
+        foreach (repl_q[i])
+        if (repl_q[i].qid >= 0 && repl_q[i].next == 0 && repl_q[i].copies_alt.size() > 0) begin
+          repl_q[i].copies = repl_q[i].copies_alt;
+          repl_q[i].copies_alt.delete();
+        end
       end
       default: ;
     endcase
@@ -537,7 +619,57 @@ class tb_model;
   // copies stay expected as optional.
   function void drop_optional(tb_queue q);
     q.agg_q.delete();
-    foreach (repl_q[i]) if (repl_q[i].qid == q.cfg.qid) repl_q[i].optional = 1;
+    foreach (repl_q[i])
+    if (repl_q[i].qid == q.cfg.qid && repl_q[i].next == 0 && !repl_q[i].entered)
+      repl_q[i].optional = 1;
+  endfunction
+
+  // A local aggregate takes the group entry live when it starts to enter the replica buffer, so one
+  // that has not started when a commit is written may go to the old or to the new children.
+  function void local_alt(tb_repl_src r);
+    int gid;
+    if (r.next > 0 || r.entered || r.copies_alt.size() > 0 || !commit_window) return;
+    gid = queues[r.qid].cfg.local_gid;
+    if (grp_base_live[gid] == grp_base_next[gid] && grp_cnt_live[gid] == grp_cnt_next[gid]) return;
+    if (grp_cnt_next[gid] == 0) begin
+      error($sformatf("TB: group %0d of local queue %0d empties inside a commit", gid, r.qid));
+      return;
+    end
+    for (int i = 0; i < grp_cnt_next[gid]; i++) begin
+      tb_exp c = new;
+      c.frame = r.copies[0].frame;
+      put128(c.frame, 38, child[grp_base_next[gid]+i]);
+      c.kind = ExpRepl;
+      c.qid = r.qid;
+      c.slot = r.copies[0].slot;
+      c.in_last_cycle = r.copies[0].in_last_cycle;
+      r.copies_alt.push_back(c);
+    end
+    r.window = cmd_version;
+    local_amb++;
+  endfunction
+
+  int local_amb = 0;  // local aggregates that could take either group
+  int local_new = 0;  // of those, the ones that went to the new children
+
+  // First beat of an output frame: a local aggregate whose first copy starts is in the replica buffer.
+  function void frame_started(const ref bytes_t f);
+    foreach (repl_q[i]) begin
+      tb_repl_src r = repl_q[i];
+      if (r.qid < 0 || r.next > 0 || r.entered) continue;
+      if (begins_with(f, r.copies[0].frame) ||
+          (r.copies_alt.size() > 0 && begins_with(f, r.copies_alt[0].frame))) begin
+        r.entered = 1;
+        r.optional = 0;
+        return;
+      end
+    end
+  endfunction
+
+  static function bit begins_with(const ref bytes_t head, const ref bytes_t frame);
+    if (frame.size() < head.size()) return 0;
+    foreach (head[i]) if (head[i] != frame[i]) return 0;
+    return 1;
   endfunction
 
   // INGRESS
@@ -554,17 +686,31 @@ class tb_model;
     result_live = sid_live.lookup(h.da[127:64]);
     result_next = commit_window ? sid_next.lookup(h.da[127:64]) : result_live;
     if (result_live != result_next) begin
+      if ((result_live == BehavReduce && result_next == BehavReplicate) ||
+          (result_live == BehavReplicate && result_next == BehavReduce)) begin
+        if (malformed(h, in.frame, BehavReduce)) begin
+          error($sformatf("TB: frame %0d moves between REDUCE and REPLICATE and is malformed", in.index));
+          return;
+        end
+        void'(reduce_frame(in, h, (result_live == BehavReduce) ? 0 : 1));
+        return;
+      end
       ambiguous_lookup(in, result_live, result_next);
       return;
     end
     case (result_live)
       -1: expect_pass(in, 0);
       BehavLocator: count(CntErrUnmatched);
-      BehavReduce: reduce_frame(in, h);
+      BehavReduce: begin
+        if (!reduce_frame(in, h) && in.producer_key >= 0) rollback_q.push_back(in.producer_key);
+        return;
+      end
       BehavReplicate: replicate_frame(in, h);
       BehavCredit: credit_frame(in, h);
       default: ;
     endcase
+    // a producer's frame that did not reach the Reduce
+    if (in.producer_key >= 0) rollback_q.push_back(in.producer_key);
   endfunction
 
   function void expect_pass(tb_in_frame in, bit optional);
@@ -616,7 +762,9 @@ class tb_model;
     return 0;
   endfunction
 
-  function void reduce_frame(tb_in_frame in, tb_hdr h);
+  // Returns 1 when the contribution is, or may be, combined. accept_version >= 0 marks a frame whose SID
+  // is REDUCE in that version only.
+  function bit reduce_frame(tb_in_frame in, tb_hdr h, int accept_version = -1);
     int qid = h.da[63:56];
     int pid = h.da[55:50];
     int seq = h.da[49:34];
@@ -626,13 +774,32 @@ class tb_model;
     bit amb;
     bit busy;
     int err;
+    bit acl_old;
+    bit acl_new;
+    bit acl_probe = 0;
     if (malformed(h, in.frame, BehavReduce)) begin
       count(CntErrMalformed);
-      return;
+      return 0;
     end
     if (qid >= num_queues) begin
       count(CntErrAclDeny);
-      return;
+      return 0;
+    end
+    // The ACL decides ahead of every queue check, so a queue command in flight cannot change this drop.
+    // Inside a commit the two versions can disagree, and the contribution becomes a probe.
+    acl_old = acl_permit(acl_live, h.sa[127:64], qid, pid);
+    acl_new = commit_window ? acl_permit(acl_next, h.sa[127:64], qid, pid) : acl_old;
+    if (accept_version >= 0) begin
+      if (!(accept_version ? acl_new : acl_old)) begin
+        error($sformatf("TB: frame %0d moves between REDUCE and REPLICATE and is denied", in.index));
+        return 0;
+      end
+    end else if (acl_old != acl_new) begin
+      acl_probe = 1;
+      accept_version = acl_old ? 0 : 1;
+    end else if (!acl_old) begin
+      count(CntErrAclDeny, qid);
+      return 0;
     end
     q = queues[qid];
     stated_pay = h.ip_pay - h.srh_bytes;
@@ -642,6 +809,11 @@ class tb_model;
     // A queue command in flight: the frame may be decided before or after it. Before, it is combined as
     // usual but nothing it completes is sure to leave; after, it is dropped as inactive or stale.
     busy = q.busy || (q.busy_end >= 0 && longint'(in.first_cycle) <= q.busy_end);
+    if (busy && q.drain_held) begin
+      count_maybe(CntErrInactive, qid);
+      count_maybe(CntErrStale, qid);
+      return 0;
+    end
     if (busy && (!q.open || q.latched)) begin
       count_maybe(CntContribOk, qid);
       count_maybe(CntErrInactive, qid);
@@ -650,12 +822,11 @@ class tb_model;
       count_maybe(CntErrAclDeny, qid);
       count_maybe(CntErrLength, qid);
       count_maybe(CntErrNoCredit, qid);
-      return;
+      return 0;
     end
     err = ErrNone;
     if (!q.open) err = ErrInactive;
     else if (pid >= q.cfg.fanin) err = ErrAclDeny;
-    else if (acl_on && !acl_decide(h.sa[127:64], qid, pid)) err = ErrAclDeny;
     else if (q.latched && !amb) err = ErrInactive;
     else if (h.tag != q.epoch) err = ErrStale;
     else if (stated_pay != q.cfg.bytes) err = ErrLength;
@@ -670,19 +841,31 @@ class tb_model;
             q.g_lo(),
             q.g_hi()
             ));
+    if (accept_version >= 0) begin
+      if (err != ErrNone || busy || amb || late || q.cfg.fanin != 1 || q.probe_pending) begin
+        error($sformatf(
+              "TB: frame %0d to q%0d takes another path in each version, which is modelled only for valid contributions to an idle fan-in 1 queue",
+              in.index,
+              qid
+              ));
+        return 0;
+      end
+      make_probe(in, h, q, pid, accept_version, acl_probe);
+      return 1;
+    end
     if (busy) begin
       count_maybe(CntErrInactive, qid);
       count_maybe(CntErrStale, qid);
       if (err != ErrNone) begin
         count_maybe(err_cnt(err), qid);
-        return;
+        return 0;
       end
       count_maybe(CntContribOk, qid);
       if (late) count_maybe(CntErrLength, qid);
       optional_mode = 1;
       accumulate(q, pid, in, h, late);
       optional_mode = 0;
-      return;
+      return 1;
     end
     if (amb) begin
       count_maybe(CntErrInactive, qid);
@@ -690,12 +873,12 @@ class tb_model;
         count_maybe(CntContribOk, qid);
         if (late) count_maybe(CntErrLength, qid);
       end else count_maybe(err_cnt(err), qid);
-      return;
+      return 0;
     end
     if (err != ErrNone) begin
-      count_recent(err_cnt(err), (err == ErrAclDeny && !q.open) ? -1 : qid, in.last_cycle);
+      count_recent(err_cnt(err), qid, in.last_cycle);
       if (err == ErrLength || err == ErrSeq || err == ErrNoCredit) latch(q, -1);
-      return;
+      return 0;
     end
     count_recent(CntContribOk, qid, in.last_cycle);
     accumulate(q, pid, in, h, late);
@@ -703,17 +886,145 @@ class tb_model;
       count(CntErrLength, qid);
       latch(q, in.last_cycle);
     end
+    return 1;
   endfunction
 
-  // ACL result of a contribution; inside a commit both versions are allowed and counted
-  function bit acl_decide(bit [63:0] sa, int qid, int pid);
-    bit live = acl_permit(acl_live, sa, qid, pid);
-    if (commit_window && acl_permit(acl_next, sa, qid, pid) != live) begin
-      acl_amb++;
-      error($sformatf("TB: ACL result of q%0d p%0d changes inside a commit, not modelled", qid, pid
-            ));
+
+  // PROBES
+  // A contribution whose acceptance differs between the two versions of a commit is combined in the
+  // model as if accepted, with an optional aggregate, and settled once the output has drained: by its
+  // aggregate, by its replicas, or by neither (denied, or unmatched).
+  tb_probe probes[$];
+  tb_probe probes_done[$];
+  int rollback_q[$];  // producer (qid * 64 + pid) whose last contribution was not combined
+
+  function void make_probe(tb_in_frame in, tb_hdr h, tb_queue q, int pid, int accept_version,
+                           bit acl_probe);
+    tb_probe pr = new;
+    int qid = q.cfg.qid;
+    pr.src_index = in.index;
+    pr.window = cmd_version;
+    pr.first_cycle = in.first_cycle;
+    pr.qid = qid;
+    pr.pid = pid;
+    pr.accept_version = accept_version;
+    pr.is_acl = acl_probe;
+    pr.saved_ptr = q.ptr[pid];
+    pr.saved_seq = q.exp_seq[pid];
+    pr.saved_used = q.used[pid];
+    count_maybe(CntContribOk, qid);
+    if (acl_probe) count_maybe(CntErrAclDeny, qid);
+    optional_mode = 1;
+    accumulate(q, pid, in, h, 0);
+    optional_mode = 0;
+    pr.agg = q.agg_q[$];
+    pr.agg.probe = pr;
+    if (!acl_probe) begin
+      int gid = h.da[63:56];
+      int cnt = accept_version ? grp_cnt_live[gid] : grp_cnt_next[gid];
+      int base = accept_version ? grp_base_live[gid] : grp_base_next[gid];
+      if (cnt == 0 || 54 + h.ip_pay > 32768) begin
+        error($sformatf("TB: frame %0d would replicate to the empty group %0d", in.index, gid));
+      end else begin
+        tb_repl_src r = new;
+        r.src_index = in.index;
+        r.optional = 1;
+        r.probe = pr;
+        for (int i = 0; i < cnt; i++) r.copies.push_back(replica(in, child[base+i]));
+        count_maybe(CntReplFrames);
+        repl_q.push_back(r);
+        pr.repl = r;
+      end
     end
-    return live;
+    q.probe_pending = 1;
+    probes.push_back(pr);
+  endfunction
+
+  function void settle(int id, int qid, bit happened);
+    if (happened) begin
+      cnt_lo[id]++;
+      if (qid >= 0 && cnt_per_queue(id)) qcnt_lo[qid][id]++;
+    end else begin
+      cnt_hi[id]--;
+      if (qid >= 0 && cnt_per_queue(id)) qcnt_hi[qid][id]--;
+    end
+  endfunction
+
+  // Called once the output has drained after a commit.
+  function void resolve_probes();
+    foreach (probes[i]) begin
+      tb_probe pr = probes[i];
+      tb_queue q = queues[pr.qid];
+      bit combined = pr.seen_agg;
+      if (pr.seen_agg && pr.seen_repl)
+        error($sformatf("MISROUTE frame %0d was both combined and replicated", pr.src_index));
+      if (!pr.seen_agg && !pr.seen_repl && pr.repl != null)
+        error($sformatf("frame %0d: neither its aggregate nor its replicas were sent", pr.src_index));
+      settle(CntContribOk, pr.qid, combined);
+      if (pr.is_acl) settle(CntErrAclDeny, pr.qid, !combined);
+      else settle(CntReplFrames, -1, !combined);
+      pr.version_used = combined ? pr.accept_version : 1 - pr.accept_version;
+      if (!combined) begin
+        q.ptr[pr.pid] = pr.saved_ptr;
+        q.exp_seq[pr.pid] = pr.saved_seq;
+        q.used[pr.pid] = pr.saved_used;
+        q.completed--;
+        foreach (q.agg_q[k])
+        if (q.agg_q[k] == pr.agg) begin
+          q.agg_q.delete(k);
+          break;
+        end
+        rollback_q.push_back(pr.qid * 64 + pr.pid);
+      end else begin
+        foreach (repl_q[k])
+        if (repl_q[k] == pr.repl) begin
+          repl_q.delete(k);
+          break;
+        end
+      end
+      q.probe_pending = 0;
+      probes_done.push_back(pr);
+    end
+    probes.delete();
+  endfunction
+
+  // One version per packet across every kind of packet that can tell the versions apart: SID results,
+  // ACL results, moved SIDs and groups. Within a commit, no packet may use the old version after an
+  // earlier one (in input order) used the new one.
+  function int version_order();
+    int ver[int];
+    int win[int];
+    int bad = 0;
+    int window = -1;
+    int first_new = -1;
+    foreach (amb_q[i]) begin
+      bit passed = (amb_q[i].exp != null) && amb_q[i].exp.seen;
+      ver[amb_q[i].src_index] = (passed == amb_q[i].pass_new) ? 1 : 0;
+      win[amb_q[i].src_index] = amb_q[i].window;
+    end
+    foreach (repl_amb_q[i])
+    if (repl_amb_q[i].version_used >= 0) begin
+      ver[repl_amb_q[i].src_index] = repl_amb_q[i].version_used;
+      win[repl_amb_q[i].src_index] = repl_amb_q[i].window;
+    end
+    foreach (probes_done[i]) begin
+      ver[probes_done[i].src_index] = probes_done[i].version_used;
+      win[probes_done[i].src_index] = probes_done[i].window;
+    end
+    foreach (ver[src]) begin
+      if (win[src] != window) begin
+        window = win[src];
+        first_new = -1;
+      end
+      if (ver[src] == 1 && first_new < 0) first_new = src;
+      if (ver[src] == 0 && first_new >= 0) begin
+        bad++;
+        if (bad <= 5)
+          $display("MISROUTE frame %0d used the old tables after frame %0d used the new", src,
+                   first_new);
+      end
+    end
+    return bad;
   endfunction
 
   function int err_cnt(int err);
@@ -735,7 +1046,8 @@ class tb_model;
     q.late_latch_cycle = late_cycle;
     foreach (q.agg_q[i]) q.agg_q[i].optional = 1;
     foreach (repl_q[i])
-    if (repl_q[i].qid == q.cfg.qid && repl_q[i].next == 0) repl_q[i].optional = 1;
+    if (repl_q[i].qid == q.cfg.qid && repl_q[i].next == 0 && !repl_q[i].entered)
+      repl_q[i].optional = 1;
   endfunction
 
   // LANE ARITHMETIC
@@ -837,6 +1149,7 @@ class tb_model;
         error($sformatf("TB: local queue %0d has an empty group", q.cfg.qid));
       r.optional   = optional_mode;
       r.generation = q.generation;
+      local_alt(r);
       repl_q.push_back(r);
     end
   endfunction
@@ -1038,6 +1351,7 @@ class tb_model;
       if (bytes_equal(q.agg_q[0].frame, f)) begin
         tb_exp e = q.agg_q.pop_front();
         e.seen = 1;
+        if (e.probe != null) e.probe.seen_agg = 1;
         e.out_first_cycle = first_cycle;
         last_agg = e;
         if (gap) error($sformatf("aggregate of q%0d slot %0d sent with a gap", qid, e.slot));
@@ -1063,16 +1377,19 @@ class tb_model;
         r.copies = r.copies_alt;
         r.version_used = 1;
         r.copies_alt.delete();
+        local_version(r);
       end else if (r.next == 0 && r.copies_alt.size() > 0 && bytes_equal(
               r.copies[0].frame, f
           )) begin
         r.version_used = 0;
         r.copies_alt.delete();
+        local_version(r);
       end
       if (bytes_equal(r.copies[r.next].frame, f)) begin
         if (gap) error("replica sent with a gap");
         r.copies[r.next].out_first_cycle = first_cycle;
         r.next++;
+        if (r.probe != null) r.probe.seen_repl = 1;
         count(CntReplicaSent);
         if (r.qid >= 0 && r.next == 1) begin
           tb_queue q = queues[r.qid];
@@ -1099,8 +1416,26 @@ class tb_model;
 
   tb_exp last_agg;
 
+  // aggregates of one local queue enter the replica buffer in slot order, so the old group never
+  // follows the new one within a commit
+  function void local_version(tb_repl_src r);
+    tb_queue q;
+    if (r.qid < 0) return;
+    q = queues[r.qid];
+    if (r.version_used == 1) begin
+      local_new++;
+      q.local_new_window = r.window;
+    end else if (q.local_new_window == r.window)
+      error($sformatf(
+            "MISROUTE local aggregate of q%0d (frame %0d) went to the old group after one went to the new",
+            r.qid,
+            r.src_index
+            ));
+  endfunction
+
   function void slot_freed(tb_queue q);
     q.frees++;
+    if (q.frees_known > 0) q.frees_known--;
   endfunction
 
   // credit packet of contract A6

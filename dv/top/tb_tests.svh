@@ -788,65 +788,215 @@ class tb_tests;
     e.finish();
   endtask
 
-  // Hitless update: 64-command batch under full-rate lookups
+  // Hitless update on the storage benchmark's table: 4,096 SID prefixes less the batch's room, 248 live
+  // ACL rules, and a 64-command batch of SID, ACL and group changes under full-rate lookups
   static task automatic hitless(tb_env e);
     hitless_gen g = new;
-    longint unsigned start;
-    longint unsigned stop;
+    bit [127:0] locs[256];
+    bit [127:0] bench[$];
+    int bench_len[$];
+    bit [127:0] move_sid[2];
+    int move_behav[2];
+    int probe_rule[8];
+    bit probe_permit[8];
+    int free_rules[$];
+    int batches = 1;
+    int batch_room = 19;
+    int total = NumPrefixes - batch_room;
+    longint unsigned window = 0;
+    longint unsigned offered = 0;
+    longint unsigned stalled = 0;
+    longint unsigned base_offered = 0;
+    longint unsigned base_stalled = 0;
     real pct;
     int bad;
-    int batches = 1;
     void'($value$plusargs("batches=%d", batches));
+    void'($value$plusargs("prefixes=%d", total));
     e.setup_engine();
-    // a populated table: random /40 to /64 prefixes under 64 locators
-    for (int i = 0; i < 300; i++) begin
-      int plen = e.rng.range(40, 64);
-      bit [127:0] pfx = {16'hfc00, 16'h00f0, 8'(e.rng.range(
-          0, 63
-      )), 24'(e.rng.next32()), 64'h0} & prefix_mask(
-          plen
-      );
-      if (!e.model.sid_pend.exists(pfx[127:64], plen))
-        e.cmd_($sformatf("sid_add %s/%0d behav=LOCATOR arg=none", ip6_str(pfx), plen));
-    end
-    for (int i = 0; i < 32; i++)
-      e.cmd_($sformatf("sid_add fc00:e:0:%0x::/64 behav=LOCATOR arg=none", i));
+    // groups of the Replicate traffic and of the two moved SIDs
+    for (int gid = 20; gid < 25; gid++)
+      group(e, gid, 2, 128'hfc00_000d_0000_0000_0000_0000_0000_0000 + (128'(gid) << 80));
+    group(e, 40, 2, 128'hfc00_000d_0040_0000_0000_0000_0000_0000);
+    group(e, 41, 2, 128'hfc00_000d_0041_0000_0000_0000_0000_0000);
+    // the moved SIDs: REDUCE and REPLICATE now, swapped by every batch
+    move_sid[0] = 128'hfc00_000a_0001_0030_0000_0000_0000_0000;
+    move_sid[1] = 128'hfc00_000a_0001_0031_0000_0000_0000_0000;
+    move_behav[0] = BehavReduce;
+    move_behav[1] = BehavReplicate;
+    e.cmd_($sformatf("sid_add %s/64 behav=REDUCE", ip6_str(move_sid[0])));
+    e.cmd_($sformatf("sid_add %s/64 behav=REPLICATE", ip6_str(move_sid[1])));
     e.cmd_("commit");
     e.sync();
-    e.gen = g;
-    e.traffic_on = 1;
-    e.tick(3000);
+    // the benchmark: distinct prefixes of /40 to /64 under 256 random /40 locators in one /24 block
+    for (int i = 0; i < 256; i++) locs[i] = {24'hfc00ab, 16'(e.rng.next32()), 88'h0};
+    while (e.model.sid_pend.behav.size() < total) begin
+      bit [127:0] pfx = hitless_gen::bench_prefix(e.rng, locs, bench_len);
+      if (e.model.sid_pend.exists(pfx[127:64], bench_len[$])) begin
+        void'(bench_len.pop_back());
+        continue;
+      end
+      e.cmd_($sformatf("sid_add %s/%0d behav=LOCATOR", ip6_str(pfx), bench_len[$]));
+      bench.push_back(pfx);
+      if (bench.size() % 64 == 0) e.cmd_("commit");
+    end
+    // ACL: one host rule per probe queue (permit or deny), distinct deny rules that match no traffic,
+    // and the permit-all rule of the set-up, 248 live rules with eight indices free for the batch
+    for (int k = 0; k < 8; k++) begin
+      probe_rule[k] = 8 + k;
+      probe_permit[k] = (k % 2 == 0);
+      e.cmd_(acl_text(probe_rule[k], {64'h2001_0db8_0077_0000 | 64'(k), 64'h0}, 64, k, k, 0, 0,
+                      probe_permit[k]));
+    end
+    for (int r = 16; r < 255; r++)
+      e.cmd_(acl_text(r, {16'h3fff, 16'(r), 32'(e.rng.next32()), 64'h0}, 64, 0, 255, 0, 63, 0));
+    for (int r = 0; r < 8; r++) free_rules.push_back(r);
+    e.cmd_("commit");
+    e.sync();
+    // queues: eight probes whose ACL result the batch flips, two behind the moved SIDs
+    for (int k = 0; k < 8; k++) begin
+      tb_producer p;
+      e.open_queue_(qcfg(k, 1, 8, 64, OpSum, TypeU32, 0, DestSink, 4, k + 1), -1);
+      p = e.producer(k, 0);
+      p.sa = {64'h2001_0db8_0077_0000 | 64'(k), 64'h1};
+      g.probe_qids.push_back(k);
+    end
+    for (int m = 0; m < 2; m++) begin
+      tb_producer p;
+      e.open_queue_(qcfg(40 + m, 1, 8, 64, OpXor, TypeU32, 0, DestSink, 4, 40 + m), -1);
+      p = e.producer(40 + m, 0);
+      p.sid = move_sid[m];
+      g.move_qids.push_back(40 + m);
+    end
+    $display("HITLESS_TABLE prefixes=%0d acl_rules=%0d", e.model.sid_live.behav.size(),
+             e.model.acl_rule_count(e.model.acl_live));
+    g.repl_gids = '{20, 21, 22, 23, 24};
+    g.cold = bench;
+    g.cold_len = bench_len;
     for (int b = 0; b < batches; b++) begin
-      // batch: 32 deletes, 31 adds, commit; the sets swap roles on every batch
-      int del_set = b % 2;
+      string batch[$];
+      int dels[$];
+      longint unsigned start;
+      // the batch's prefixes get most of the traffic before, during and after it
+      g.hot.delete();
+      g.hot_len.delete();
+      for (int i = 0; i < batch_room; i++) begin
+        int k = e.rng.range(0, bench.size() - 1);
+        bit taken = 0;
+        foreach (dels[j]) if (dels[j] == k) taken = 1;
+        if (taken) begin
+          i--;
+          continue;
+        end
+        dels.push_back(k);
+        batch.push_back($sformatf("sid_del %s/%0d", ip6_str(bench[k]), bench_len[k]));
+        g.hot.push_back(bench[k]);
+        g.hot_len.push_back(bench_len[k]);
+      end
+      for (int i = 0; i < batch_room; i++) begin
+        int lens[$];
+        bit [127:0] pfx = hitless_gen::bench_prefix(e.rng, locs, lens);
+        bit taken = e.model.sid_pend.exists(pfx[127:64], lens[0]);
+        foreach (g.hot[j]) if (g.hot[j] == pfx && g.hot_len[j] == lens[0]) taken = 1;
+        if (taken) begin
+          i--;
+          continue;
+        end
+        batch.push_back($sformatf("sid_add %s/%0d behav=LOCATOR", ip6_str(pfx), lens[0]));
+        g.hot.push_back(pfx);
+        g.hot_len.push_back(lens[0]);
+      end
+      for (int k = 0; k < 8; k++) begin
+        int rule = free_rules.pop_front();
+        probe_permit[k] = !probe_permit[k];
+        batch.push_back($sformatf("acl_del prio=%0d", probe_rule[k]));
+        batch.push_back(acl_text(rule, {64'h2001_0db8_0077_0000 | 64'(k), 64'h0}, 64, k, k, 0, 0,
+                                 probe_permit[k]));
+        free_rules.push_back(probe_rule[k]);
+        probe_rule[k] = rule;
+      end
+      for (int gid = 20; gid < 25; gid++) begin
+        string text = $sformatf("group_set gid=%0d", gid);
+        int children = e.rng.range(1, 2);
+        for (int i = 0; i < children; i++)
+          text = {text, $sformatf(" child=fc00:d:%0x:%0x:%0x::", gid, b + 1, i)};
+        batch.push_back(text);
+      end
+      batch.shuffle();
+      // each moved SID is deleted, then added again with the other behavior later in the batch
+      for (int m = 0; m < 2; m++) begin
+        int at = e.rng.range(0, batch.size());
+        string behav = "REDUCE";
+        move_behav[m] = (move_behav[m] == BehavReduce) ? BehavReplicate : BehavReduce;
+        if (move_behav[m] == BehavReplicate) behav = "REPLICATE";
+        batch.insert(at, $sformatf("sid_del %s/64", ip6_str(move_sid[m])));
+        batch.insert(e.rng.range(at + 1, batch.size()), $sformatf(
+                     "sid_add %s/64 behav=%s", ip6_str(move_sid[m]), behav));
+      end
+      batch.push_back("commit");
+      if (batch.size() != 64) e.error($sformatf("TB: the batch has %0d commands", batch.size()));
+      // full-rate lookups, then the batch
+      e.gen = g;
+      e.traffic_on = 1;
+      e.tick(1000);
+      // the same traffic without a batch, for comparison
+      e.ing.offered = 0;
+      e.ing.stalled = 0;
+      e.ing.count_stalls = 1;
+      e.tick(2000);
+      e.ing.count_stalls = 0;
+      base_offered += e.ing.offered;
+      base_stalled += e.ing.stalled;
+      foreach (e.stall_by_opcode[i]) e.stall_by_opcode[i] = 0;
+      e.stall_out_idle = 0;
+      e.ing.offered = 0;
+      e.ing.stalled = 0;
       e.ing.count_stalls = 1;
       start = e.cycle;
-      for (int i = 0; i < 32; i++) e.cmd_($sformatf("sid_del fc00:e:%0d:%0x::/64", del_set, i));
-      for (int i = 0; i < 31; i++)
-      e.cmd_($sformatf("sid_add fc00:e:%0d:%0x::/64 behav=LOCATOR arg=none", 1 - del_set, i));
-      e.cmd_("commit");
+      foreach (batch[i]) e.cmd_(batch[i]);
       e.sync();
-      stop = e.cycle;
+      window += e.cycle - start;
       e.ing.count_stalls = 0;
-      // the 32nd entry of the added set is put back outside the measured batch
-      e.cmd_($sformatf("sid_add fc00:e:%0d:1f::/64 behav=LOCATOR arg=none", 1 - del_set));
-      e.cmd_("commit");
-      e.sync();
+      offered += e.ing.offered;
+      stalled += e.ing.stalled;
       e.tick(2000);
+      e.gen = null;
+      e.traffic_on = 0;
+      e.drain(1000);
+      e.model.resolve_probes();
+      e.apply_rollbacks();
+      // the bench list follows the table
+      dels.rsort();
+      foreach (dels[i]) begin
+        bench.delete(dels[i]);
+        bench_len.delete(dels[i]);
+      end
+      for (int i = batch_room; i < 2 * batch_room; i++) begin
+        bench.push_back(g.hot[i]);
+        bench_len.push_back(g.hot_len[i]);
+      end
+      g.cold = bench;
+      g.cold_len = bench_len;
     end
-    e.traffic_on = 0;
-    e.gen = null;
-    e.drain();
-    pct = (e.ing.offered == 0) ? 100.0 : 100.0 * real'(e.ing.stalled) / real'(e.ing.offered);
-    bad = e.model.misrouted() + e.model.repl_misrouted();
-    $display("HITLESS lost_pct=%0.2f misrouted=%0d window_cycles=%0d ambiguous=%0d", pct,
-             bad + e.model.errors, stop - start, e.model.amb_q.size());
+    pct = (offered == 0) ? 100.0 : 100.0 * real'(stalled) / real'(offered);
+    bad = e.model.version_order();
+    $display(
+        "HITLESS_DETAIL baseline_lost_pct=%0.2f stalls_output_idle=%0d sid_add=%0d sid_del=%0d acl_add=%0d acl_del=%0d group_set=%0d commit=%0d after_results=%0d",
+        (base_offered == 0) ? 0.0 : 100.0 * real'(base_stalled) / real'(base_offered),
+        e.stall_out_idle, e.stall_by_opcode[OpcSidAdd], e.stall_by_opcode[OpcSidDel],
+        e.stall_by_opcode[OpcAclAdd], e.stall_by_opcode[OpcAclDel], e.stall_by_opcode[OpcGroupSet],
+        e.stall_by_opcode[OpcCommit], e.stall_by_opcode[0]);
+    $display(
+        "HITLESS lost_pct=%0.2f misrouted=%0d window_cycles=%0d prefixes=%0d acl_rules=%0d ambiguous=%0d probes=%0d",
+        pct, bad, window, e.model.sid_live.behav.size(), e.model.acl_rule_count(e.model.acl_live),
+        e.model.amb_q.size() + e.model.repl_amb_q.size() + e.model.probes_done.size(),
+        e.model.probes_done.size());
     if (bad > 0) begin
       e.model.print_commits();
-      e.error($sformatf("%0d packets used the old table after one used the new", bad));
+      e.error($sformatf("%0d packets used the old tables after one used the new", bad));
     end
     if (pct > 2.0)
       e.error($sformatf("%0.2f%% of lookup slots lost during the batch, over 2%%", pct));
+    foreach (e.queues_used[i]) set_limit(e, e.queues_used[i], 0);
     e.finish();
   endtask
 
@@ -1285,6 +1435,7 @@ class tb_tests;
     e.model.reg_eth_dst  = 48'h0200_5e00_00aa;
     e.model.reg_eth_src  = 48'h0200_5e00_00bb;
     lines.push_front("commit");
+    lines.push_front("acl_add prio=255 src=::/0 qid=0-255 pid=0-63 permit");
     lines.push_front($sformatf("sid_add %s/48 behav=LOCATOR arg=none", ip6_str(e.locator)));
     lines.push_front($sformatf(
                      "sid_add %s/64 behav=REDUCE arg=qid:8,pid:6,seq:16", ip6_str(e.reduce_sid)));
@@ -1324,7 +1475,6 @@ class tb_tests;
   // ACL rule moved to a free index under traffic, a busy index rejected, a deny rule
   static task automatic acl_move(tb_env e);
     tb_producer p;
-    e.model.acl_on = 1;
     e.setup_engine();
     e.cmd_("acl_add prio=10 src=2001:db8:0:40::/64 qid=1 pid=0-1 permit");
     e.cmd_("acl_add prio=5 src=2001:db8:0:41::/64 qid=0-255 pid=0-63 deny");
@@ -1348,6 +1498,455 @@ class tb_tests;
       e.send(f);
     end
     e.run_traffic(200000);
+    e.finish();
+  endtask
+
+  // ACL HELPERS
+  // source address of the ACL tests: site, rack and host under 2001:db8::/32
+  static function bit [127:0] acl_source(int site, int rack, int host);
+    return {16'h2001, 16'h0db8, 8'(site), 8'(rack), 16'(host), 64'h1};
+  endfunction
+
+  static function string acl_text(int rule, bit [127:0] pfx, int plen, int qlo, int qhi, int plo,
+                                  int phi, bit permit);
+    string action = "deny";
+    if (permit) action = "permit";
+    return $sformatf("acl_add prio=%0d src=%s/%0d qid=%0d-%0d pid=%0d-%0d %s", rule, ip6_str(pfx
+                     ), plen, qlo, qhi, plo, phi, action);
+  endfunction
+
+  // Gives every producer of the queues a source that the live rules permit, and collects denied ones.
+  // A producer left without one gets a host rule of its own at a free index below 32.
+  static task automatic acl_pick_sources(tb_env e, int qids[$], ref bit [127:0] denied[int][$]);
+    int added = 0;
+    foreach (e.producers[i]) begin
+      tb_producer p = e.producers[i];
+      int key = p.qid * 64 + p.pid;
+      // a source that is still permitted is kept, so a producer's own rule is added once
+      bit found = e.model.acl_permit(e.model.acl_live, p.sa[127:64], p.qid, p.pid);
+      bit used = 0;
+      bit [127:0] none[$];
+      foreach (qids[k]) if (qids[k] == p.qid) used = 1;
+      if (!used) continue;
+      denied[key] = none;
+      for (int t = 0; t < 60; t++) begin
+        bit [127:0] sa = acl_source(e.rng.range(0, 3), e.rng.range(0, 7), e.rng.range(0, 3));
+        if (e.model.acl_permit(e.model.acl_live, sa[127:64], p.qid, p.pid)) begin
+          if (!found) p.sa = sa;
+          found = 1;
+        end else if (denied[key].size() < 8) denied[key].push_back(sa);
+      end
+      if (!found) begin
+        bit [127:0] sa = acl_source(e.rng.range(0, 3), e.rng.range(0, 7), 16'h100 + p.pid);
+        int rule = -1;
+        for (int r = 31; r >= 0; r--) if (e.model.acl_pend[r] == null && !e.model.acl_dirty[r]) rule = r;
+        if (rule < 0) begin
+          e.error("TB: no free rule index below 32 for a producer's own rule");
+          continue;
+        end
+        e.cmd_(acl_text(rule, sa & prefix_mask(64), 64, p.qid, p.qid, p.pid, p.pid, 1));
+        p.sa = sa;
+        added++;
+      end
+    end
+    if (added > 0) begin
+      e.cmd_("commit");
+      e.sync();
+    end
+  endtask
+
+  // random rules over the sources: whole block, site, rack, host and /0, random ranges and actions
+  static function string acl_random_rule(tb_env e, int rule, int nq);
+    int lens[5] = '{0, 32, 40, 48, 64};
+    int plen = lens[e.rng.range(0, 4)];
+    bit [127:0] pfx = acl_source(e.rng.range(0, 3), e.rng.range(0, 7), e.rng.range(0, 3)) &
+        prefix_mask(plen);
+    int qlo = e.rng.range(0, nq - 1);
+    int qhi = e.rng.chance(30) ? 255 : e.rng.range(qlo, nq - 1);
+    int plo = e.rng.range(0, 1);
+    int phi = e.rng.chance(40) ? 63 : e.rng.range(plo, 1);
+    return acl_text(rule, pfx, plen, qlo, qhi, plo, phi, e.rng.chance(55));
+  endfunction
+
+  // Permit and deny rules over many sources and queues, rule statuses, and the per-queue deny counter
+  static task automatic acl_random(tb_env e);
+    int nq = (e.model.num_queues < 12) ? e.model.num_queues : 12;
+    int qids[$];
+    int free_rules[$];
+    bit [127:0] denied[int][$];
+    int injected[int];
+    int rounds = 3;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine(0);
+    // statuses
+    e.cmd_("acl_add prio=40 src=2001:db8::/65 qid=0-255 pid=0-63 permit");
+    e.cmd_("acl_add prio=40 src=2001:db8:0:1::/48 qid=0-255 pid=0-63 permit");
+    e.cmd_("acl_add prio=40 src=2001:db8::/32 qid=5-4 pid=0-63 permit");
+    e.cmd_("acl_add prio=40 src=2001:db8::/32 qid=0-255 pid=3-2 permit");
+    e.cmd_("acl_add prio=40 src=2001:db8::/32 qid=0-255 pid=0-64 permit");
+    e.cmd_("acl_add prio=40 src=2001:db8::/32 qid=0-255 pid=64-64 permit");
+    e.cmd_("acl_del prio=40");
+    e.cmd_("acl_add prio=40 src=2001:db8::/32 qid=0-255 pid=0-63 permit");
+    e.cmd_("acl_add prio=40 src=2001:db8::/32 qid=0-255 pid=0-63 deny");
+    e.cmd_("acl_del prio=40");
+    e.cmd_("acl_add prio=40 src=2001:db8::/32 qid=0-255 pid=0-63 permit");
+    e.cmd_("acl_del prio=40");
+    e.cmd_("commit");
+    e.cmd_("acl_add prio=40 src=2001:db8::/32 qid=0-255 pid=0-63 deny");
+    e.cmd_("acl_del prio=41");
+    e.cmd_("acl_del prio=40");
+    e.cmd_("commit");
+    e.sync();
+    // queues, then contributions while no rule exists: every one is denied
+    for (int q = 0; q < nq; q++) begin
+      tb_qcfg c = qcfg(q, (q % 3 == 0) ? 1 : 2, 4, 64 * (1 + q % 3), q % 6, q % 4, 0, DestSink,
+                       1 + q % 2, q + 1);
+      if (q % 4 == 1) c = qcfg(q, 2, 4, 128, OpSum, TypeU32, 1, DestUp, 2, q + 1);
+      e.open_queue_(c, 0);
+      qids.push_back(q);
+    end
+    e.queues_used = qids;
+    foreach (e.producers[i]) begin
+      tb_producer p = e.producers[i];
+      p.sa = acl_source(e.rng.range(0, 3), e.rng.range(0, 7), e.rng.range(0, 3));
+      e.send(craft(e, p, p.seq, p.epoch, p.cfg.bytes));
+    end
+    e.drain(300);
+    for (int r = 32; r < 256; r++) free_rules.push_back(r);
+    for (int round = 0; round < rounds; round++) begin
+      int adds = (round == 0) ? 48 : 16;
+      e.note($sformatf("acl_random: round %0d", round));
+      // a batch with the traffic drained: deletes of old rules, adds at free indices
+      free_rules.shuffle();
+      if (round > 0) begin
+        int dels = 0;
+        for (int r = 32; r < 256 && dels < 12; r++)
+        if (e.model.acl_pend[r] != null && e.rng.chance(30)) begin
+          e.cmd_($sformatf("acl_del prio=%0d", r));
+          dels++;
+        end
+      end
+      for (int k = 0; k < adds; k++) e.cmd_(acl_random_rule(e, free_rules.pop_front(), nq));
+      e.cmd_("commit");
+      e.sync();
+      free_rules.delete();
+      for (int r = 32; r < 256; r++) if (e.model.acl_pend[r] == null) free_rules.push_back(r);
+      acl_pick_sources(e, qids, denied);
+      // traffic, with denied sources, closed queues and pids above the fan-in mixed in
+      foreach (qids[k]) set_limit(e, qids[k], 4 * e.model.queues[qids[k]].cfg.slots);
+      e.w_pass = 10;
+      e.traffic_on = 1;
+      for (int k = 0; k < 60; k++) begin
+        tb_producer p = e.producers[e.rng.range(0, e.producers.size() - 1)];
+        int key = p.qid * 64 + p.pid;
+        bytes_t f;
+        e.tick(e.rng.range(20, 120));
+        case (e.rng.range(0, 5))
+          0: begin
+            // a closed queue: denied by its rules or dropped as inactive
+            tb_producer x = new;
+            x.qid = nq + e.rng.range(0, e.model.num_queues - nq - 1);
+            x.pid = e.rng.range(0, 1);
+            x.sid = e.reduce_sid;
+            x.next_sid = p.next_sid;
+            x.sa = acl_source(e.rng.range(0, 3), e.rng.range(0, 7), e.rng.range(0, 3));
+            f = craft(e, x, 0, 1, 64);
+          end
+          1: begin
+            // a pid at the fan-in, from a source its rules may permit
+            tb_producer x = new;
+            x.qid = p.qid;
+            x.pid = p.cfg.fanin;
+            x.sid = e.reduce_sid;
+            x.next_sid = p.next_sid;
+            x.sa = p.sa;
+            f = craft(e, x, 0, p.epoch, p.cfg.bytes);
+          end
+          default: begin
+            if (denied[key].size() == 0) continue;
+            f = craft(e, p, p.seq, p.epoch, p.cfg.bytes);
+            put128(f, 22, denied[key][e.rng.range(0, denied[key].size() - 1)]);
+            injected[p.qid]++;
+          end
+        endcase
+        e.send(f);
+      end
+      foreach (qids[k]) wait_producers_done(e, qids[k]);
+      e.w_pass = 0;
+      e.traffic_on = 0;
+      e.drain(600);
+    end
+    // every free index filled with distinct deny prefixes outside the sources: no TABLE_FULL
+    free_rules.delete();
+    for (int r = 0; r < 256; r++) if (e.model.acl_pend[r] == null) free_rules.push_back(r);
+    foreach (free_rules[k])
+      e.cmd_(acl_text(free_rules[k], {16'h3fff, 16'(k), 32'(e.rng.next32()), 64'h0}, 64, 0, 255, 0,
+                      63, 0));
+    e.cmd_("commit");
+    e.sync();
+    $display("ACL rules_live=%0d denied_injected=%0d", e.model.acl_rule_count(e.model.acl_live),
+             e.model.cnt_lo[CntErrAclDeny]);
+    // the per-queue deny counters, exact
+    foreach (qids[k]) begin
+      tb_cmd c;
+      int q = qids[k];
+      e.cmd($sformatf("stat_read qid=%0d id=ErrAclDeny", q), c);
+      e.sync();
+      if (e.model.qcnt_lo[q][CntErrAclDeny] != e.model.qcnt_hi[q][CntErrAclDeny])
+        e.error($sformatf("TB: ACL deny count of q%0d is not exact", q));
+      else if (c.got_data != e.model.qcnt_lo[q][CntErrAclDeny])
+        e.error($sformatf(
+                "stat_read ErrAclDeny of q%0d = %0d, expected %0d",
+                q,
+                c.got_data,
+                e.model.qcnt_lo[q][CntErrAclDeny]
+                ));
+      if (injected.exists(q) && c.got_data == 0)
+        e.error($sformatf("q%0d: %0d denied contributions sent, ErrAclDeny reads 0", q, injected[q]));
+    end
+    e.finish();
+  endtask
+
+  // waits for a stall that a test armed on the output
+  static task automatic wait_stall(tb_env e, string what, int timeout = 20000);
+    longint unsigned start = e.cycle;
+    while (!e.stall_hit && e.cycle - start < timeout) e.tick();
+    if (!e.stall_hit) e.error($sformatf("TB: %s never reached the output", what));
+    e.stall_hit = 0;
+  endtask
+
+  // waits until every frame handed to the ingress driver has been accepted
+  static task automatic wait_sent(tb_env e, int timeout = 20000);
+    longint unsigned start = e.cycle;
+    while ((e.tx_q.size() > 0 || e.prio_q.size() > 0 || !e.ing.idle()) && e.cycle - start < timeout)
+      e.tick();
+    if (e.tx_q.size() > 0 || !e.ing.idle()) e.error("TB: the input did not take the frames");
+  endtask
+
+  static task automatic read_counter(tb_env e, int qid, int id, output longint unsigned value);
+    tb_cmd c;
+    e.cmd($sformatf("stat_read qid=%0d id=%0d", qid, id), c);
+    e.sync();
+    value = c.got_data;
+  endtask
+
+  // group_set and commit under a local queue's aggregates: each goes to the old or to the new children
+  static task automatic local_group_commit(tb_env e);
+    tb_qcfg a = qcfg(1, 4, 4, 256, OpSum, TypeU32, 0, DestLocal, 2);
+    int iters = 10;
+    void'($value$plusargs("iters=%d", iters));
+    e.setup_engine();
+    group(e, 3, 3, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    a.local_gid = 3;
+    e.open_queue_(a, -1);
+    e.open_queue_(qcfg(2, 2, 4, 64), -1);
+    e.repl_gids = '{3};
+    e.w_reduce = 90;
+    e.w_repl = 10;
+    e.egr.ready_pct = 50;
+    e.traffic_on = 1;
+    for (int iter = 0; iter < iters; iter++) begin
+      e.tick(e.rng.range(100, 900));
+      group(e, 3, e.rng.range(1, 5),
+            128'hfc00_000d_0003_0000_0000_0000_0000_0000 + (128'(iter + 1) << 80));
+      e.cmd_("commit");
+      e.sync();
+    end
+    e.egr.ready_pct = 100;
+    e.w_repl = 0;
+    set_limit(e, 1, 8);
+    set_limit(e, 2, 0);
+    e.drain();
+    $display("LOCAL_COMMIT inside_commit=%0d new_group=%0d misrouted=%0d", e.model.local_amb,
+             e.model.local_new, e.model.errors);
+    if (e.model.local_amb == 0) e.error("local_group_commit: no aggregate was made inside a commit");
+    e.finish();
+  endtask
+
+  // A replay to the queue's current epoch with contributions of that epoch in flight is rejected with
+  // BAD_PARAM and changes nothing: the contributions are combined and their aggregates leave.
+  static task automatic replay_same_epoch(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 128, OpSum, TypeS32, 0, DestUp, 2, 5);
+    e.setup_engine();
+    e.open_queue_(a, -1);
+    e.open_queue_(qcfg(2, 2, 4, 64, OpXor, TypeU16, 0, DestSink, 1, 9), -1);
+    e.cmd_("queue_replay qid=3 epoch=3");
+    e.sync();
+    e.wr(RegIrqStatus, 32'h1f);
+    e.traffic_on = 1;
+    for (int iter = 0; iter < 6; iter++) begin
+      e.tick(e.rng.range(50, 500));
+      if (iter == 3) begin
+        // a good replay in between, then the rejection again at the new epoch
+        enable_queue(e, 1, 0);
+        e.replay(1, 6);
+      end
+      e.cmd_($sformatf("queue_replay qid=1 epoch=%0d", (iter < 3) ? 5 : 6));
+      e.cmd_("queue_replay qid=2 epoch=9");
+      e.sync();
+      e.expect_reg(RegIrqStatus, 32'h2, 32'h2);
+      e.wr(RegIrqStatus, 32'h2);
+    end
+    e.cmd_("queue_close qid=2");
+    e.sync();
+    e.cmd_("queue_replay qid=2 epoch=9");
+    e.sync();
+    set_limit(e, 1, 8);
+    set_limit(e, 2, 0);
+    e.queues_used = '{1, 2};
+    e.finish();
+  endtask
+
+  // Contributions of the new epoch sent while the replay still drains (an aggregate of the queue holds
+  // the stalled output) are dropped as inactive or stale, counted, and never combined.
+  static task automatic replay_early(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 2, 1024, OpSum, TypeS32, 0, DestSink, 1);
+    tb_producer p0;
+    tb_producer p1;
+    longint unsigned inactive0;
+    longint unsigned stale0;
+    longint unsigned inactive1;
+    longint unsigned stale1;
+    int epoch = 1;
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.open_queue_(qcfg(2, 2, 4, 64), 0);
+    p0 = e.producer(1, 0);
+    p1 = e.producer(1, 1);
+    for (int iter = 0; iter < 3; iter++) begin
+      int early = 2 + iter;
+      read_counter(e, 1, CntErrInactive, inactive0);
+      read_counter(e, 1, CntErrStale, stale0);
+      e.stall_da = p0.next_sid;
+      e.stall_da_on = 1;
+      e.send(p0.make(e.rng));
+      e.send(p1.make(e.rng));
+      wait_stall(e, "the aggregate");
+      epoch++;
+      e.cmd_($sformatf("queue_replay qid=1 epoch=%0d", epoch));
+      e.tick(e.rng.range(100, 300));
+      e.model.queues[1].drain_held = 1;
+      for (int k = 0; k < early; k++)
+        e.send(craft(e, (k % 2) ? p1 : p0, k / 2, epoch, a.bytes));
+      wait_sent(e);
+      e.tick(100);
+      e.model.queues[1].drain_held = 0;
+      e.egr.ready_pct = 100;
+      e.sync();
+      read_counter(e, 1, CntErrInactive, inactive1);
+      read_counter(e, 1, CntErrStale, stale1);
+      if ((inactive1 - inactive0) + (stale1 - stale0) != early)
+        e.error($sformatf(
+                "%0d early contributions: ErrInactive grew by %0d and ErrStale by %0d",
+                early,
+                inactive1 - inactive0,
+                stale1 - stale0
+                ));
+      // the producers restart now, at seq 0: a combined early contribution would show as a gap
+      foreach (e.producers[i]) if (e.producers[i].qid == 1) e.producers[i].restart(epoch);
+      set_limit(e, 1, 4);
+      set_limit(e, 2, 4);
+      e.run_traffic(50000);
+      e.drain(500);
+    end
+    e.finish();
+  endtask
+
+  // A local aggregate whose first copy has started is in the replica buffer: a replay, latch or close of
+  // its queue must still send every copy.
+  static task automatic local_inbuf(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 256, OpOr, TypeU32, 0, DestLocal, 1);
+    string actions[3] = '{"replay", "latch", "close"};
+    int epoch = 1;
+    int rounds = 2;
+    e.setup_engine();
+    group(e, 2, 3, 128'hfc00_000d_0002_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    a.local_gid = 2;
+    e.open_queue_(a, 0);
+    e.open_queue_(qcfg(2, 2, 4, 64), -1);
+    for (int n = 0; n < 3 * rounds; n++) begin
+      string action = actions[n%3];
+      tb_producer p0 = e.producer(1, 0);
+      tb_producer p1 = e.producer(1, 1);
+      e.traffic_on = 1;
+      e.tick(e.rng.range(100, 400));
+      e.stall_da = 128'hfc00_000d_0002_0000_0000_0000_0000_0000;
+      e.stall_da_on = 1;
+      e.send(p0.make(e.rng));
+      e.send(p1.make(e.rng));
+      wait_stall(e, "the first copy of the local aggregate");
+      // a second slot completes behind it
+      e.send(p1.make(e.rng));
+      e.send(p0.make(e.rng));
+      e.tick(e.rng.range(0, 60));
+      epoch++;
+      case (action)
+        "replay": e.cmd_($sformatf("queue_replay qid=1 epoch=%0d", epoch));
+        "latch": e.send(craft(e, p0, p0.seq + 2, p0.epoch, a.bytes));
+        default: e.cmd_("queue_close qid=1");
+      endcase
+      e.tick(1500);
+      e.egr.ready_pct = 100;
+      e.sync();
+      if (action == "latch") e.replay(1, epoch);
+      else if (action == "close") begin
+        a.epoch = epoch;
+        e.open_queue_(a, 0);
+      end else foreach (e.producers[i]) if (e.producers[i].qid == 1) e.producers[i].restart(epoch);
+      e.traffic_on = 0;
+      e.drain(600);
+    end
+    set_limit(e, 2, 0);
+    e.finish();
+  endtask
+
+  // The emitter holds slots + 1 released-complete slots. With the output stopped, slot 0's aggregate is
+  // whole in the emit buffer and presented, so its slot is free and granted again although the credit
+  // packet cannot leave. Slot 1 completes, and slot 0 is refilled and completes again behind it. Every
+  // aggregate leaves once, in slot order.
+  static task automatic refill_waiting(tb_env e);
+    tb_qcfg a = qcfg(1, 1, 2, 64, OpSum, TypeU32, 0, DestSink, 1);
+    int rounds = 4;
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    for (int round = 0; round < rounds; round++) begin
+      tb_producer p = e.producer(1, 0);
+      int seen_before = e.model.queues[1].agg_seen;
+      longint unsigned start;
+      e.egr.ready_pct = 0;
+      e.tick(2);
+      e.send(p.make(e.rng));
+      e.send(p.make(e.rng));
+      wait_sent(e);
+      // a frame presented for 1,000 cycles is whole in the emit buffer, which frees its slot
+      start = e.cycle;
+      while (e.vif.m_tvalid !== 1'b1 && e.cycle - start < 5000) e.tick();
+      if (e.vif.m_tvalid !== 1'b1) e.error("refill_waiting: nothing presented on the output");
+      e.tick(1000);
+      e.model.queues[1].frees_known++;
+      e.send(p.make(e.rng));
+      wait_sent(e);
+      e.tick(1000);
+      if (e.model.queues[1].agg_seen != seen_before)
+        e.error("refill_waiting: an aggregate left while the output was stopped");
+      $display("REFILL round=%0d complete_unsent=%0d slots=%0d presented=%b", round,
+               e.model.queues[1].completed - e.model.queues[1].agg_seen, a.slots, e.vif.m_tvalid);
+      e.egr.ready_pct = 100;
+      start = e.cycle;
+      while (e.model.queues[1].agg_seen < e.model.queues[1].completed && e.cycle - start < 5000)
+        e.tick();
+      if (e.model.queues[1].agg_seen < e.model.queues[1].completed)
+        e.error($sformatf(
+                "refill_waiting: %0d of %0d aggregates left in the 5,000 cycles after the output started again",
+                e.model.queues[1].agg_seen - seen_before,
+                e.model.queues[1].completed - seen_before
+                ));
+      e.drain(600);
+    end
     e.finish();
   endtask
 
@@ -1691,6 +2290,12 @@ class tb_tests;
       "pcap_case": pcap_case(e);
       "model_check": model_check(e);
       "acl_move": acl_move(e);
+      "acl_random": acl_random(e);
+      "local_group_commit": local_group_commit(e);
+      "replay_same_epoch": replay_same_epoch(e);
+      "replay_early": replay_early(e);
+      "local_inbuf": local_inbuf(e);
+      "refill_waiting": refill_waiting(e);
       "big_frames": big_frames(e);
       "slots256": slots256(e);
       "table_full": table_full(e);
@@ -1706,17 +2311,60 @@ class tb_tests;
   endtask
 endclass
 
-// Full-rate two-beat frames at prefixes that a batch adds or deletes, and at transit addresses
+// Full-rate lookups during a table batch: two-beat frames at the batch's prefixes, at the rest of the
+// table and at transit addresses, contributions whose ACL result or SID the batch changes, and Replicate
+// frames to the groups it rewrites
 class hitless_gen extends tb_gen;
   int n = 0;
+  bit [127:0] hot[$];
+  int hot_len[$];
+  bit [127:0] cold[$];
+  int cold_len[$];
+  int probe_qids[$];
+  int move_qids[$];
+  int repl_gids[$];
+
+  // a random benchmark prefix; its length is pushed on lens
+  static function bit [127:0] bench_prefix(tb_rng rng, const ref bit [127:0] locs[256],
+                                            ref int lens[$]);
+    int plen = rng.range(40, 64);
+    lens.push_back(plen);
+    return (locs[rng.range(0, 255)] | {40'h0, 24'(rng.next32()), 64'h0}) & prefix_mask(plen);
+  endfunction
+
+  function bytes_t producer_frame(tb_env env, int qids[$]);
+    bytes_t none;
+    tb_producer p;
+    if (qids.size() == 0) return none;
+    p = env.producer(qids[env.rng.range(0, qids.size()-1)], 0);
+    if (p == null || !p.can_send() || env.model.queues[p.qid].probe_pending) return none;
+    env.gen_key = p.qid * 64 + p.pid;
+    return p.make(env.rng);
+  endfunction
+
   virtual function bytes_t next(tb_env env);
     tb_srv6 s = new;
-    int pick = env.rng.range(0, 9);
+    int pick = env.rng.range(0, 99);
     bit [127:0] d;
+    bytes_t f;
     n++;
-    if (pick < 4) d = {64'hfc00_000e_0000_0000 | 64'(env.rng.range(0, 31)), 32'(n), 32'h0};
-    else if (pick < 8) d = {64'hfc00_000e_0001_0000 | 64'(env.rng.range(0, 31)), 32'(n), 32'h0};
-    else d = {64'h2001_0db8_0099_0000, 32'(n), 32'h0};
+    // the output takes about half a beat per cycle, so lost slots are the batch's alone
+    if (pick < 6) f = producer_frame(env, probe_qids);
+    else if (pick < 9) f = producer_frame(env, move_qids);
+    if (f.size() > 0) return f;
+    if (pick >= 9 && pick < 13 && repl_gids.size() > 0) begin
+      d = env.repl_sid;
+      d[63:56] = 8'(repl_gids[env.rng.range(0, repl_gids.size()-1)]);
+      d[31:0] = 32'(n);
+    end else if (pick < 70 && hot.size() > 0) begin
+      int k = env.rng.range(0, hot.size() - 1);
+      d = hot[k] | ({64'(env.rng.next64()), 64'h0} & ~prefix_mask(hot_len[k]));
+      d[63:0] = {32'(n), 32'h0};
+    end else if (pick < 97 && cold.size() > 0) begin
+      int k = env.rng.range(0, cold.size() - 1);
+      d = cold[k] | ({64'(env.rng.next64()), 64'h0} & ~prefix_mask(cold_len[k]));
+      d[63:0] = {32'(n), 32'h0};
+    end else d = {64'h2001_0db8_0099_0000, 32'(n), 32'h0};
     s.segs.push_back(128'h2001_0db8_00ff_0000_0000_0000_0000_0001);
     s.segs.push_back(d);
     s.segments_left = 1;
