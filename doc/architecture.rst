@@ -8,7 +8,7 @@ Programs, Sections 3 and 4), returns credits to producers, and passes every othe
 What is seen at the ports and registers is fixed by the interface specification. These notes describe how
 the RTL does it, where the hazards are, and what has been measured.
 
-The block is built from nine units. Every unit is a module ``pna_<unit>`` with its sub-modules in
+The block is built from ten units. Every unit is a module ``pna_<unit>`` with its sub-modules in
 ``rtl/<unit>/`` and its own file list. Memories are instantiated only through the wrappers in
 ``rtl/common`` (``pna_ram_sp``, ``pna_ram_1r1w``), and queues of flops through ``pna_fifo`` and
 ``pna_skid``.
@@ -17,7 +17,8 @@ The block is built from nine units. Every unit is a module ``pna_<unit>`` with i
 
                               +-------------+
                  +----------->| pna_sid_lpm |------------+
-                 | lookup     +-------------+  result    |
+                 | lookup     | pna_acl     |  results   |
+                 |            +-------------+            |
                  |                                       v
           +------+------+  lookup, header report   +-----------+   G    +------------+
  s_axis ->|  pna_parse  |------------------------->|  pna_ctx  |<-------| pna_credit |
@@ -53,6 +54,9 @@ The block is built from nine units. Every unit is a module ``pna_<unit>`` with i
    * - ``pna_sid_lpm``
      - Local-SID table, a pipelined multibit trie over DA bits 127:64 with copy-on-write updates into the
        pending version and one lookup every two cycles.
+   * - ``pna_acl``
+     - Producer ACL of 256 rules, a source-prefix trie on the same trie engine and qid and pid vector tables,
+       looked up beside the SID table from the same request and versioned with it.
    * - ``pna_ctx``
      - Queue descriptors, producer contexts and slot counts. Makes one decision per lookup, in lookup order,
        and runs queue_open, queue_close and queue_replay with their drain.
@@ -71,9 +75,6 @@ The block is built from nine units. Every unit is a module ``pna_<unit>`` with i
    * - ``pna_csr``
      - AXI4-Lite registers, command and result FIFOs, statistics counters in SRAM, interrupts, and the
        end of initialization.
-
-The ACL unit (``pna_acl``) is not built yet. Until it is, ``acl_add`` and ``acl_del`` return UNSUPPORTED,
-and a contribution is denied only by the qid and pid range checks.
 
 Packet path
 -----------
@@ -187,10 +188,11 @@ Cycles count from the lookup request at L. F is the cycle in which the decision 
    * - L+4
      - Slot line and guard line (one 8 x 7 multiply-add), record pushed into the 12-entry record queue
    * - F-1
-     - Record at the head, G of the queue and the group entry requested
+     - Record at the head, G of the queue and the group entry requested (``grp_rd_valid`` in the record's
+       first cycle at the head)
    * - F
-     - Fire. Record, header report and SID result joined, context forwarded from older decisions, every
-       check in order, slot-count read.
+     - Fire. Record, header report, SID result and ACL verdict joined, context forwarded from older
+       decisions, every check in order, slot-count read.
    * - F+1
      - First and complete flags from the count, slot count, context and forwarding entry written, latch
        set
@@ -200,6 +202,16 @@ Cycles count from the lookup request at L. F is the cycle in which the decision 
 F is the latest of L+6, the SID result's arrival, the header report's arrival plus one, and the previous F
 plus two. With the SID result at L+15 the decision leaves at L+17, which is 18 cycles after beat 0, the
 budget exactly. Decisions are at least two cycles apart.
+
+``pna_acl`` answers every lookup in the same cycle as ``pna_sid_lpm``, 15 cycles after the request, and an
+assertion holds the two together. The decision keeps one bit of the ACL result, a live match whose first
+rule permits, and stores it beside the SID result in the same join queue. The verdict is checked after the
+qid range and before the queue flags, so a contribution denied by the rules is counted in ErrAclDeny for its
+queue even when the queue is closed. CREDIT and REPLICATE frames ignore it.
+
+The group entry for a Replicate frame is read once per record. ``pna_repl`` answers from the cycle after
+``grp_rd_valid`` and holds the entry until the next valid read, which comes two cycles later at the
+earliest because a record fires only after a full cycle at the head.
 
 The slot pointer is kept as a slot index. The slot line (line_base + slot (3 + lines)) and guard line
 (guard_base + slot lines) are computed once per lookup after the context read and afterwards stepped by one
@@ -251,8 +263,9 @@ active and not failed, and the credit is there (a parent credit for ``up``, line
 space for ``local``, nothing for a sink). The parent credit is taken, or the replica space reserved, in that
 same cycle.
 
-Forwarded lines are written into the emit buffer from the claim cycle on. Header line 0 is kept in flops,
-and its bytes 55 and 57 give H, the rotation and the offset of Segment List[SL-1], whose bytes are captured
+Forwarded lines are written into the emit buffer after the claim. The first arrives at least three cycles
+after it, because forwarding takes four cycles from the first accumulator beat. Header line 0 is kept in
+flops, and its bytes 55 and 57 give H, the rotation and the offset of Segment List[SL-1], whose bytes are captured
 as header lines 0 to 2 go by. Beat 0 is offered when the length verdict is good and settled, the partial
 header line is in the carry, and the line of beat 1 is present. For a header of two full beats (H of 134 or
 more) data line 0 must also be present. Beat 0 reaches ``m_axis`` one cycle after the last line it needs is
@@ -261,44 +274,144 @@ forwarded.
 The packer has one 64-byte rotator and a carry register. Because H mod 64 is never 0, every aggregate ends
 with a short beat and has floor(H / 64) + lines + 1 beats.
 
+The output arbiter grants at frame boundaries in the order credit packets, aggregates, replicas,
+pass-through frames. The aggregate's valid follows the forwarded lines late in the cycle, so replicas and
+pass-through frames yield only to an aggregate that has already waited one cycle, and the aggregate is the
+default input of the output mux. An aggregate first offered in the cycle that a replica or pass-through
+frame starts therefore goes after that frame. The ready outputs then depend only on flops and on the valids
+of the credit, replica and pass-through sources.
+
+Beat 0 of a ``local`` aggregate is offered to the replica buffer one cycle after the packer has it ready,
+and only if the queue is still seen active, so ``lagg_valid_o`` comes from flops. The offer starts the
+aggregate: from then on it is held, no longer dropped, and runs to its end. A local aggregate that is
+ready but not yet offered is dropped like any staged one, counted in AggDropped, and its replica space is
+returned. The extra cycle is not counted by any budget.
+
 A slot that is not staged waits in the pool. Delayed queues are served round robin when the buffer is idle.
 The emitter takes the credit at the start of the read-back, computes the slot's line address over two
 cycles, requests the three header lines and the data lines in order, and starts the aggregate only when
 every line is in, which keeps gaps out of output frames. A pick that loses the buffer to a cut-through
 gets the next contest, and a stream of cut-throughs therefore cannot starve delayed queues.
 
+Per-queue state is held in two 1R1W memories: the descriptor (line base, lines, slots and ``local_gid``,
+written at open) and a state word with the ready count and the next slot to send. Only four bits per queue
+are flops, because the round robin looks at them side by side: a waiting flag (ready count above zero), the
+failed flag and the destination. A fifth bit marks a state word as written since the last queue event, so a
+queue event clears the state without a memory write and nothing depends on the memory's contents at reset.
+
+The state word is updated by read-modify-write, read in one cycle and written in the next:
+
+- a completion that was not staged adds one to the ready count;
+- the start of an aggregate writes the next slot, and a read-back start also takes one from the ready count.
+
+A release reads the state word for its claim and has the read port in its own cycle. Updates wait in a
+one-entry hold per source, and starts go ahead of completions. A start always enters its hold first, so
+the output handshake never reaches the memory address, and a completion waits only when it meets a release
+or a start. Releases, completions and starts are each at least three cycles apart (asserted), so every hold
+is free again before its source can fire. A pick reads only in a cycle that no release and no update uses. The write of the previous cycle is
+forwarded to the update and to the claim, because the memory returns the old word when the address is
+written in the read cycle. A start of a queue cannot be waiting while a claim of the same queue succeeds,
+because the buffer is busy for at least three cycles after a start (asserted). The waiting flag is set by
+a completion as it arrives and cleared by the update that leaves the ready count at zero, unless a
+completion of the queue is still waiting to be counted.
+
+The round robin registers its pick, so the 256-way search has a cycle of its own and the take only
+compares flops. The activity of the queue in the buffer is registered too (set at the claim, which checked
+it), so a start or a drop never waits on a 256-way select of ``q_active``. A queue that falls inactive is
+therefore seen one cycle late, which is long before its queue event, because the drain outlasts it. The
+packer and the start rule see only the forwarded lines of the live aggregate, because a read-back starts
+once every line is in and nothing is live in a claim cycle. This keeps the claim and the read-back
+response off the output handshake. A pick is taken at most every third cycle, so the pick made with the old pointer in the
+cycle of a take is never used. A pick can be one cycle stale, which the claim absorbs, because it checks
+the waiting flag, activity, the failed flag and the credit again.
+
 pna_credit
 ~~~~~~~~~~
 
-Each pipeline stage of ``pna_credit`` holds at most one of a 256:1 read, an adder, or a write into the 256
-per-queue entries. A first version that read, added and wrote back in one cycle came to about 4.5 ns on the
-parent-credit path, which is why the updates are spread over stages with forwarding between them.
+The per-queue grant counts live in two-port memories. Flops hold only what a scheduler or a check reads for
+many queues at once: the open, fresh and batch-waiting flags, the parent-credit counts with their two
+flags, and the configuration of the job in service.
 
-- **Slot free.** F0 registers the free and drops it if its queue gets a queue event in that cycle or is
-  closed. F1 reads the pending count and batch size (forwarded from F2). F2 increments pending, writes it and
-  detects a full batch. G1 reads G (forwarded from G3), G2 adds credit_batch, and G3 writes G and counts one
-  more waiting batch for the queue.
-- **Parent-credit take.** Each queue decrements its own count and recomputes its availability bit locally,
-  so ``pcred_avail`` is exact in the cycle after any take, including takes in consecutive cycles.
+.. list-table:: Per-queue state of ``pna_credit`` (full size)
+   :header-rows: 1
+
+   * - State
+     - Held in
+     - Written by
+     - Read by
+   * - pending frees, G, batches waiting (8 + 16 + 9 bits)
+     - 1R1W, 256 x 33
+     - update pipeline
+     - update pipeline
+   * - credit_batch, slots (8 + 9 bits)
+     - 1R1W, 256 x 17
+     - open and replay
+     - update pipeline
+   * - G for ``pna_ctx``
+     - 1R1W, 256 x 16
+     - update pipeline
+     - ``g_rd``
+   * - slots for ``pna_ctx``
+     - 1R1W, 256 x 9
+     - open and replay
+     - ``g_rd``
+   * - epoch, fanin, return SID base
+     - SP, 256 x 34
+     - open and replay
+     - record check, job load
+   * - parent credits (16 bits)
+     - flops
+     - queue event, add stage, take stage
+     - add stage, take stage
+   * - open, fresh, batch waiting, parent credit above zero and above one
+     - flops, 5 x 256
+     - queue event, update pipeline, take and add stages
+     - free intake, job choice, ``pcred_avail``
+
+- **Grant updates.** A slot free is registered in F0 and dropped if its queue is closed or has a queue event
+  in the cycle of the free or the one before. P0 reads the count word and the static word of one queue, and P1 forwards the
+  previous cycle's write, applies the update and writes the count word and the G copy. A free always takes
+  P0. A batch take from the job service is granted only in a cycle with no free in F0, and it waits while
+  frees come back to back, which ends because producers run out of credits. P1 also sets the batch-waiting
+  flag from the count it writes. The job service takes from a queue again two cycles later at the
+  earliest, when the flag is up to date, and an assertion checks this.
+- **Fresh queues.** Open and replay do not write the count memory. They write the static word and the
+  slots copy, which have no other writer, and set the queue's fresh flag. P1 reads a fresh queue as
+  pend 0, G = slots and no batch waiting, and its first write clears the flag. A queue event therefore never
+  takes a cycle from the update pipeline, whatever the rate of frees.
+- **G read.** ``g_rd`` reads the G copy and the slots copy in the same cycle and returns slots for a fresh
+  queue and zero for a closed one. The result is the value before any write in the cycle of the read, as a
+  register would give, and a read three cycles after ``slot_free`` sees the free.
+- **Parent credits.** A take and an add of different queues can meet in one cycle, which needs two
+  read-modify-writes. No single-port or 1R1W memory gives that, and the 256 x 16 array would be built from
+  flops in the ASAP7 build anyway, so the counts stay a register array with three write ports. Each queue
+  also has an above-zero flag (``pcred_avail``) and an above-one flag. A take sets its queue's availability
+  from the above-one flag in its own cycle, and the take stage (T1) writes the decremented count in the next
+  cycle and refreshes both flags. The above-one flag is stale only while the queue's T1 is pending, and
+  then a second take uses the T1 result instead.
 - **Parent-credit add.** A record goes from the four-entry intake FIFO through a configuration read (at most
-  every other cycle) and the record check. A1 reads the count (forwarded from A3), A2 forms the sums for no
-  take and for one take, and A3 writes the chosen saturated value and its zero test.
+  every other cycle) and the record check. A1 reads the count and forms the saturated sums for zero to
+  three missed takes. W counts the takes of its queue that the read missed (the T1 write at the end of the
+  A1 cycle, the T1 in its own cycle and its own cycle's take), writes the matching sum and both flags, and
+  takes over those takes, so T1 skips them. A take is thus always counted before an add of the same cycle.
 - **Credit jobs.** A registered round-robin choice over the queues with waiting batches is checked again,
-  takes one batch and reads the queue's configuration word. The job then requests one return SID per cycle
-  from the child table for producers 0 to fanin - 1, collects the responses in order in a four-entry ring,
-  and loads the ring head into the packet register towards ``pna_emit``, which holds valid and data until
-  the packet is taken.
+  takes one batch and reads the queue's configuration word, and the batch size arrives from P1 in the next
+  cycle. The job then requests one return SID per cycle from the child table for producers 0 to fanin - 1,
+  collects the responses in order in a four-entry ring, and loads the ring head into the packet register
+  towards ``pna_emit``, which holds valid and data until the packet is taken.
 
-A queue event drops the queue's events in every stage, because the event rewrites all their effects.
+A queue event drops the queue's updates in every stage, because the event rewrites all their effects. It
+reaches the grant pipeline and the parent credits one cycle after ``qev``, from a register.
 
 pna_repl
 ~~~~~~~~
 
 The replica buffer is a ring of 512 lines of 64 bytes in two single-port banks interleaved by line bit 0.
 Frames are stored raw and whole, one line per beat. The writer takes one frame at a time, a Replicate frame
-from the FIFO or a local aggregate from the emitter, picked at frame boundaries and alternating when both
-wait. At a frame's last beat a record (beats, last-beat length, group entry, version tag, ingress flag) goes
-into a 32-entry record FIFO.
+from the FIFO or a local aggregate from the emitter, picked at frame boundaries. When both wait, the turn
+passes to the local aggregate after every Replicate frame start, so at most one Replicate frame starts
+ahead of a waiting aggregate. At a frame's last beat a record (beats, last-beat length, group entry,
+version tag) goes into a 32-entry record FIFO.
 
 The copy engine loads a record, then reads the frame line by line once per child. On beat 0 of every copy it
 reads the child SID in the same cycle, replaces bytes 38 to 53, and pushes the beat into a three-entry
@@ -306,6 +419,30 @@ output FIFO. It issues a read only when that FIFO has room, and a copy stream wa
 output. The next record is loaded in the cycle the last read of a frame issues, which leaves no bubble
 between copies or frames. A Replicate frame waits at the FIFO head until its lines fit. From an idle engine
 the first replica beat leaves 4 cycles after the frame's last beat went in.
+
+The group table is one single-port RAM of 512 x 18 bits, two entries per group, with three flags per group
+in flops (live entry, written since the last commit, switched by the last commit). After reset a walk writes
+every entry empty in 512 cycles and holds ``init_busy_o`` high, so no valid flag per entry is needed. The
+engine's initialization walk waits for it. Three requests share the port after the walk:
+
+- a decision read from ``pna_ctx`` (``grp_rd_valid_i``) always has the port, because its timing is fixed.
+  The answer is on ``grp_rd_o`` from the next cycle and is held until the next decision read;
+- a group write from ``pna_tblmgr`` has no ready. One that meets a decision read waits a cycle in a
+  one-entry write buffer, which always drains next, because decision reads are at least two cycles apart;
+- the group read of a local aggregate takes the cycles left, and waits a few cycles at most.
+
+A local aggregate takes the live version in the cycle its first beat is written, and reports it on
+``lagg_take_valid_o`` and ``lagg_take_ver_o`` in that cycle so that ``pna_tblmgr`` counts it in flight. It
+then reads its group in that version, even if the read is granted after the commit that replaced it, and
+keeps the entry in its record. Later beats wait until that read has been granted. Every frame of the ring
+retires through ``retire_valid_o`` when the last beat of its last copy is handed to the emitter, or at once
+if its group is empty, and a Replicate frame also when it is discarded at ``tlast``. These retirements can
+meet in one cycle, so they are counted per version and sent one a cycle.
+
+Nothing in ``pna_repl`` sees the state of a queue. An aggregate whose first beat has been written is
+therefore written whole and copied to every child of its version, whatever happens to its queue meanwhile.
+The emitter holds beat 0 once it has offered it, so a replay or latch cannot cut an aggregate at this
+boundary either.
 
 pna_sid_lpm
 ~~~~~~~~~~~
@@ -362,6 +499,164 @@ the deferred frees of a 64-command batch the longest reclaim in the storage test
 4,096 inserts of that test took about 570 cycles each, commits included. If blocks run out, the taken blocks
 are freed and the command returns TABLE_FULL without any visible change.
 
+The lookup also gives its result one cycle early, from the inputs of the result register. The ACL reads
+its source vector with it (see pna_acl).
+
+The engine (``pna_sid_lpm_trie``) is shared with the ACL source trie, which takes its geometry from
+parameters. The root bits plus the levels times the stride must equal the 64 key bits, and each bank must
+be a multiple of the largest block (the fan-out for node banks, twice the fan-out for the leaf banks).
+
+pna_acl
+~~~~~~~
+
+The ACL classifies a contribution by ANDing three 256-bit rule vectors, one per field, with the rule-live
+mask of the contribution's version. Bit r of the result is set when rule r matches, and the lowest set bit
+is the first match. The vectors are:
+
+- the source vector, from a table of 256 entries, one per distinct source prefix held. A source trie finds
+  the longest held prefix of SA bits 127:64 and returns its entry. The entry's vector has the bit of every
+  rule whose prefix covers the entry's prefix, because the trie returns only the longest match;
+- the qid vector, row qid of a 256-row table, with the bit of every rule whose qid range holds it;
+- the pid vector, row pid of a 64-row table, likewise.
+
+A miss in the source trie gives an empty source vector, so the contribution is denied. The two live masks
+(one per version tag) and the 256 actions are flops, because the encoder sees them all at once. Everything
+else is in single-port SRAM behind ``pna_ram_sp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Work (cycle 0 is the lookup request)
+   * - 0 to 12
+     - Source trie lookup. The qid, pid and version tag wait in a 12-stage delay line.
+   * - 12
+     - The trie's early result addresses the source vector table. The qid and pid tables are read in the
+       same cycle.
+   * - 13
+     - The three vectors, the hit flag and the live mask are ANDed. Each group of 16 rules gives its any
+       flag, its first index and that rule's action (``pna_acl_match`` stage 1).
+   * - 14
+     - The first group with a hit gives the rule, its action and the match flag (stage 2).
+   * - 15
+     - Result out, in the same cycle as the SID result
+
+The SID geometry (15 cycles) leaves no room for the vector read and two encoder stages, so the source trie
+uses a 10-bit root index and nine levels of stride 6, which gives the result in 13 cycles and the early one
+in 12. Every lookup uses the three vector tables in exactly one cycle, 12 cycles after issue, and the
+update engine uses them only in the other cycles. The prediction is the last flop of the delay line.
+
+Updates run one command at a time in ``pna_acl_upd``. An entry table (256 words of prefix, length, rule
+count and two flags) and a rule table (256 words of entry index and a dirty flag) are private to it.
+
+- ``acl_add`` of rule r is rejected with INDEX_BUSY when r is live, pending, or dirty (deleted since the
+  last reclaim). Otherwise a walk reads every entry up to the highest allocated one. Bit r is set in the
+  vector of every held prefix that the new prefix covers, the vectors of the held prefixes that cover it
+  are ORed into a register, and an entry with the same prefix, or else the lowest free entry, is noted. A
+  new prefix is inserted into the pending trie with its entry, and its vector is the ORed register plus
+  bit r. Bit r is then set in qid rows lo to hi and pid rows lo to hi (each row is written back in the
+  cycle after its read unless a lookup takes that cycle), and finally in the pending mask, with the
+  action.
+- ``acl_del`` of rule r is rejected with NOT_FOUND unless r is pending. It lowers the entry's rule count,
+  and the last rule of a prefix deletes the prefix from the pending trie. The rule becomes dirty and leaves
+  the pending mask. No vector is touched.
+- When no entry is free, or the trie finds no free node, a second walk clears bit r again and the command
+  returns TABLE_FULL. Before the add no vector holds bit r, because r was not dirty.
+
+Vector entries are shared by both versions and need no copy-on-write. A bit set for a pending rule is
+hidden by the live mask until the commit, and a bit of a deleted rule is hidden by the new mask after it.
+An entry whose prefix left the pending trie keeps its vector for the live version and stays allocated with
+a rule count of 0. It is revived if its prefix is added again in the same batch. An entry allocated in the
+batch and emptied in it is freed at once, because the live trie never refers to it.
+
+The plan asked for 512 entries so that the old and the new prefixes of a batch both fit. Because the entries
+are shared, 256 always suffice. An entry is held either by a pending rule or by a live rule deleted in the
+batch, and a deleted index stays busy until the reclaim, so every held entry has a rule index of its own.
+
+The commit needs nothing from the ACL beyond the version flip, since each version has its own mask. The
+reclaim that follows the old version's drain walks the three vector tables and ANDs every word with the
+live mask, which removes the bits of every rule deleted, or added and deleted, in the batch. It frees the
+entries with no rules, clears the born and dirty flags, recomputes the highest allocated entry, and copies
+the live mask into the pending one. The
+trie's own reclaim runs in parallel, and ``reclaim_done_o`` waits for both.
+
+After reset the initialization walk clears the entry, rule, qid and pid tables (256 cycles), while the
+source trie clears its own tables (2,069 cycles in all, set by the short-prefix table). The source vectors
+need no clearing, because an entry's vector is written whole when the entry is allocated and only
+allocated entries are reachable.
+
+.. list-table:: ACL storage at full size
+   :header-rows: 1
+
+   * - Memory
+     - Organization (words x bits)
+     - Bits
+   * - Source vectors
+     - 256 x 256
+     - 65,536
+   * - qid and pid vectors
+     - 256 x 256 and 64 x 256
+     - 81,920
+   * - Entry and rule tables
+     - 256 x 82 and 256 x 10
+     - 23,552
+   * - Source trie node banks
+     - 10 x 64 x 158
+     - 101,120
+   * - Source trie leaf banks
+     - 512 x 70
+     - 35,840
+   * - Source trie root and short-prefix tables
+     - 2,048 x 13, 2,048 x 14 and 1,024 x 10
+     - 65,536
+
+The ACL comes to about 405,000 bits, against the plan's estimate of about 240,000. The difference is the
+source trie (about 200,000 bits), which the estimate did not count in full. The trie rows are the widths of
+the 512-entry build, in which the data field was one bit wider.
+
+With stride 6 a full internal word (63 prefix positions of 9 data bits) would be 631 bits, four times a
+node word, and would set the width of every node bank. The engine therefore stores the internal words of
+strides above 5 as slots of position and data, as many as fit in a node word (9 for the ACL). An insert
+that would put a tenth prefix into one node returns TABLE_FULL. The SID trie (stride 5) keeps the full
+internal word.
+
+Each node bank has 64 words, the smallest depth the buddy allocator takes at stride 6 (one block of the
+largest class). A version holds at most 256 source prefixes, one per rule, and a node exists only where
+three or more of them share its subtree, so a level of one version needs at most 85 nodes. While a batch
+is open the live and the pending version share every block the batch has not changed. A prefix set that
+needs more than 64 words at one level gets TABLE_FULL before 256 rules, as the interface specification
+allows. We have not measured which rule sets reach that point. The leaf
+banks hold 512 words, twice the 256 prefixes of both versions, because leaf blocks are rounded up to a
+power of two.
+
+The 15 tests of the unit testbench (``make unit UNIT=acl``) pass, and the SID testbench runs the engine in
+the ACL geometry as well (test ``short``, which also fills the slots of one node).
+
+Unit synthesis (``syn/synth.sh``, slow corner, 600 MHz, before placement, data pins only) of the ACL with
+the slot format, but before the walk bound and the direct range write-back, gives these slacks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+   * - Early trie result to the source-vector macro address
+     - +1,236
+   * - Vector macros through the AND to the encoder's first stage
+     - +1,049
+   * - Source trie lookup pipeline (stride 6)
+     - +177
+   * - ACL update engine (``pna_acl_upd``)
+     - +122
+   * - Source trie update engine (walk to the new-node builder, worst)
+     - -840
+
+The lookup side meets 600 MHz. The trie's update engine does not: 5,080 endpoints fail, all in the shared
+update logic, whose 64-bit branch planes at stride 6 make the node builder and the block rebuild deeper
+than at stride 5. Those paths must be split into more cycles before the ACL can be signed off. The unit
+has 158,979 cells, 14,645 flops and 220 macros.
+
 pna_tblmgr and pna_csr
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -372,7 +667,9 @@ the result FIFO has room. A command goes through four phases:
    command's words and posts its status.
 2. Collect. The words after the header go into a nine-word register file.
 3. Check. Two pipeline stages form the placement products and then compare the sums with their limits.
-4. Dispatch to the unit and post one result.
+4. Dispatch to the unit and post one result. ``sid_add`` and ``sid_del`` go to ``pna_sid_lpm``,
+   ``acl_add`` and ``acl_del`` to ``pna_acl`` (as one ``pna_acl_cmd_t``), and the unit's status becomes the
+   result.
 
 Each command word takes one cycle, the check two cycles and the post one cycle, and group_set takes five
 cycles per child.
@@ -386,18 +683,23 @@ Reset and initialization
 ------------------------
 
 ``rst_ni`` is released through ``pna_rst_sync``, and every unit resets its control state. Nothing relies on
-memory contents after reset. Three units clear what they need by walks that start when reset ends:
+memory contents after reset. Five units clear what they need by walks that start when reset ends:
 
 - ``pna_ctx`` writes every queue descriptor to zero (256 cycles at full size). A queue that was never
   opened then reads as closed. Producer contexts and slot counts are cleared by queue_open instead.
+- ``pna_acl`` clears its entry, rule, qid and pid tables (256 cycles), because a stale qid or pid bit would
+  match a rule added later, and its source trie sets up its roots and free lists like the SID trie (2,069
+  cycles in all). Source vectors need no clearing, because a vector is written whole when its entry is
+  allocated. The rule-live masks are flops and reset to zero.
+- ``pna_repl`` writes every group entry empty (512 cycles).
 - ``pna_sid_lpm`` clears both root tables and threads each bank's free list through its largest blocks
   (1,196 cycles).
 - ``pna_csr`` writes every counter to zero, one address per cycle in each memory (NumQueues x 8 cycles,
   2,048 at full size).
 
-``pna_csr`` raises ``init_done`` once its own walk has finished and the other two report idle. Until then
+``pna_csr`` raises ``init_done`` once its own walk has finished and the other four report idle. Until then
 ``pna_parse`` holds ``s_axis_tready_o`` low, ``pna_emit`` grants nothing, and ``pna_tblmgr`` takes no
-command. The group table reads as empty for every entry never written, because its valid flags are flops.
+command.
 
 Memories
 --------
@@ -471,6 +773,16 @@ from flops.
      - SP
      - 256 x 34
      - 8,704
+   * - ``pna_credit``
+     - grant counts (pending frees, G, batches waiting), grant configuration (credit_batch, slots)
+     - 1R1W
+     - 256 x 33, 256 x 17
+     - 12,800
+   * - ``pna_credit``
+     - G and slots, read by ``pna_ctx``
+     - 1R1W
+     - 256 x 16, 256 x 9
+     - 6,400
    * - ``pna_repl``
      - replica buffer, interleaved by line bit 0
      - SP
@@ -482,15 +794,15 @@ from flops.
      - 2,048 x 128
      - 262,144
    * - ``pna_repl``
-     - group table, two entries per group, held twice (decision port and live port)
-     - 1R1W, SP
-     - 2 x 512 x 18
-     - 18,432
+     - group table, two entries per group
+     - SP
+     - 512 x 18
+     - 9,216
    * - ``pna_emit``
-     - queue descriptors, next slot to send
+     - queue descriptors, ready counts and next slots to send
      - 1R1W
-     - 256 x 35, 256 x 8
-     - 11,008
+     - 256 x 35, 256 x 17
+     - 13,312
    * - ``pna_emit``
      - emit buffer (header line 0 is in flops)
      - 1R1W
@@ -507,13 +819,13 @@ from flops.
      - 18 x 48, 2,048 x 48, 1,024 x 48
      - 148,320
 
-Together these hold 3,893,664 bits, of which the slot pool is 54 %. The larger flop structures are:
+Together these hold 3,912,864 bits, of which the slot pool is 54 %. The larger flop structures are:
 
 - The parse queues (frame queue 32 x 32, decision queue 32 x 81, verdict queue 34 x 1).
 - The ``pna_ctx`` record, header and SID-result queues of 12 entries and its 12-entry forwarding history.
-- Per-queue state in ``pna_ctx`` (3 x 256), ``pna_emit`` (13 x 256), ``pna_credit`` (256 x 42 and
-  256 x 17) and ``pna_repl`` (5 x 256).
-- The ``pna_repl`` record FIFO (32 x 35) and the result FIFO of ``pna_csr`` (32 x 92).
+- Per-queue state in ``pna_ctx`` (3 x 256), ``pna_emit`` (5 x 256), ``pna_credit`` (256 x 21,
+  with the parent credits) and ``pna_repl`` (3 x 256).
+- The ``pna_repl`` record FIFO (32 x 34) and the result FIFO of ``pna_csr`` (32 x 92).
 - The datapath registers of ``pna_accum`` (about 6,500 flop bits for the whole unit).
 
 Hazards
@@ -541,8 +853,9 @@ Forwarding
 - **Read-back.** A read-back is accepted only in a free bank cycle. The RAM word is then the newest except
   for a beat in S4 during the read cycle, which is forwarded. ``pna_emit`` reads a slot only after its
   completion.
-- **Emit buffer.** A line written in the cycle it is read is taken from a bypass register. A next-slot write
-  is forwarded to a claim in the same cycle.
+- **Emit buffer.** A line written in the cycle it is read is taken from a bypass register.
+- **Emitter queue state.** The state word written in the previous cycle is forwarded to the next update
+  and to a claim of the same queue.
 - **Counters.** Each counter memory has one read-modify-write pipeline that takes the value from the add
   stage, the write stage or the previous write when the address matches. Back-to-back updates of one counter
   are therefore exact.
@@ -559,8 +872,15 @@ the queue are invalidated, and the producer contexts and slot counts are cleared
 slots cycles, in parallel).
 
 We keep one count of decided contributions instead of one per queue. This is exact because the accumulator
-is an in-order pipeline fed in FIFO order, so done events arrive in decision order. A drain may also wait
-for other queues' contributions decided before it, which leave in bounded time.
+is an in-order pipeline fed in FIFO order, so done events arrive in decision order. An assertion in
+``pna_ctx`` compares every done event with a queue of the decided qids, so a change that reorders the
+accumulator fails in simulation. A drain may also wait for other queues' contributions decided before it,
+which leave in bounded time.
+
+A replay reads its queue's descriptor in a free cycle of the descriptor port before it takes the command.
+If the new epoch equals the current one, the command is refused with BAD_PARAM in the cycle it is taken,
+and the queue's flags, counts and contexts are left alone. The read delays the replay by two cycles at
+least, and the draining flag still rises in the cycle after the command is taken.
 
 After the last state write of an open or a replay, the queue stays closed until every lookup counted up to
 that write has been decided, and only then is the result posted. A contribution whose reads started before
@@ -579,21 +899,25 @@ Versions
 Every lookup carries a one-bit version tag, stamped by ``pna_parse`` from ``live_ver`` at issue. A commit
 pulses for one cycle, and ``live_ver`` toggles and the version number increments in the next. The SID root
 half and the group entries switch with it. ``pna_tblmgr`` keeps a 16-bit in-flight count per tag (+1 per
-issue, -1 per retire from ``pna_parse`` and from ``pna_repl``, all three possibly in one cycle). After the
-flip it waits two cycles for a lookup stamped before the flip, then until the old count is zero, then has
-``pna_sid_lpm`` release the replaced blocks, and posts the result.
+issue, +1 per local aggregate that ``pna_repl`` takes in, -1 per retire from ``pna_parse`` and from
+``pna_repl``, all four possibly in one cycle). After the flip it waits two cycles for a lookup or local
+aggregate stamped before the flip, then until the old count is zero. It then starts the reclaim of
+``pna_sid_lpm`` (replaced blocks) and of ``pna_acl`` (old source-trie nodes and vectors, bits of deleted
+rules) in the same cycle, and posts the result once both have reported done, in either order.
 
-A frame retires when its last beat leaves the FIFO, or, for a Replicate frame, when the last beat of its
-last replica is handed to the emitter, when it is discarded at ``tlast``, or when its empty group frees it.
+A frame retires when its last beat leaves the FIFO, or, for a Replicate frame or a local aggregate, when the
+last beat of its last replica is handed to the emitter, when it is discarded at ``tlast``, or when its empty
+group frees it.
 
 The group table keeps two entries per group and per-group flags (live selector, pending, switched by the
 last commit, live valid, old valid). A read with the live tag, or of a group that the last commit did not
 switch, sees the live entry. Otherwise it sees the entry that was live before the commit. A Replicate
 frame keeps the entry it read until its last copy (second review, case 5).
 
-A local aggregate reads the live group entry when it enters the buffer and is not counted per version. The
-interface specification therefore forbids rewriting the children of a group that an open queue names as
-``local_gid``.
+A local aggregate takes the live tag when its first beat enters the replica buffer, is counted in flight
+under it (``lagg_take_valid``, ``lagg_take_ver`` to ``pna_tblmgr``) and reads its group entry in that
+version. A commit pulse in the cycle of that first beat leaves the aggregate in the old version, exactly as
+for a lookup issued in that cycle, and the commit's drain waits for its last copy.
 
 Staging at release
 ~~~~~~~~~~~~~~~~~~
@@ -732,24 +1056,133 @@ To gain that cycle, ``pna_accum`` drives the forwarded line straight from its wr
 register. The path from the ALU's select stage through the forward into the emit buffer's write port is
 therefore one of the paths to watch at synthesis.
 
-Timing at 600 MHz has not been signed off, and no layout has been run. Per-unit synthesis onto the ASAP7
-cells and macros is being brought up, and none of its results is final yet. What we have are estimates
-made unit by unit:
+Timing at 600 MHz has not been signed off, and no layout has been run. ``make synth`` runs the stock
+OpenROAD flow on ASAP7 at the full build. Every unit is synthesized alone, and ``pna_top`` is then joined from
+its own netlist and the units' netlists. Timing is taken at the slow corner before placement, with no wire
+load, after the resizer has rebuilt the large fan-outs of synthesis as buffer trees. Only data pins are
+timed, because the reset nets are buffered at placement. A unit's ports leave 500 ps (30 % of the period) to
+the logic outside it. Every slack is therefore an upper bound, and a path between two units is only seen in
+the whole engine.
 
-- ``pna_accum``: the lane ALU alone, mapped with Yosys and ABC and repaired in OpenROAD with wire-load
-  models, leaves 25 ps in the operate stage and 8 ps in the select stage, with 300 ps reserved after it for
-  the write mux and the SRAM setup.
-- ``pna_parse``: each sub-module closes at 1,667 ps after global placement, repair_design and
-  repair_timing, without clock tree synthesis and with inputs arriving at 300 ps.
-- ``pna_credit``: the first version came to about 4.5 ns on the parent-credit path after global placement
-  and repair_design. The pipelined RTL described above has not been timed yet.
-- ``pna_sid_lpm``: each trie level is one 32-bit masked popcount and an OR after the RAM output, at most 32
-  two-input gate levels per lookup stage. The update engine has paths of up to about 47 gate levels.
-- ``pna_emit``: the longest combinational path runs from the forwarded-line valid through the presence
-  match, the packer start and the arbiter grant to the output register and the lower classes' readies.
-- ``pna_ctx``, ``pna_repl``, ``pna_tblmgr`` and ``pna_csr`` have no estimate.
+The units at the full build:
 
-Area and power have not been measured.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Cell area (um2)
+     - Macros
+     - Worst slack (ps)
+     - Total negative slack (ps)
+   * - ``pna_accum``
+     - 60,482
+     - 5,985
+     - 7,292
+     - 28 fakeram7_256x32, 32 fakeram7_256x256
+     - +356
+     - 0
+   * - ``pna_acl``
+     - 173,974
+     - 14,645
+     - 21,018
+     - 1 fakeram7_64x256, 3 fakeram7_256x256, 84 fakeram7_64x21, 48 fakeram7_64x25, 84 fakeram7_64x28
+     - -830
+     - -4,488,482
+   * - ``pna_credit``
+     - 97,591
+     - 13,540
+     - 12,668
+     - 1 fakeram7_256x34, 16 fakeregfile_32x46
+     - +314
+     - 0
+   * - ``pna_csr``
+     - 34,051
+     - 5,688
+     - 4,650
+     - 16 fakeregfile_32x46, 24 fakeregfile_128x64
+     - +570
+     - 0
+   * - ``pna_ctx``
+     - 33,562
+     - 4,701
+     - 4,400
+     - 28 fakeram7_64x28, 64 fakeram7_64x25, 16 fakeram7_64x21
+     - +445
+     - 0
+   * - ``pna_emit``
+     - 39,327
+     - 4,190
+     - 4,806
+     - 16 fakeregfile_32x46, 8 fakeregfile_64x64
+     - -107
+     - -107
+   * - ``pna_parse``
+     - 41,193
+     - 7,033
+     - 5,713
+     - 24 fakeregfile_32x46
+     - +310
+     - 0
+   * - ``pna_repl``
+     - 25,833
+     - 3,856
+     - 3,419
+     - 4 fakeram7_256x256, 32 fakeram7_256x32, 8 fakeram7_64x21
+     - +67
+     - 0
+   * - ``pna_sid_lpm``
+     - 156,417
+     - 23,376
+     - 20,866
+     - 46 fakeram7_128x64, 136 fakeram7_64x25, 3 fakeram7_256x32, 20 fakeram7_64x21
+     - -688
+     - -11,653,161
+   * - ``pna_tblmgr``
+     - 4,618
+     - 681
+     - 628
+     - none
+     - +525
+     - 0
+
+The failing paths are in three units:
+
+- ``pna_sid_lpm``: 20,558 endpoints fail, by up to 688 ps. They run from the update engine's walk result
+  (``u_walk/bottom_o``) into the allocator's free-list heads (``u_alloc/head_q``, ``head_v_q``).
+- ``pna_acl``: 8,002 endpoints fail, by up to 830 ps, on the same path in its own trie instance.
+- ``pna_emit``: one endpoint fails by 107 ps, from the read-back response valid to ``lagg_valid_o``.
+
+The whole engine, with ``pna_acl``, comes to 667,053 cells, 83,697 flops, 85,461 um2 of cells and 742
+macros (202,798 um2). Its fan-out repair alone took most of 40 minutes on an earlier revision, so ``make
+synth`` times the joined netlist as synthesized. Its worst slack (-3,546 ps, 36,852 failing endpoints) is
+then set by unbuffered fan-outs inside the trie's update engine and says nothing about real paths. The
+paths through the nets between units do, and four of them fail even before repair, three into the group
+table read address of ``pna_repl`` and one into its child table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack (ps)
+     - From
+     - Net
+   * - -393
+     - ``pna_emit`` (``u_ctl`` line count)
+     - ``lagg_valid``
+   * - -192
+     - ``pna_accum`` (read-back response valid)
+     - ``rb_rsp_valid``
+   * - -109
+     - ``pna_parse`` (completion length verdict)
+     - ``cmpl_len_valid``
+   * - -72
+     - ``pna_repl`` (copy state)
+     - ``child_wr_ready``
+
+Each starts at a flop in its own unit and reaches the table address of ``pna_repl`` combinationally.
+
+Area and power have not been measured beyond the cell and macro counts above.
 
 Differences from the reviewed plan
 ----------------------------------
@@ -777,9 +1210,10 @@ The plan that went through the design review was changed in these places, each f
 - **Activation hold after open and replay.** The queue stays closed until every lookup issued before its
   last state write has been decided, and the result waits for it (second review, case 3).
 - **Versioned groups.** Group entries are held per version and switched at commit, and a Replicate frame
-  keeps its group until its last copy (second review, case 5). The group table is held twice, because the
-  decision's group read carries no valid and is served every cycle. A read valid from ``pna_ctx`` would let
-  one single-port table serve both ports and save about 9 kbit.
+  keeps its group until its last copy (second review, case 5). A local aggregate takes the version live when
+  its first beat enters the replica buffer and is counted in flight under it like a Replicate frame. The
+  decision's group read carries a valid (``grp_rd_valid``), so one single-port table serves it and the
+  replica buffer's own reads.
 - **Replicate length limit.** A Replicate frame that states more than the replica buffer holds is dropped
   as a length mismatch, and one whose received length differs is discarded before any copy (second review,
   case 4).
@@ -796,6 +1230,4 @@ The plan that went through the design review was changed in these places, each f
 Not yet done
 ------------
 
-- The ACL unit, with its source trie, range tables and rule-live mask. ``acl_add`` and ``acl_del`` return
-  UNSUPPORTED.
 - Timing closure at 600 MHz, the full-size synthesis of ``pna_top``, layout and the gate-level check from X.

@@ -46,7 +46,7 @@ First review
        the cleanup after the drain erases the new rule.
      - serious
      - ``acl_add`` needs a free index. A change is an add at a free index and a delete in the same batch.
-     - ``top:acl_move``, a known failure until the ACL unit is built
+     - ``top:acl_move``, ``unit:acl/move``, ``unit:acl/busy``
    * - 5
      - Signed saturating carries did not fit the pool banks: they are produced during the payload, and the
        bank budget overflows for packed 16-bit lanes at 512 bytes or 32-bit lanes at 2,048 bytes.
@@ -112,7 +112,8 @@ First review
      - The ACL source vectors had no copy-on-write reserve.
      - minor
      - 512 vector entries.
-     - not built: the ACL unit does not exist yet
+     - Superseded by review R2 below: the vectors are shared between the versions, so 256 entries always
+       suffice. ``unit:acl/full_table`` (a shrunk table)
 
 Second review
 -------------
@@ -160,7 +161,7 @@ Second review
      - serious
      - Group entries are versioned and switched at commit. Each frame keeps its group entry until its last
        copy. Children are written only to unused entries.
-     - ``unit:repl/version``, ``top:sr_group_commit``
+     - ``unit:repl/version``, ``unit:repl/lagg_version``, ``top:sr_group_commit``
    * - S6
      - A reset in mid-frame left the egress with a cut frame to which the next frame was appended, and the
        parser took a mid-frame beat as a first beat.
@@ -168,6 +169,79 @@ Second review
      - ``rst_ni`` is the streams' ``ARESETn``. Both neighbours discard cut frames and resume at a first
        beat, and the engine never continues a cut frame.
      - ``top:reset_mid`` (frames cut on both streams), ``unit:parse/reset``, ``unit:emit/reset_mid``
+
+Review of the ACL and the versioned local aggregates
+----------------------------------------------------
+
+The producer ACL, the versioned ``local`` aggregates, the shared group table and the per-queue state moved
+into SRAM changed the architecture, so they went through the same kind of review. The reviewer had no part
+in them and worked from the requirements, the original plan, the interface specification and these
+architecture notes, without the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The ACL source trie (10-bit root, nine levels of stride 6) cannot hold 256 rules of every shape. Ten
+       /56 source prefixes under one /52 need ten internal prefixes in one level-8 node, which holds nine,
+       so the tenth ``acl_add`` is refused. Thirty-three /58 racks with three /64 hosts each under one /52
+       need 33 child nodes under one node, a 64-word block, which is the whole level-9 bank, so adds are
+       refused early and a copy-on-write of that block (a delete included) can never find room.
+     - serious
+     - Not fixed. A node format that keeps the longest covering prefix per branch, and banks sized for two
+       versions of the worst case, are the candidates. Listed as a known issue.
+     - ``unit:acl/dense_node``, ``unit:acl/wide_node`` (both listed known failures)
+   * - R2
+     - The plan's 512 source-vector entries can never be more than half used. An entry is held by a pending
+       rule or by a live rule deleted in the batch, and a rule index cannot be reused inside a batch, so the
+       two versions together never refer to more than 256 prefixes.
+     - minor
+     - 256 entries, and the vectors are shared between the versions. The live masks hide a new rule's bits
+       from the old version, so a vector never needs a copy.
+     - ``unit:acl/full_table``, ``unit:acl/full_dropped`` (a table shrunk to 16 entries)
+   * - R3
+     - ``queue_close`` followed by ``queue_open`` with the same epoch lets a contribution or a parent credit
+       of the closed incarnation pass the epoch check of the new one.
+     - serious
+     - The engine cannot see frames on the fabric. The specification gives the fabric manager the rule
+       (a reopen and any later epoch must differ from every epoch whose frames may still be in flight), and
+       the engine rejects a replay to the current epoch.
+     - ``top:replay_same_epoch``, ``unit:ctx/replay_epoch``; the reopen rule is a rule of use with no test
+   * - R4
+     - A revived ACL entry (its prefix deleted and added again in one batch) could lose the bits of live
+       rules if its vector were rewritten, or miss a covering rule added in between if the add walk skipped
+       it.
+     - minor
+     - The add walk visits every held entry, deleted ones included, and a revival only ORs bits in.
+     - ``unit:acl/revive``
+   * - R5
+     - A ``pna_emit`` queue-state update of the old epoch could land after the queue event that clears the
+       queue's word, and a pick could read a next slot that a write in the same cycle changes.
+     - serious
+     - Every stage of the update pipeline compares its queue with the queue event and drops the update.
+       Picks and releases share the claim stage and its forward of the previous cycle's write.
+     - ``unit:emit/qev_update``, assertion ``claim_sees_start``
+   * - R6
+     - It was not stated when a ``local`` aggregate has started, whether a dropped one returns its replica
+       space, or what an aggregate to an empty group counts.
+     - minor
+     - The specification states all three. An aggregate has started once its first beat is offered to the
+       replica buffer, a dropped one returns its reservation, and one to an empty group counts in LocalAgg
+       only.
+     - ``top:local_inbuf``, ``top:local_replay``, ``unit:repl/lagg_version``
+   * - R7
+     - A take and a parent-credit add of the same queue in one cycle, and the configuration memory shared by
+       the credit intake and the credit jobs, had no stated order.
+     - minor
+     - The add stage takes over a take of its queue in the same cycle and writes the flags last. The intake
+       has priority over a job's read, and only a queue event's write goes before it.
+     - ``unit:credit/forward``
 
 SID trie strides and storage
 ----------------------------

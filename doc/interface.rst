@@ -372,8 +372,21 @@ A rule is moved by adding the new rule at a free index and deleting the old inde
 every contribution then sees exactly one of the two. ``acl_del`` of an index that holds no rule in the pending
 version is rejected with NOT_FOUND. A rule added and deleted in the same batch is never live.
 
-Distinct source prefixes are held once each. The live and the pending version together can refer to at most
-512 distinct source prefixes, and an ``acl_add`` that needs one more is rejected with TABLE_FULL.
+Distinct source prefixes are held once each, and the live and the pending version share them. Because a
+rule index cannot be reused inside a batch, the two versions together never refer to more than 256
+distinct source prefixes. The source prefixes are held in a trie with a 10-bit root index and nine levels
+of stride 6 (levels start at /10, /16, and so on to /58). An ``acl_add`` or ``acl_del`` is rejected with
+TABLE_FULL, changing nothing, when the trie has no room for it:
+
+- a node holds at most nine prefixes whose lengths end inside its six bits (for instance ten /56 prefixes
+  under one /52 are refused from the tenth);
+- each level holds 64 node words, counting the copies that a batch makes, and the child nodes of one node
+  share one block of a power-of-two size, so a node with many child nodes runs out of room (three /64
+  prefixes in each of many /58 prefixes under one /52, for instance, are refused from about the 54th).
+  A refused ``acl_del`` leaves its rule live, and in such a subtree it stays refused after a commit.
+
+Rule sets that stay within these limits hold all 256 rules. The limits are a known weakness of this
+release.
 
 Replication
 -----------
@@ -395,9 +408,12 @@ that replaced it has returned its result.
 The aggregate of a ``local`` queue takes the group entry of the table version that is live when the aggregate
 starts to enter the replica buffer, keeps that entry until its last copy, and counts as a frame of that
 version in flight until its last copy has been sent. Every such aggregate therefore reaches exactly the
-children of one version. An aggregate that has started to enter the replica buffer is always written whole
-and copied to every child, even if its queue is replayed, latched or closed meanwhile, because the slot was
-complete.
+children of one version. An aggregate has started to enter the replica buffer once its first beat is
+offered to it. From then on it is always written whole and copied to every child, even if its queue is
+replayed, latched or closed meanwhile, because the slot was complete, and a replay or close of its queue
+waits until it is written. A ``local`` aggregate that is staged but not yet offered is dropped like a staged
+``up`` aggregate (counted in AggDropped), and the replica space reserved for it is returned. An aggregate
+whose group is empty in its version is counted in LocalAgg and sends no copy, and no error is counted.
 
 Output ordering
 ---------------
@@ -520,8 +536,8 @@ Every command posts exactly one result, in command order. A rejected command cha
      - TABLE_FULL
      - ``sid_add`` with 4,096 prefixes present or no free node; ``sid_add`` or ``sid_del`` when the list of
        nodes waiting for reclaim is full or the copy-on-write path finds no free node (nothing is changed, and
-       the command can be retried after a ``commit``); ``acl_add`` that needs a 513th distinct source prefix
-       or finds no free node in the source trie, and ``acl_del`` whose copy-on-write path finds no free node
+       the command can be retried after a ``commit``); ``acl_add`` or ``acl_del`` that finds no room in the source
+       trie (section Producer ACL)
    * - 5
      - DUPLICATE
      - ``sid_add`` of a prefix and length present in the pending version
@@ -579,6 +595,44 @@ are live.
 
 Queue commands are not versioned: they take effect in command order.
 
+The SID table holds at most 4,096 prefixes. Each level of its trie has a node bank of fixed depth, so a SID
+plan can meet TABLE_FULL with fewer prefixes present. Any set of up to 58 prefixes from /40 to /64 is held
+when it is built by inserts into an empty table, whatever its locators, the order of the inserts and the
+size of the batches. The bound is set by the bank of level-11 internal words:
+
+- the bank has 32 words, and inserts leave 4 of them for deletes;
+- a word is needed only by a level-11 node that holds a prefix of /59 to /63, and such a node exists only
+  where one level-10 branch (key bits 63:5) holds three prefixes, because a branch keeps up to two prefixes
+  as leaves;
+- an insert that changes the internal word of a node built in an earlier batch takes one more word until
+  the commit has drained the old version.
+
+The fewest inserts that need 29 words are therefore 15 new nodes (45 prefixes) followed, in the next batch,
+by one insert into each of 14 of them, so the 59th insert can be refused. We measured these plans under 256
+random /40 locators in one /24 block, committed every 64 commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plan
+     - Prefixes held at the first TABLE_FULL
+     - Bank that ran out
+   * - 4,096 random prefixes of /40 to /64 (the storage benchmark)
+     - 4,096, none refused
+     -
+   * - 4,096 random /64 prefixes
+     - 3,644
+     - leaf banks (5,684 of 5,760 words at the peak)
+   * - the 256 locators, then random /40 prefixes anywhere in the /24 block
+     - 1,913
+     - level-6 nodes (652 of 704 words at the peak)
+   * - level-11 nodes, each of a /60 and two /64 under one level-10 branch
+     - 86
+     - level-11 internal words
+   * - 15 such nodes, then one /61 into each of them in the next batch
+     - 58
+     - level-11 internal words
+
 Close, replay and open
 ----------------------
 
@@ -609,6 +663,15 @@ models (``make model``) fixed three rules for the fabric manager and the produce
   contribution that arrives while its queue drains is dropped as inactive or stale;
 - a producer discards a credit packet whose epoch (Tag and record) differs from its current epoch, because
   credit packets of a cancelled job that were already on their way are still sent and carry the old epoch.
+
+The engine compares a replay's epoch with the current one only. Two more rules for the fabric manager follow
+from the same hazard, because the engine cannot see frames still on the fabric:
+
+- a ``queue_open`` after a ``queue_close`` must use an epoch that the closed queue's frames do not carry,
+  because a contribution or a parent credit of the closed incarnation that arrives after the reopen would
+  otherwise pass the epoch check;
+- an epoch must not be used again for a queue while frames of its earlier use may still be in flight (a
+  replay from epoch 1 to 2 and back to 1, for example).
 
 The engine discards a ``slot_free`` of a queue in the cycle its replay or close takes effect, and issues no
 credit packet of the new epoch before the first new-epoch slot is freed.
@@ -820,4 +883,5 @@ Requests that meet
    * - a command behind a draining ``commit``
      - waits for the commit's result
    * - a credit packet and an aggregate of one queue in one cycle
-     - the credit is added first if it arrived earlier; the order between them is otherwise free
+     - the credit is added first if it arrived earlier; the order between them is otherwise free, so a count
+       at the 65,535 limit can end at 65,534 or 65,535

@@ -172,7 +172,8 @@ CTX_FWD                    false                      sequence error on back-to-
   top-down order.
 * **A replay must move to an epoch that no message in flight carries.** With the same epoch, a
   contribution sent before the replay (seq 1) meets the reset context (expected seq 0) and latches the
-  queue. The engine does not compare the old and new epochs. The fabric manager has to choose a new one.
+  queue. The engine therefore compares them and rejects a replay to the queue's current epoch with
+  BAD_PARAM, changing nothing.
 * **The emitter's released-complete count reaches slots + 1.** A slot is freed once its aggregate is in
   the emit buffer, so with the output stalled the slot is granted again, refilled and completed while the
   old aggregate is still waiting to leave. The count (and the ready count) must hold slots + 1, and an
@@ -195,3 +196,21 @@ CTX_FWD                    false                      sequence error on back-to-
   sets the count back to up_credits, so nothing is lost across epochs.
 * **Credit jobs are bounded.** A queue never holds more than slots / credit_batch batches waiting, plus
   the one in service.
+
+Top-level tests
+---------------
+
+Each counterexample is also a top-level test (see the verification plan, section Top-level suite), run
+against the engine and the transaction-level model:
+
+=====================  =========================================================================
+option                 top-level test
+=====================  =========================================================================
+PROD_EPOCH_CHECK       replay_inflight (a credit packet of the old epoch reaches a restarted producer)
+RESTART_AFTER          replay_early (new-epoch contributions while the replay drains)
+EPOCH_STEP             replay_same_epoch (the replay to the current epoch is rejected)
+HOLDOFF                sr_old_epoch, reopen_first
+QEV_WINS, SF_DELAY     replay_race
+CTX_FWD                back_to_back
+released-complete      refill_waiting (slots + 1 complete slots behind a stopped output)
+=====================  =========================================================================

@@ -168,6 +168,13 @@ pending root table must equal the live one, and the prefix count must match the 
        committed in batches of 64), the 4,097th refused as full. Prints bits per prefix over every bank,
        reserve and release list, and fails above 160 or on any refused insert
      - reference, 160-bit limit
+   * - capacity
+     - one SID plan per run (``+plan=``), inserted until the first TABLE_FULL, committed every 64 commands:
+       4,096 /64 under the locators (``all64``), the 256 locators and then /40 prefixes anywhere in the /24
+       block (``all40``), level-11 nodes of a /60 and two /64 each (``deep_nodes``), and 15 such nodes with a
+       /61 added to each in the next batch (``deep_copies``). Prints the prefixes held and the words used per
+       bank, and fails if fewer prefixes are held than the specification guarantees
+     - reference, guaranteed count
    * - exhaust
      - prefixes over the whole key space run the small upper banks out of blocks, and one long batch of
        deletes fills the deferred list. A refused command changes nothing, and everything is deleted at the
@@ -182,13 +189,62 @@ pending root table must equal the live one, and the prefix count must match the 
        bits, 512 prefixes), 1,200 random commands with commits and lookups at full cadence
      - reference per version
 
+pna_acl
+~~~~~~~
+
+The model (``tb_acl_pkg``) keeps two plain rule lists, one for the live and one for the pending version,
+written from the specification, and finds the first matching rule by index. The testbench plays
+``pna_tblmgr``: it sends commands one at a time, pulses the commit, flips the version tag, waits until no
+lookup of the old version is outstanding, and then pulses the reclaim. Lookups go out every other cycle
+through every command and reclaim, and every result is checked against the rule list of its request's
+version and for its latency of exactly 15 cycles. A second instance with 16 source-vector entries tests the
+full table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Expected values
+   * - basic, prio, all_rules
+     - single rules, rule 0 against rule 255, all 256 rules live
+     - rule lists
+   * - overlap
+     - nested and sibling source prefixes from /0 to /64
+     - rule lists
+   * - ranges
+     - qid ranges over all queues, pid ranges at 0, 63 and a fan-in edge
+     - rule lists
+   * - busy, move, revive
+     - INDEX_BUSY and NOT_FOUND, a rule moved in one batch with lookups across the commit, a prefix deleted
+       and added again in one batch
+     - rule lists, statuses
+   * - commit_mid
+     - one lookup with the commit 0 to 16 cycles behind it, so that the commit meets it at every trie level
+     - rule list of the lookup's version
+   * - full_table, full_dropped
+     - the 16-entry instance filled, the refused add, and a refused add that leaves no trace
+     - rule lists, statuses
+   * - random, random_small, random_dense
+     - 1,500 random commands with commits, over all rules, few rules, and few prefixes
+     - rule lists, statuses
+   * - reset
+     - reset in the middle of a command, then a lookup in the first cycles after the walk
+     - rule lists
+   * - dense_node, wide_node
+     - ten or more prefixes ending inside one trie node, and three /64 hosts in each of 33 /58 racks under one
+       /52, with deletes afterwards
+     - known failures (design review, R1)
+
 pna_ctx
 ~~~~~~~
 
 The model (``tb_ctx_pkg::ctx_model``) is written from the checks, reduction, credit and queue-command rules
 of the specification, with one arrival count per queue and slot and no forwarding or pipeline. Every
 decision is checked for its fields and for a latency of at most 17 cycles after the lookup (or after a
-late input).
+late input). The group entry is answered only after ``grp_rd_valid``, and every test checks one group read
+per lookup.
 
 .. list-table::
    :header-rows: 1
@@ -198,9 +254,11 @@ late input).
      - Checks
      - Expected values
    * - checks
-     - every REDUCE, CREDIT and REPLICATE check alone and in adjacent pairs (the first wins), LOCATOR and
-       no-match frames, latch and latch event per latching class, the late length latch, a replay after each
-       latch, the statistics event of every decision
+     - every REDUCE, CREDIT and REPLICATE check alone and in adjacent pairs (the first wins), the ACL
+       verdict (no match, denying match) against the qid range, malformed, closed queue and later checks,
+       CREDIT and REPLICATE frames with a denying verdict, LOCATOR and no-match frames, latch and latch
+       event per latching class, the late length latch, a replay after each latch, the statistics event of
+       every decision
      - model
    * - b2b
      - one producer at full lookup rate ahead of the others, fan-in 1, 2 and 3, 2 to 8 slots, SID latency of
@@ -216,6 +274,12 @@ late input).
      - contributions of the old and new epoch whose reads started before the last write of a replay or a
        first open are dropped, and the result waits for them, with held SID results and with full-rate
        lookups right after the queue event (second review, case 3)
+     - model
+   * - replay_epoch
+     - a replay to the current epoch is refused with BAD_PARAM within 20 cycles while contributions of
+       that epoch sit in the accumulator and before their decision. They are then accepted, the queue stays
+       active (or latched, when it was), and a replay to a new epoch works. A closed queue gives
+       QUEUE_CLOSED for any epoch
      - model
    * - random, random_seed7, random_seed8
      - 24 queues of random shape, 6 rounds of 3,000 packets with noise of every class, latching errors, and
@@ -304,7 +368,8 @@ parent credit taken was used by an aggregate that left or was dropped before it 
      - frame builder, scoreboard
    * - priority
      - with every class waiting, frames start in the order credit, aggregate, replica, pass-through. Then
-       interleaved classes at 40 % output ready
+       interleaved classes at 40 % output ready. In every test, a replica or pass-through frame may start
+       over an aggregate only in the aggregate's first offered cycle
      - fixed order
    * - backpressure
      - 30 % and 5 % output ready with long aggregates in flight. A stall inside an aggregate must occur
@@ -329,6 +394,13 @@ parent credit taken was used by an aggregate that left or was dropped before it 
    * - refill
      - a slot refilled as soon as it is freed while its previous aggregate leaves at 10 % output ready
      - frame builder
+   * - state_updates
+     - two slots of one queue wait for credit, the credit comes and a third slot is released at an offset
+       swept over 20 cycles, then 48 back-to-back slots of one queue. Completions, read-back starts and
+       releases of the queue meet in one cycle or in consecutive cycles. The test fails unless the state
+       write of one cycle reached the next update and a claim, and unless a start and a completion both
+       waited in their holds
+     - frame builder, slot order
    * - latency, latency_slow
      - first aggregate beat one cycle after the last line it needs. Prints release-to-first-beat cycles for
        forwarding latencies of 4 and 6 cycles. Late verdicts hold the start
@@ -389,6 +461,11 @@ credits with saturation, the record checks, and queue events that initialize, cl
        cycle under takes in every cycle, which exercises every forwarding path of the G, pending and
        parent-credit pipelines
      - model
+   * - forward
+     - one queue updated in consecutive cycles from every source (slot free, batch take, parent-credit take
+       and add, open, replay and close), alone and alternating with a neighbour queue, with a free in the
+       cycle of a replay and in the cycle after any queue event, 120 rounds
+     - model
 
 pna_repl
 ~~~~~~~~
@@ -438,6 +515,21 @@ commit) and computes every copy of a frame.
    * - reset
      - reset in mid-traffic, no frame continued after it, accesses in the first cycle after it
      - model
+   * - lagg_turn
+     - Replicate frames back to back and local aggregates waiting, with the buffer near full. At most one
+       Replicate frame starts while an aggregate waits, and no aggregate waits more than 128 cycles
+     - arbitration rule
+   * - grp_share
+     - decision reads every other cycle against group reads of local aggregates starting back to back, group
+       writes that meet a decision read, a commit in the cycle after a write. Each decision answer is held
+       until the next read
+     - model per version
+   * - lagg_version
+     - group changes and commits while local aggregates and Replicate frames wait in the buffer, with commits
+       in the cycle a local aggregate starts and in the cycle after. Each frame reaches exactly the children
+       of its version, the take pulse carries the live version, and a commit drains only after the last copy
+       of every aggregate taken before it
+     - model per version
 
 pna_tblmgr
 ~~~~~~~~~~
@@ -459,18 +551,25 @@ and packs every command twice, with its own encoder and through the C register h
      - command model, C header
    * - reject
      - unknown opcodes with 0 to 7 words, wrong lengths of every opcode, each queue_open check alone and at
-       its limit, SID length, host bits and ARG layouts, group limits, counter ids, UNSUPPORTED, and the unit
-       statuses. A rejected command sends nothing to any unit, and every status occurs
+       its limit, SID length, host bits and ARG layouts, each acl_add check alone and at its limit, group
+       limits, counter ids, and the unit statuses (INDEX_BUSY and NOT_FOUND from the ACL model). A rejected
+       command sends nothing to any unit, and every status occurs
      - command model
    * - init
      - commands written during a 400-cycle initialization are not taken before it ends (design review,
        finding 12)
      - command model
    * - commit
-     - 36 commits at a 70 % lookup rate with long-lived frames. The flip one cycle after the pulse, version
-       counts, reclaim only after the old version drained, no SID command between commit and reclaim, an
-       issue and two retires on one version in one cycle
+     - 36 commits at a 70 % lookup rate and a 10 % rate of local aggregates, with long-lived frames. The
+       flip one cycle after the pulse, version counts, both reclaims started together only after the old
+       version drained, no SID or ACL command between commit and reclaim, the result only after both
+       reclaims, an issue and two retires on one version in one cycle
      - version model
+   * - acl_a, acl_b
+     - 24 batches of one to six acl_add and acl_del commands over 16 rule indices, each followed by a
+       commit, under lookups and local aggregates. Dispatched rule fields, unit statuses, and the SID and
+       ACL reclaims finishing in either order with delays of up to 36 cycles (both orders required)
+     - command and version models
    * - resfull
      - a full result FIFO with slow software pops stops execution before a command starts
      - command model
@@ -621,9 +720,15 @@ one parent credit per aggregate after a random delay.
      - 99 % target, model
    * - hitless
      - full
-     - 300 random prefixes, then a 64-command batch (32 deletes, 31 adds, commit) under full-rate two-beat
-       lookups. One version per packet and the order of the flip. Prints ``HITLESS``. Fails on a misroute or
-       above 2 % lost input cycles
+     - the storage benchmark's table less the batch's room (4,077 SID prefixes with the engine's own) and
+       248 live ACL rules, then a 64-command batch under full-rate lookups: 19 prefixes deleted and 19
+       added, one SID moved from REDUCE to REPLICATE and one back, eight ACL rules replaced by rules of the
+       opposite action at free indices, five groups rewritten, and the commit. The traffic aims at the
+       batch's prefixes, the moved SIDs, the eight producers whose ACL result flips and the rewritten
+       groups, and keeps the output about half busy. One version per packet across SID, ACL and group
+       results, and the order of the flip. Prints ``HITLESS``, and ``HITLESS_DETAIL`` with the loss of the
+       same traffic without a batch and the stalls charged to each command kind. Fails on a misroute or
+       above 2 % of lookup slots lost
      - model per version
    * - table_full
      - small
@@ -692,8 +797,48 @@ one parent credit per aggregate after a random delay.
    * - acl_move
      - small
      - an ACL rule moved to a free index in four batches under traffic, an add to a busy index, a deny rule
-       (design review, finding 4). A known failure until the ACL unit exists.
-     - model with ACL rules
+       (design review, finding 4)
+     - model
+   * - acl_random
+     - small
+     - every rule status (BAD_PARAM for each field, NOT_FOUND, INDEX_BUSY for a live index and for one
+       deleted in the same batch, an index free again after the commit), contributions while no rule
+       exists, then three rounds of random permit and deny rules (/0 to /64 over 128 sources, random qid
+       and pid ranges) over 12 queues with denied sources, closed queues and pids at the fan-in mixed into
+       the traffic. Every free index filled at the end without TABLE_FULL. ErrAclDeny of every queue read
+       with stat_read and compared exactly
+     - model
+   * - local_group_commit
+     - medium
+     - group_set and commit under a local queue's aggregates and Replicate frames. Each aggregate goes to
+       exactly the old or the new children, and within a queue never to the old after the new. Prints
+       ``LOCAL_COMMIT``
+     - model per version
+   * - replay_same_epoch
+     - small
+     - queue_replay to the current epoch with contributions of that epoch in flight, before and after a
+       good replay: BAD_PARAM, IRQ_STATUS.REJECT, and the contributions combined as if nothing happened.
+       QUEUE_CLOSED for a closed queue at its old epoch (protocol models, epoch step)
+     - model
+   * - replay_early
+     - small
+     - contributions of the new epoch sent while the replay drains, held by an aggregate of the queue
+       stopped on the output. ErrInactive plus ErrStale grows by exactly their number, and producers that
+       restart at seq 0 after the result see no gap (protocol models, restart after the result)
+     - model, counters
+   * - local_inbuf
+     - medium
+     - a local aggregate whose first copy has started, with the output stopped, while its queue is replayed,
+       latched or closed. Every copy leaves
+     - model
+   * - refill_waiting
+     - small
+     - fan-in 1 and 2 slots with the output stopped. Slot 0's aggregate is presented for 1,000 cycles, so
+       it is whole in the emit buffer and its slot is free and granted again, although the credit packet
+       cannot leave. Slot 1 completes, and slot 0 is refilled and completes behind it (slots + 1 complete
+       slots). Four rounds. Every aggregate leaves once, in slot order. Prints ``REFILL`` (protocol models,
+       released-complete count)
+     - model
    * - big_frames
      - full
      - 2,048-byte contributions (35-line aggregates) to a parent, to a local group and to a sink
@@ -733,7 +878,7 @@ were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random
 101 to 108, storage on seeds 4 to 6 (155.1 bits per prefix each) and short, commit_mid and reset on seeds
 41 to 43. At the top level they were rand_mix (30 small, 20 medium with 40 queues, 3 full with 256 queues),
 err_latch (15), backpressure (25), err_nonlatch (10), latch_staged (10), replay_inflight (10),
-close_reopen (10), chaos (34 over the three builds), hitless with four batches (twice), and rand_mix at 5 %
+close_reopen (10), chaos (34 over the three builds), the earlier hitless test on a table of about 330 prefixes with four batches (twice), and rand_mix at 5 %
 and 8 % output readiness. CI does not repeat them.
 
 Reference model
@@ -742,8 +887,8 @@ Reference model
 The model (``tb_model.svh``) is written from the interface specification. It classifies every input frame
 when its last beat is accepted, in input order, which is also the order in which the engine decides. It
 holds a sequential, unversioned SID table (a map from prefix and length to behavior, searched from /64 down),
-the group and child tables, an ACL rule list with first-match semantics (switched on only in acl_move
-until the ACL unit exists), and one slot model per queue. A
+the group and child tables, an ACL rule list with first-match semantics in which no match denies, and one
+slot model per queue. A
 slot keeps its lanes as 64-bit integers combined by the queue's operation and clamps only at completion,
 which gives the exact saturating result in any order. Per queue the model keeps the epoch, every producer's
 expected seq, slot pointer and count of accepted contributions, the slots completed and freed in the epoch,
@@ -770,18 +915,30 @@ of skipping the check:
 Counters are kept as a lower and an upper bound per id, global and per queue, and every test ends by reading
 all global counters and the per-queue counters of its queues with stat_read.
 
-Across a commit the model covers SID changes between pass-through and unmatched, and group changes seen by
-Replicate frames. A frame whose behavior changes between REDUCE, REPLICATE or CREDIT inside a commit, a
-change of a contribution's ACL result, or a Replicate frame to a group that fills or empties inside a commit
-is reported as a testbench error, so tests avoid them.
+Across a commit the model covers SID changes between pass-through and unmatched, group changes seen by
+Replicate frames and by local aggregates, and contributions that one version combines and the other does
+not, because their ACL result differs or their SID moves between REDUCE and REPLICATE. Such a contribution
+is a probe. The model combines it as if accepted, with an optional aggregate, builds the replicas of the
+other version, and blocks its producer. Once the output has drained after the commit, the probe is settled
+by what left: its aggregate, its replicas, or nothing (denied). A rejected probe is undone in the queue
+and in the producer, which sends the same seq again. Probes are modelled only for valid contributions to
+fan-in 1 queues, so that one contribution decides one aggregate. Any other frame whose behavior changes
+between REDUCE, REPLICATE or CREDIT inside a commit, or a Replicate frame to a group that fills or empties
+inside a commit, is reported as a testbench error, so tests avoid them.
+
+A local aggregate takes the group of the version live when it starts to enter the replica buffer. One that
+has not started when a commit is written may therefore go to the old or to the new children. The model
+treats a local aggregate as in the replica buffer once the first beat of its first copy is seen on the
+output, and from then on every copy is required, whatever happens to its queue.
 
 Scoreboard invariants
 ~~~~~~~~~~~~~~~~~~~~~
 
 Besides matching every output frame, the scoreboard checks these rules in every top-level test:
 
-- **One table version per packet.** Within a commit window, a packet that used the old table after one
-  that used the new table is a misroute (SID table and group table alike).
+- **One table version per packet.** Within a commit window, a packet that used the old tables after one
+  that used the new tables, in input order, is a misroute. SID results, ACL results, moved SIDs and group
+  entries of Replicate frames are checked together. Local aggregates are checked per queue.
 - **Each slot emits once per epoch, with each producer's contribution exactly once.** Aggregates are
   computed from the contributions the model accepted and must leave in slot order. A missing, extra or
   wrong aggregate fails.
@@ -853,8 +1010,15 @@ In the last run of all rows, 25 were killed and 5 survived:
 - M08 (``pna_ctx``, a loop bound one past the forwarding history) and M12 (``pna_parse``, the reset value of
   a flag that is written before it is read) are waived as equivalent;
 - M30 (``pna_emit``, a loop bound one past a local array) is proved equivalent by eqy;
-- M03 (``pna_accum``, the unused read-back input of the guard banks tied high) and M21 (``pna_repl``, the
-  writer's turn flag) are open: M03 needs a proof and M21 a test that keeps both write sources busy.
+- M03 (``pna_accum``, the unused read-back input of the guard banks tied high) is open and needs a proof.
+
+M19 left the table when the rewrite of the group table removed its line, and M31 was drawn in its place.
+M21 (``pna_repl``, the writer's turn flag) and M31 (``pna_repl``, the group table's port request) were run
+after that draw and are killed by the ``pna_repl`` unit tests, M21 by ``lagg_turn`` and ``lagg_version``.
+
+M25 (``pna_credit``, the batch-waiting flag) left the table when the grant counts moved into memories,
+because its line is gone, and M31 (``pna_credit``, the take match of the parent-credit stages) was drawn in
+its place. M26 and M31 were then run alone, and both were killed.
 
 Protocol models
 ---------------
@@ -867,19 +1031,24 @@ counterexamples they returned are in `Protocol models <models.rst>`__.
 Not yet done
 ------------
 
-- ``acl_move`` fails because the ACL unit is not built (``acl_add`` returns UNSUPPORTED). It stays in the
-  suite and is listed as a known failure. In the last full run of the top-level suite, 46 of 47 lines passed
-  in 6 minutes 42 seconds on two cores. ``replay_race`` and ``reopen_first`` were added after that run and
-  have passed on their own. That run measured 24 cycles of completion latency at 64 bytes and
-  17 at 512 bytes, 100.00 % intake, and no misroute with 0.00 % of lookup slots lost in the hitless batch.
-- The counterexamples of the protocol models are not all top-level tests yet. ``replay_inflight``,
-  ``sr_old_epoch``, ``back_to_back``, ``replay_race`` and ``reopen_first`` cover the stale credit packet,
-  the old-epoch contribution at a replay, the missing context forwarding, the slot free against the queue
-  event and the activation hold. Still missing are a replay to the current epoch, a contribution of the new
-  epoch sent before the replay result, and the released-complete count reaching slots + 1 at the top level.
-- Planted faults M03 and M21 survive and are listed as open.
+- In the last run of every top-level line on the merged design, all 61 lines passed, with the capture
+  checks of the Scapy lines, in about 6 minutes of simulation on two cores after the three builds. It
+  measured 24 cycles of completion latency at 64 bytes and 17 at 512 bytes, and 100.00 % intake. The
+  line runner was a loop over ``dv/top/tests.txt`` with the same commands as ``run_top.sh``. An earlier
+  run through ``run_top.sh`` itself found one failure, which was the model's (``local_group_commit``
+  expected the group of a commit already replaced by the next one) and is fixed.
+- The hitless batch on the benchmark table (4,077 SID prefixes, 248 live ACL rules) lost 1.06 % of lookup
+  slots on seed 23 (31,904 cycles from the first command to the commit result), with no misroute among
+  1,946 packets that could tell the two versions apart. The same traffic without a batch lost 0.20 % in
+  the 2,000 cycles before it, which bounds the part of the figure that is the output's. Seed 71, run once
+  by hand on the design before the last ACL change, lost 0.82 % (0.00 % without a batch).
+- ``hitless`` takes about 2.6 million cycles, most of them loading the table (about 500 cycles per
+  ``sid_add`` and up to 1,750 per ``acl_add`` on the full tables), or 2.5 to 3 minutes on two cores. The
+  other new lines take 1 to 15 seconds each.
+- Besides the listed seeds, ``hitless`` ran on seed 71, ``acl_random`` on seeds 62 and 63 and
+  ``local_group_commit`` on seed 67, once by hand, and passed.
+- Planted fault M03 survives and is listed as open.
 - Coverage (lines, branches and the test plan's cover points) is not collected.
 - No formal proof has been set up. The one-deferred-write bound of the accumulator is a candidate.
-- The ACL unit and its tests.
 - Synthesis of ``pna_top`` at full size, timing closure, layout, and the gate-level test of the synthesized
   netlist started from X.
