@@ -58,14 +58,15 @@ threads (default 2). The CI entry point installs rumur, tshark and Scapy first.
 
 A top-level test that is listed in ``dv/top/known_failures.txt`` (name, build and reason) is still run and
 reported, but its failure does not fail the suite. A known failure that passes is reported too, and its
-entry can then be removed.
+entry can then be removed. Unit tests listed in ``dv/unit/known_failures.txt`` (unit, test and reason) are
+treated the same way.
 
 Unit testbenches
 ----------------
 
 Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
-knobs. In the last run of all unit test lists every line passed (90 lines). The ``burst`` line of
-``pna_credit`` was added after that run and passes too.
+knobs. In the last run of all unit test lists 123 lines passed, and the two listed known failures of
+``pna_acl`` (``dense_node`` and ``wide_node``) failed.
 
 pna_parse
 ~~~~~~~~~
