@@ -131,11 +131,11 @@ error, including a cover property that is never hit.
 model                  states      state bits   rules fired  run time
 =====================  ==========  ===========  ===========  =============
 credit_msg             1,990,016   204          10,565,064   100 to 103 s
-credit_pipe            1,027,712   385          5,113,058    204 to 221 s
+credit_pipe            1,027,712   385          5,113,058    204 to 264 s
 =====================  ==========  ===========  ===========  =============
 
-Run times were measured on one core of a shared eight-core machine under load. Both models finish
-inside five minutes. A first version of the pipeline model kept sticky flags for its cover points. They
+Run times were measured on one core of a shared eight-core machine under load, the longest with every
+core busy. Both models finish inside five minutes, the pipeline model with only about 36 s to spare. A first version of the pipeline model kept sticky flags for its cover points. They
 multiplied the state space, and it did not finish in 15 minutes. The cover points are now plain state
 predicates.
 
