@@ -372,21 +372,20 @@ A rule is moved by adding the new rule at a free index and deleting the old inde
 every contribution then sees exactly one of the two. ``acl_del`` of an index that holds no rule in the pending
 version is rejected with NOT_FOUND. A rule added and deleted in the same batch is never live.
 
-Distinct source prefixes are held once each, and the live and the pending version share them. Because a
-rule index cannot be reused inside a batch, the two versions together never refer to more than 256
-distinct source prefixes. The source prefixes are held in a trie with a 10-bit root index and nine levels
-of stride 6 (levels start at /10, /16, and so on to /58). An ``acl_add`` or ``acl_del`` is rejected with
-TABLE_FULL, changing nothing, when the trie has no room for it:
+The source prefix is matched in eleven vector tables, one for each chunk of SA bits 127:64: ten chunks of
+six bits from bit 127 down, then one of four bits (67:64). In the table of a chunk, entry v has the bit of
+rule r set when v agrees with the rule's source prefix in every bit of the chunk that the prefix covers.
+A chunk that the prefix does not reach has the rule's bit set in all its entries, and a /0 rule has it set
+everywhere. The source of a contribution matches rule r when the eleven entries that its address selects
+all have bit r set. The qid table (256 entries) and the pid table (64 entries) work the same way for the
+ranges.
 
-- a node holds at most nine prefixes whose lengths end inside its six bits (for instance ten /56 prefixes
-  under one /52 are refused from the tenth);
-- each level holds 64 node words, counting the copies that a batch makes, and the child nodes of one node
-  share one block of a power-of-two size, so a node with many child nodes runs out of room (three /64
-  prefixes in each of many /58 prefixes under one /52, for instance, are refused from about the 54th).
-  A refused ``acl_del`` leaves its rule live, and in such a subtree it stays refused after a commit.
-
-Rule sets that stay within these limits hold all 256 rules. The limits are a known weakness of this
-release.
+Any 256 rules fit, whatever their source prefixes, so ``acl_add`` and ``acl_del`` are never refused for lack
+of room. An ``acl_add`` writes its rule's bit into every entry of the thirteen tables, setting it inside the
+rule's prefix and ranges and clearing it elsewhere, and so does not depend on what an earlier rule at that
+index left behind. The tables are single-port, so each entry is read and written back in cycles that
+lookups leave free. An ``acl_add`` takes 514 cycles without lookups and 1,026 with a lookup every two
+cycles. ``acl_del`` changes only the pending rule-live mask and takes at most 2 cycles.
 
 Replication
 -----------
@@ -405,11 +404,12 @@ makes the entry live. The fabric manager must write new children only into entri
 version and no open queue's return SIDs refer to. The entries of an old version can be reused once the commit
 that replaced it has returned its result.
 
-The aggregate of a ``local`` queue takes the group entry of the table version that is live when the aggregate
-starts to enter the replica buffer, keeps that entry until its last copy, and counts as a frame of that
-version in flight until its last copy has been sent. Every such aggregate therefore reaches exactly the
-children of one version. An aggregate has started to enter the replica buffer once its first beat is
-offered to it. From then on it is always written whole and copied to every child, even if its queue is
+The aggregate of a ``local`` queue takes the group entry of the table version that is live when its first
+beat is written into the replica buffer, keeps that entry until its last copy, and counts as a frame of that
+version in flight from that cycle until its last copy has been sent. Every such aggregate therefore reaches
+exactly the children of one version. An aggregate has started to enter the replica buffer once its first
+beat is offered to it, which can be many cycles before the beat is written while a Replicate frame holds the
+buffer. From then on it is always written whole and copied to every child, even if its queue is
 replayed, latched or closed meanwhile, because the slot was complete, and a replay or close of its queue
 waits until it is written. A ``local`` aggregate that is staged but not yet offered is dropped like a staged
 ``up`` aggregate (counted in AggDropped), and the replica space reserved for it is returned. An aggregate
@@ -512,7 +512,11 @@ between queues. A signed saturating queue takes one guard entry per data line fr
 p of the queue uses context ``ctx base + p`` and return SID ``return SID base + p``.
 
 Every command posts exactly one result, in command order. A rejected command changes no state and sets
-``IRQ_STATUS.REJECT``.
+``IRQ_STATUS.REJECT``. A command that fails several checks gets the first of BAD_OPCODE, BAD_LENGTH,
+BAD_PARAM and BAD_ARG, and only then a status of the table or queue it acts on (DUPLICATE before TABLE_FULL
+for ``sid_add``). Commands run one at a time, so a queue command written after a batch of ``acl_add``
+waits for the whole batch (1,026 cycles for each add under full lookup load). The fabric manager should
+write urgent queue commands first.
 
 .. list-table:: Result status
    :header-rows: 1
@@ -536,8 +540,7 @@ Every command posts exactly one result, in command order. A rejected command cha
      - TABLE_FULL
      - ``sid_add`` with 4,096 prefixes present or no free node; ``sid_add`` or ``sid_del`` when the list of
        nodes waiting for reclaim is full or the copy-on-write path finds no free node (nothing is changed, and
-       the command can be retried after a ``commit``); ``acl_add`` or ``acl_del`` that finds no room in the source
-       trie (section Producer ACL)
+       the command can be retried after a ``commit``)
    * - 5
      - DUPLICATE
      - ``sid_add`` of a prefix and length present in the pending version
@@ -876,8 +879,8 @@ Requests that meet
    * - a ``local`` aggregate's copies against ``queue_replay``, ``queue_close`` or a latch of its queue
      - an aggregate that has started to enter the replica buffer is copied to every child of its version
    * - ``group_set`` and ``commit`` against a ``local`` queue's aggregates
-     - each aggregate reaches exactly the children of the version live when it started to enter the replica
-       buffer
+     - each aggregate reaches exactly the children of the version live when its first beat is written into
+       the replica buffer
    * - a command written during the initialization walk
      - accepted into the FIFO, executed after the walk
    * - a command behind a draining ``commit``
