@@ -1,6 +1,6 @@
 -f rtl/common.f
 -f rtl/pna_parse.f
-// pna_acl.f includes pna_sid_lpm.f, the trie engine both tables use
+-f rtl/pna_sid_lpm.f
 -f rtl/pna_acl.f
 -f rtl/pna_ctx.f
 -f rtl/pna_accum.f

@@ -1,4 +1,3 @@
--f rtl/pna_sid_lpm.f
 rtl/acl/pna_acl_pkg.sv
 rtl/acl/pna_acl_match.sv
 rtl/acl/pna_acl_upd.sv

@@ -52,7 +52,6 @@ package pna_pkg;
   localparam int unsigned NumPrefixes = 4096;
   localparam int unsigned NumAclRules = 256;
   localparam int unsigned RuleW = 8;  // ACL rule index
-  localparam int unsigned NumAclVectors = 256;  // distinct source prefixes of the live and pending versions together
   localparam int unsigned GuardLines = 1024;
   localparam int unsigned SlotCntEntries = 1024;
   localparam int unsigned ReplLines = 512;  // 32 KB replica buffer

@@ -1,21 +1,19 @@
-// First-match priority encoder of the ACL rule vectors, in two stages.
+// AND of the ACL rule vectors and a first-match priority encoder, in three stages.
 module pna_acl_match
   import pna_pkg::*;
 #(
-    parameter int unsigned Rules = NumAclRules,
-    parameter int unsigned Group = 16
+    parameter int unsigned Vectors = 13,
+    parameter int unsigned Rules   = NumAclRules,
+    parameter int unsigned Group   = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Vectors straight from the table outputs
-    input logic             valid_i,
-    input logic             src_hit_i,
-    input logic [Rules-1:0] src_vec_i,
-    input logic [Rules-1:0] qid_vec_i,
-    input logic [Rules-1:0] pid_vec_i,
-    input logic [Rules-1:0] live_i,
-    input logic [Rules-1:0] permit_i,
+    // Rows straight from the table outputs
+    input logic                          valid_i,
+    input logic [Vectors-1:0][Rules-1:0] vec_i,
+    input logic [  Rules-1:0]            live_i,
+    input logic [  Rules-1:0]            permit_i,
 
     output logic         valid_o,
     output pna_acl_res_t res_o
@@ -31,22 +29,43 @@ module pna_acl_match
     $error("pna_acl_match: the groups must tile the rule vector");
   end
 
-  // STAGE 1: AND AND ENCODE WITHIN EACH GROUP
-  logic [Rules-1:0] hits;
+  // STAGE 1: AND OF THE ROWS AND THE LIVE MASK
+  logic [Rules-1:0] hits_d;
 
-  assign hits = src_vec_i & qid_vec_i & pid_vec_i & live_i & {Rules{src_hit_i}};
+  always_comb begin
+    hits_d = live_i;
+    for (int v = 0; v < Vectors; v++) begin
+      hits_d &= vec_i[v];
+    end
+  end
 
+  logic             hits_valid_q;
+  logic [Rules-1:0] hits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hits_valid_q <= 1'b0;
+    end else begin
+      hits_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hits_q <= hits_d;
+  end
+
+  // STAGE 2: FIRST HIT OF EACH GROUP
   logic [Groups-1:0]          any_d;
   logic [Groups-1:0][InW-1:0] first_d;
   logic [Groups-1:0]          permit_d;
 
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      any_d[g]    = |hits[g*Group+:Group];
+      any_d[g]    = |hits_q[g*Group+:Group];
       first_d[g]  = '0;
       permit_d[g] = 1'b0;
       for (int i = Group - 1; i >= 0; i--) begin
-        if (hits[g*Group+i]) begin
+        if (hits_q[g*Group+i]) begin
           first_d[g]  = InW'(i);
           permit_d[g] = permit_i[g*Group+i];
         end
@@ -63,7 +82,7 @@ module pna_acl_match
     if (!rst_ni) begin
       group_valid_q <= 1'b0;
     end else begin
-      group_valid_q <= valid_i;
+      group_valid_q <= hits_valid_q;
     end
   end
 
@@ -73,7 +92,7 @@ module pna_acl_match
     permit_q <= permit_d;
   end
 
-  // STAGE 2: FIRST GROUP
+  // STAGE 3: FIRST GROUP
   pna_acl_res_t res_d;
 
   always_comb begin

@@ -3,59 +3,45 @@ package pna_acl_pkg;
 
   import pna_pkg::*;
 
-  localparam int unsigned NumQidRows = 1 << QidW;  // qid table rows
-  localparam int unsigned NumPidRows = 1 << PidW;  // pid table rows
-  localparam int unsigned VecIdxW = $clog2(NumAclVectors);  // source vector index, widest build
-  localparam int unsigned RefW = RuleW + 1;  // rules sharing one source prefix, 0 to 256
+  localparam int unsigned AclLatency = 15;  // lookup issue to result
+  localparam int unsigned MatchStages = 3;  // AND, group encode, group select
 
-  // Source trie geometry: three cycles shorter than the SID trie, so that the vector read and the
-  // two encoder stages fit behind it
-  localparam int unsigned SrcRootBits = 10;
-  localparam int unsigned SrcStride = 6;
-  localparam int unsigned SrcLevels = 9;
-  localparam int unsigned SrcTrieLatency = SrcLevels + 4;
+  // Source chunks of SA bits 127:64, six bits each from the top, the last one shorter
+  localparam int unsigned ChunkW = 6;
+  localparam int unsigned NumChunks = (LocFuncW + ChunkW - 1) / ChunkW;
+  localparam int unsigned LastChunkW = LocFuncW - (NumChunks - 1) * ChunkW;
+  localparam int unsigned ChunkRows = 1 << ChunkW;
 
-  // One distinct source prefix and the rules that use it
-  typedef struct packed {
-    logic alloc;  // entry holds a prefix of the live or the pending version
-    logic born;  // allocated since the last reclaim, unknown to the live version
-    logic [RefW-1:0] refs;  // pending rules with this source; 0 once deleted from the pending trie
-    logic [PlenW-1:0] len;
-    logic [LocFuncW-1:0] prefix;  // zero past len
-  } acl_entry_t;
+  localparam int unsigned NumQidRows = 1 << QidW;
+  localparam int unsigned NumPidRows = 1 << PidW;
 
-  typedef struct packed {
-    logic               dirty;  // deleted since the last reclaim, bits not cleared yet
-    logic [VecIdxW-1:0] entry;  // source vector of the rule
-  } acl_rule_t;
+  // The chunk tables and the pid table share one depth and are walked in groups, so that the
+  // qid table sets the length of a rewrite
+  localparam int unsigned NumShort = NumChunks + 1;  // chunk tables, then the pid table
+  localparam int unsigned ShortPid = NumChunks;  // index of the pid table among them
+  localparam int unsigned NumTables = NumShort + 1;
+  localparam int unsigned ShortGroups = NumQidRows / ChunkRows;
+  localparam int unsigned GroupTables = (NumShort + ShortGroups - 1) / ShortGroups;
+  localparam int unsigned ShortRowW = $clog2(ChunkRows);
+  localparam int unsigned GroupW = $clog2(ShortGroups);
 
-  typedef enum logic [4:0] {
+  // Chunk k of a source key; the last one takes the low rows of its table
+  function automatic logic [ChunkW-1:0] src_chunk(input logic [LocFuncW-1:0] key,
+                                                  input int unsigned k);
+    if (k < NumChunks - 1) begin
+      return key[LocFuncW-1-k*ChunkW-:ChunkW];
+    end
+    return ChunkW'(key[LastChunkW-1:0]);
+  endfunction
+
+  typedef enum logic [2:0] {
     StInit,
     StIdle,
-    StAddRd,
-    StAddChk,
-    StWalkRd,
-    StWalkEval,
-    StVecRd,
-    StVecCap,
-    StVecWr,
-    StDecide,
-    StTrieReq,
-    StTrieWait,
-    StNewVec,
-    StEntWr,
-    StRangeRd,
-    StRangeCap,
-    StRangeWr,
-    StRuleWr,
-    StDelRd,
-    StDelEnt,
-    StDelChk,
-    StDelWr,
-    StRcRd,
-    StRcCap,
-    StRcWr,
-    StRcEnd,
+    StAddCheck,
+    StRowRead,
+    StRowWrite,
+    StRowHold,
+    StDelCheck,
     StDone
   } acl_state_e;
 

@@ -4,36 +4,26 @@ module tb_acl;
   import pna_pkg::*;
   import tb_acl_pkg::*;
 
-  localparam int unsigned SmallVectors = 16;  // source-vector entries of the instance that fills up
   localparam longint MaxCyclesDefault = 3_000_000;
+  localparam longint AddTimeLimit = 2200;  // twice the stated add time under full lookup load
 
   // ---------------------------------------------------------------------------
-  // CLOCKS
+  // CLOCK
   // ---------------------------------------------------------------------------
-  // Each instance has its own gated clock, so that the idle one costs nothing. The enables change
-  // only while the clock is low.
   logic clk;
-  logic main_en;
-  logic small_en;
-  logic main_clk;
-  logic small_clk;
 
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
   end
 
-  assign main_clk  = clk & main_en;
-  assign small_clk = clk & small_en;
-
   // ---------------------------------------------------------------------------
-  // DUTS
+  // DUT
   // ---------------------------------------------------------------------------
-  tb_acl_if main_if (.clk(main_clk));
-  tb_acl_if small_if (.clk(small_clk));
+  tb_acl_if main_if (.clk(clk));
 
   pna_acl u_dut (
-      .clk_i         (main_clk),
+      .clk_i         (clk),
       .rst_ni        (main_if.rst_n),
       .init_busy_o   (main_if.init_busy),
       .lkup_valid_i  (main_if.lkup_valid),
@@ -51,32 +41,10 @@ module tb_acl;
       .reclaim_done_o(main_if.reclaim_done)
   );
 
-  pna_acl #(
-      .NumVectors(SmallVectors)
-  ) u_small (
-      .clk_i         (small_clk),
-      .rst_ni        (small_if.rst_n),
-      .init_busy_o   (small_if.init_busy),
-      .lkup_valid_i  (small_if.lkup_valid),
-      .lkup_i        (small_if.lkup),
-      .res_valid_o   (small_if.res_valid),
-      .res_o         (small_if.res),
-      .cmd_valid_i   (small_if.cmd_valid),
-      .cmd_ready_o   (small_if.cmd_ready),
-      .cmd_i         (small_if.cmd),
-      .done_valid_o  (small_if.done_valid),
-      .done_status_o (small_if.done_status),
-      .live_ver_i    (small_if.live_ver),
-      .commit_i      (small_if.commit),
-      .reclaim_i     (small_if.reclaim),
-      .reclaim_done_o(small_if.reclaim_done)
-  );
-
   // ---------------------------------------------------------------------------
   // TEST CONTROL
   // ---------------------------------------------------------------------------
   acl_env main_env;
-  acl_env small_env;
   int     seed;
   longint max_cycles;
   longint ticks;
@@ -624,90 +592,6 @@ module tb_acl;
     env.drain();
   endtask
 
-  // The small instance: a full source-vector table and the rejected add
-  task automatic test_full_table();
-    logic [LocFuncW-1:0] p[$];
-    int len[$];
-    rule_t r;
-    pna_status_e got;
-    // Distinct prefixes: one /64, one /0 kept for last, the rest nested or random
-    build_sources(SmallVectors + 8);
-    for (int i = 0; i < src_prefix.size(); i++) begin
-      p.push_back(src_prefix[(i+1)%src_prefix.size()]);
-      len.push_back(src_len[(i+1)%src_prefix.size()]);
-    end
-    p[0]   = {$urandom, $urandom};
-    len[0] = 64;
-    foreach (p[i]) add_edge_keys(small_env, make_rule(1, p[i], len[i], 0, 255, 0, 63));
-    small_env.lk_enable = 1'b1;
-    for (int i = 0; i < SmallVectors; i++) begin
-      small_env.add_expect(i, make_rule(1'(i), p[i], len[i], 0, 255 - i, i, 63), StatusOk);
-    end
-    small_env.add_expect(16, make_rule(1, p[16], len[16], 0, 255, 0, 63), StatusTableFull);
-    small_env.add_expect(16, make_rule(1, p[0], len[0], 0, 255, 0, 63), StatusOk);  // shared prefix
-    small_env.add_expect(17, make_rule(0, p[p.size()-1], len[p.size()-1], 0, 255, 0, 63),
-                         StatusTableFull);
-    // The refused rule's index takes a narrow prefix: the /0 must have left no trace in other vectors
-    small_env.add_expect(17, make_rule(1, p[5], len[5], 0, 255, 0, 63), StatusOk);
-    small_env.commit_batch();
-    small_env.idle(1000);
-    // A deleted rule holds its prefix until the commit has reclaimed it
-    small_env.del_expect(3, StatusOk);
-    small_env.add_expect(18, make_rule(1, p[17], len[17], 0, 255, 0, 63), StatusTableFull);
-    small_env.commit_batch();
-    small_env.idle(300);
-    small_env.add_expect(18, make_rule(1, p[17], len[17], 0, 255, 0, 63), StatusOk);
-    small_env.commit_batch();
-    small_env.idle(300);
-    // A prefix that another rule still uses is not released
-    small_env.del_expect(0, StatusOk);
-    small_env.commit_batch();
-    small_env.idle(300);
-    small_env.add_expect(19, make_rule(1, p[18], len[18], 0, 255, 0, 63), StatusTableFull);
-    small_env.del_expect(16, StatusOk);
-    small_env.commit_batch();
-    small_env.idle(300);
-    small_env.add_expect(19, make_rule(0, p[18], len[18], 0, 255, 0, 63), StatusOk);
-    small_env.commit_batch();
-    small_env.idle(300);
-    // Released and refilled several times over
-    for (int round = 0; round < 6; round++) begin
-      int victim;
-      int spare;
-      victim = pending_index(small_env);
-      r = small_env.model.pend.rule[victim];
-      small_env.del_expect(victim, StatusOk);
-      spare = free_index(small_env);
-      small_env.commit_batch();
-      small_env.add(spare, make_rule(1, p[20+round%4], len[20+round%4], 0, 255, 0, 63), got);
-      small_env.add(free_index(small_env), r, got);
-      small_env.commit_batch();
-      small_env.idle(200);
-    end
-    small_env.idle(500);
-    small_env.drain();
-  endtask
-
-  // The prefix of a rule added and deleted in one batch is not held by either version
-  task automatic test_full_dropped();
-    build_sources(SmallVectors + 4);
-    foreach (src_prefix[i]) begin
-      add_edge_keys(small_env, make_rule(1, src_prefix[i], src_len[i], 0, 255, 0, 63));
-    end
-    small_env.lk_enable = 1'b1;
-    for (int i = 0; i < SmallVectors - 1; i++) begin
-      small_env.add_expect(i, make_rule(1'(i), src_prefix[i], src_len[i], 0, 255, 0, 63), StatusOk);
-    end
-    small_env.commit_batch();
-    small_env.idle(300);
-    small_env.add_expect(40, make_rule(1, src_prefix[15], src_len[15], 0, 255, 0, 63), StatusOk);
-    small_env.del_expect(40, StatusOk);
-    small_env.add_expect(41, make_rule(0, src_prefix[16], src_len[16], 0, 255, 0, 63), StatusOk);
-    small_env.commit_batch();
-    small_env.idle(300);
-    small_env.drain();
-  endtask
-
   // A prefix that leaves the pending version and comes back in the same batch, with prefixes above and
   // below it changing at the same time
   task automatic test_revive();
@@ -910,37 +794,338 @@ module tb_acl;
     main_env.drain();
   endtask
 
+  // Source prefixes that are hard for a trie, 256 rules in all: a /52 with ten /56 under it, racks of a
+  // /58 and three /64 hosts under another /52, a chain from /0 to /64 through one of the /56, and hosts
+  // over the whole space
+  logic [LocFuncW-1:0] shape_chain;
+  logic [LocFuncW-1:0] shape_rack;
+
+  function automatic void push_source(input logic [LocFuncW-1:0] p, input int len);
+    src_prefix.push_back(p & prefix_mask(len));
+    src_len.push_back(len);
+  endfunction
+
+  function automatic void build_shapes();
+    logic [LocFuncW-1:0] site;
+    logic [LocFuncW-1:0] racks;
+    int nibble[$];
+    src_prefix.delete();
+    src_len.delete();
+
+    // Ten /56 under one /52
+    site = {$urandom, 20'($urandom), 12'h000};
+    push_source(site, 52);
+    for (int n = 0; n < 16; n++) nibble.push_back(n);
+    nibble.shuffle();
+    for (int n = 0; n < 10; n++) push_source(site | (64'(nibble[n]) << 8), 56);
+
+    // Racks
+    racks = {$urandom, 20'($urandom), 12'h000};
+    for (int rack = 0; rack < 28; rack++) begin
+      push_source(racks | (64'(rack) << 6), 58);
+      for (int n = 0; n < 3; n++) begin
+        push_source(racks | (64'(rack) << 6) | 64'((n * 21 + rack) % 64), 64);
+      end
+    end
+    shape_rack  = racks | (64'(5) << 6);
+
+    // Chain
+    shape_chain = site | (64'(nibble[0]) << 8) | 64'($urandom_range(255));
+    for (int len = 0; len <= 64; len++) push_source(shape_chain, len);
+
+    // Hosts
+    while (src_prefix.size() < NumAclRules) push_source({$urandom, $urandom}, 64);
+  endfunction
+
+  // Short prefixes get narrow qid ranges, so that they leave most keys to the longer ones
+  function automatic rule_t shape_rule(input int j);
+    int qlo, qhi, plo, phi;
+    pick_range(255, qlo, qhi);
+    pick_range(63, plo, phi);
+    if (src_len[j] < 40) begin
+      qlo = $urandom_range(255);
+      qhi = qlo + $urandom_range(3);
+      if (qhi > 255) qhi = 255;
+    end
+    return make_rule(1'($urandom), src_prefix[j], src_len[j], qlo, qhi, plo, phi);
+  endfunction
+
+  // All 256 rules live, then deleted and added again in batches of 64 at shuffled indices
+  task automatic test_every_shape();
+    int    order [NumAclRules];
+    rule_t rules [NumAclRules];
+    int    batches;
+    batches = 4;
+    void'($value$plusargs("batches=%d", batches));
+    build_shapes();
+    foreach (order[n]) order[n] = n;
+    order.shuffle();
+    foreach (rules[n]) rules[n] = shape_rule(n);
+    add_chain_keys(main_env, shape_chain, 200);
+    add_chain_keys(main_env, shape_rack, 100);
+    main_env.focus_rate = 30;
+    main_env.lk_enable  = 1'b1;
+
+    for (int n = 0; n < NumAclRules; n++) begin
+      main_env.add_expect(order[n], rules[n], StatusOk);
+      if (n % 64 == 63) main_env.commit_batch();
+    end
+    if (main_env.model.live.count() != NumAclRules) main_env.error("not every rule is live");
+    main_env.idle(1000);
+
+    for (int b = 0; b < batches; b++) begin
+      int at[$];
+      at.delete();
+      for (int k = 0; k < 64; k++) at.push_back(order[(b*64+k)%NumAclRules]);
+      foreach (at[k]) main_env.del_expect(at[k], StatusOk);
+      main_env.commit_batch();
+      main_env.idle(100);
+      at.shuffle();
+      for (int k = 0; k < 64; k++) begin
+        int n;
+        n        = (b * 64 + k) % NumAclRules;
+        order[n] = at[k];
+        main_env.add_expect(order[n], rules[n], StatusOk);
+      end
+      main_env.commit_batch();
+      if (main_env.model.live.count() != NumAclRules) main_env.error("not every rule is live");
+      main_env.idle(300);
+    end
+
+    for (int n = 0; n < NumAclRules; n++) main_env.del_expect(order[n], StatusOk);
+    main_env.commit_batch();
+    if (main_env.model.live.count() != 0) main_env.error("rules left after deleting all");
+    main_env.idle(200);
+    main_env.drain();
+  endtask
+
+  // Batches of adds at free indices, deletes, moves to a free index and adds at an index deleted in the
+  // same batch, each batch committed and reclaimed
+  task automatic test_churn();
+    int batches;
+    pna_status_e got;
+    batches = 40;
+    void'($value$plusargs("batches=%d", batches));
+    build_sources(64);
+    main_env.lk_enable = 1'b1;
+    for (int n = 0; n < 40; n++) main_env.add_expect(free_index(main_env), random_rule(), StatusOk);
+    main_env.commit_batch();
+
+    for (int b = 0; b < batches; b++) begin
+      int ops;
+      int deleted[$];
+      deleted.delete();
+      ops = $urandom_range(8, 3);
+      for (int o = 0; o < ops; o++) begin
+        int kind;
+        kind = $urandom_range(99);
+        if (kind < 30) begin
+          main_env.add_expect(free_index(main_env), random_rule(), StatusOk);
+        end else if (kind < 55 && main_env.model.pend.count() > 8) begin
+          int i;
+          i = pending_index(main_env);
+          main_env.del_expect(i, StatusOk);
+          deleted.push_back(i);
+        end else if (kind < 80 && main_env.model.pend.count() > 0) begin
+          // Move, in either order
+          int from;
+          int to;
+          rule_t r;
+          from = pending_index(main_env);
+          to   = free_index(main_env);
+          r    = main_env.model.pend.rule[from];
+          if ($urandom_range(1) == 0) r.permit = !r.permit;
+          if ($urandom_range(1) == 0) begin
+            main_env.add_expect(to, r, StatusOk);
+            main_env.del_expect(from, StatusOk);
+          end else begin
+            main_env.del_expect(from, StatusOk);
+            main_env.add_expect(to, r, StatusOk);
+          end
+          deleted.push_back(from);
+        end else if (kind < 92 && deleted.size() != 0) begin
+          main_env.add_expect(deleted[$urandom_range(deleted.size()-1)], random_rule(),
+                              StatusIndexBusy);
+        end else if ($urandom_range(1) == 0) begin
+          main_env.add($urandom_range(NumAclRules - 1), random_rule(), got);
+        end else begin
+          main_env.del($urandom_range(NumAclRules - 1), got);
+        end
+      end
+      main_env.idle($urandom_range(30));
+      main_env.commit_batch();
+    end
+
+    for (int i = 0; i < NumAclRules; i++) begin
+      if (main_env.model.pend.valid[i]) main_env.del_expect(i, StatusOk);
+    end
+    main_env.commit_batch();
+    if (main_env.model.live.count() != 0) main_env.error("rules left after deleting all");
+    main_env.idle(200);
+    main_env.drain();
+    if (main_env.n_lookups < 2000) begin
+      main_env.error($sformatf("only %0d lookups checked", main_env.n_lookups));
+    end
+  endtask
+
+  // Cycles from an accepted acl_add to its result, with lookups at full cadence, with none, and with
+  // lookups in half the allowed cycles at random
+  task automatic test_add_time();
+    longint times  [3] [$];
+    longint deletes[$];
+    string  label  [3];
+    label = '{"full lookup load", "no lookups", "half lookup load"};
+    build_sources(32);
+    for (int pass = 0; pass < 3; pass++) begin
+      main_env.drain();
+      main_env.lk_enable = (pass != 1);
+      main_env.lk_rate   = (pass == 2) ? 50 : 100;
+      main_env.idle(20);
+      for (int n = 0; n < 12; n++) begin
+        main_env.add_expect(free_index(main_env), random_rule(), StatusOk);
+        times[pass].push_back(main_env.cmd_last);
+      end
+      for (int n = 0; n < 4; n++) begin
+        main_env.del_expect(pending_index(main_env), StatusOk);
+        deletes.push_back(main_env.cmd_last);
+      end
+      main_env.commit_batch();
+    end
+    main_env.lk_enable = 1'b1;
+    main_env.lk_rate   = 100;
+    main_env.idle(200);
+    main_env.drain();
+
+    for (int pass = 0; pass < 3; pass++) begin
+      longint low;
+      longint high;
+      longint sum;
+      low  = times[pass][0];
+      high = 0;
+      sum  = 0;
+      for (int n = 0; n < times[pass].size(); n++) begin
+        if (times[pass][n] < low) low = times[pass][n];
+        if (times[pass][n] > high) high = times[pass][n];
+        sum += times[pass][n];
+      end
+      $display("INFO main: acl_add with %s: %0d to %0d cycles, %0d on average over %0d adds",
+               label[pass], low, high, sum / times[pass].size(), times[pass].size());
+      if (high > AddTimeLimit) begin
+        main_env.error(
+            $sformatf(
+            "acl_add took %0d cycles with %s, the limit is %0d", high, label[pass], AddTimeLimit));
+      end
+    end
+    begin
+      longint high;
+      high = 0;
+      foreach (deletes[n]) if (deletes[n] > high) high = deletes[n];
+      $display("INFO main: acl_del: at most %0d cycles over %0d deletes", high, deletes.size());
+    end
+  endtask
+
+  // Keys at a prefix's edge: the prefix with zeros and with ones past it, and the prefix with its last
+  // bit inverted
+  function automatic void add_prefix_keys(input acl_env env, input logic [LocFuncW-1:0] prefix,
+                                          input int len, input int qid);
+    key_t k;
+    k.qid = QidW'(qid);
+    k.pid = PidW'($urandom);
+    k.sa  = prefix;
+    env.focus.push_back(k);
+    k.sa = prefix | ~prefix_mask(len);
+    env.focus.push_back(k);
+    if (len > 0) begin
+      k.sa = prefix ^ (64'd1 << (64 - len));
+      env.focus.push_back(k);
+      k.sa = (prefix | ({$urandom, $urandom} & ~prefix_mask(len))) ^ (64'd1 << (64 - len));
+      env.focus.push_back(k);
+    end
+  endfunction
+
+  // Prefixes that end on the chunk boundaries (/6 to /60) and one bit either side, inside the last
+  // 4-bit chunk (/61 to /64), and /0. Three passes: a random base with the longest prefix first; a base
+  // of all ones, each prefix and its sibling in its own queue at random priorities; and a base of all
+  // zeros with the shortest prefix first, each in its own queue.
+  task automatic test_chunk_edges();
+    int lens[$];
+    lens.push_back(0);
+    for (int c = 1; c <= 10; c++) begin
+      lens.push_back(6 * c - 1);
+      lens.push_back(6 * c);
+      lens.push_back(6 * c + 1);
+    end
+    lens.push_back(62);
+    lens.push_back(63);
+    lens.push_back(64);
+    main_env.focus_rate = 85;
+    main_env.lk_enable  = 1'b1;
+
+    for (int pass = 0; pass < 3; pass++) begin
+      logic [LocFuncW-1:0] base;
+      rule_t rules[$];
+      int at[$];
+      rules.delete();
+      at.delete();
+      unique case (pass)
+        0: base = {$urandom, $urandom};
+        1: base = '1;
+        default: base = '0;
+      endcase
+      main_env.focus.delete();
+      add_chain_keys(main_env, base, 200);
+      if (pass != 0) begin
+        foreach (main_env.focus[n]) main_env.focus[n].qid = QidW'($urandom_range(2 * lens.size()));
+      end
+      foreach (lens[j]) begin
+        logic [LocFuncW-1:0] p;
+        p = base & prefix_mask(lens[j]);
+        if (pass == 0) begin
+          rules.push_back(make_rule(1'(j), p, lens[j], 0, 255, 0, 63));
+          add_prefix_keys(main_env, p, lens[j], $urandom_range(255));
+        end else begin
+          rules.push_back(make_rule(1'($urandom), p, lens[j], 2 * j, 2 * j, 0, 63));
+          add_prefix_keys(main_env, p, lens[j], 2 * j);
+          add_prefix_keys(main_env, p, lens[j], 2 * j + 1);
+        end
+        if (pass == 1 && lens[j] > 0) begin
+          p = p ^ (64'd1 << (64 - lens[j]));
+          rules.push_back(make_rule(1'($urandom), p, lens[j], 2 * j + 1, 2 * j + 1, 0, 63));
+          add_prefix_keys(main_env, p, lens[j], 2 * j + 1);
+        end
+      end
+      foreach (rules[j]) at.push_back(pass == 0 ? 200 - j : pass == 2 ? 10 + j : j);
+      if (pass == 1) at.shuffle();
+      // Commits along the way, so that the lookups during the adds meet a growing table
+      foreach (rules[j]) begin
+        main_env.add_expect(at[j], rules[j], StatusOk);
+        if (j % 8 == 7) main_env.commit_batch();
+      end
+      main_env.commit_batch();
+      main_env.idle(4000);
+      foreach (at[j]) main_env.del_expect(at[j], StatusOk);
+      main_env.commit_batch();
+      main_env.idle(200);
+    end
+    main_env.drain();
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   initial begin
-    main_en  = 1'b1;
-    small_en = 1'b0;
-    ticks    = 0;
-    main_if.rst_n  = 1'b0;
-    small_if.rst_n = 1'b0;
+    ticks         = 0;
+    main_if.rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = MaxCyclesDefault;
     void'($urandom(seed));
-    main_env  = new(main_if, "main", NumAclVectors);
-    small_env = new(small_if, "small", SmallVectors);
+    main_env = new(main_if, "main");
     main_env.drive_idle();
-    small_env.drive_idle();
     fork
       main_env.run();
-      small_env.run();
     join_none
-
-    if (test_name == "full_table" || test_name == "full_dropped" || test_name == "random_small")
-    begin
-      @(negedge clk);
-      main_en  = 1'b0;
-      small_en = 1'b1;
-      small_env.reset();
-    end else begin
-      main_env.reset();
-    end
+    main_env.reset();
 
     case (test_name)
       "basic":        test_basic();
@@ -956,15 +1141,15 @@ module tb_acl;
       "commit_mid":   test_commit_mid();
       "random":       test_random(main_env, 1500, 48);
       "random_dense": test_random(main_env, 800, 10, 24);
-      "full_table":   test_full_table();
-      "full_dropped": test_full_dropped();
-      "random_small": test_random(small_env, 600, 24);
       "reset":        test_reset();
+      "every_shape":  test_every_shape();
+      "churn":        test_churn();
+      "add_time":     test_add_time();
+      "chunk_edges":  test_chunk_edges();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (small_en) small_env.report();
-    else main_env.report();
+    main_env.report();
     $display("PASS %s", test_name);
     $finish;
   end

@@ -49,13 +49,6 @@ package tb_acl_pkg;
     return pna_acl_cmd_t'(bits);
   endfunction
 
-  function automatic source_t source_of(input rule_t r);
-    source_t s;
-    s.plen   = r.plen;
-    s.prefix = r.prefix;
-    return s;
-  endfunction
-
   function automatic bit rule_matches(input rule_t r, input key_t k);
     return ((k.sa & prefix_mask(int'(r.plen))) == r.prefix) && (k.qid >= r.qid_lo) &&
         (k.qid <= r.qid_hi) && (k.pid >= r.pid_lo) && (k.pid <= r.pid_hi);
@@ -133,15 +126,14 @@ package tb_acl_pkg;
   // TABLE MODEL
   // ---------------------------------------------------------------------------
   // The live and pending versions, and the indices touched by the open batch. An index is free when it
-  // is neither live nor pending and the batch has not touched it.
+  // is neither live nor pending and the batch has not touched it. Any 256 rules fit, so an add is only
+  // ever refused for its index.
   class acl_model;
     rule_list live;
     rule_list pend;
-    bit       touched                                                         [NumAclRules];
-    int       capacity;  // distinct source prefixes of both versions together
+    bit       touched[NumAclRules];
 
-    function new(input int capacity);
-      this.capacity = capacity;
+    function new();
       live = new();
       pend = new();
       clear();
@@ -157,32 +149,8 @@ package tb_acl_pkg;
       return !live.valid[i] && !pend.valid[i] && !touched[i];
     endfunction
 
-    // Distinct source prefixes that the two versions refer to. A rule added and deleted in the open
-    // batch refers to none.
-    function int held(input source_t s, output bit present);
-      bit seen[source_t];
-      for (int i = 0; i < NumAclRules; i++) begin
-        if (live.valid[i]) seen[source_of(live.rule[i])] = 1'b1;
-        if (pend.valid[i]) seen[source_of(pend.rule[i])] = 1'b1;
-      end
-      present = seen.exists(s);
-      return seen.num();
-    endfunction
-
-    // Outcome of acl_add. either is set when the index is busy and the table is full at once, where
-    // the specification gives no order between the two.
-    function pna_status_e add_outcome(input int i, input rule_t r, output bit either);
-      bit present;
-      bit busy;
-      bit full;
-      int n;
-      busy   = !index_free(i);
-      n      = held(source_of(r), present);
-      full   = !present && (n >= capacity);
-      either = busy && full;
-      if (busy) return StatusIndexBusy;
-      if (full) return StatusTableFull;
-      return StatusOk;
+    function pna_status_e add_outcome(input int i);
+      return index_free(i) ? StatusOk : StatusIndexBusy;
     endfunction
 
     function pna_status_e del_outcome(input int i);
@@ -206,11 +174,6 @@ package tb_acl_pkg;
 
     function void reclaimed();
       foreach (touched[i]) touched[i] = 1'b0;
-    endfunction
-
-    function int sources();
-      bit present;
-      return held('0, present);
     endfunction
   endclass
 
@@ -237,6 +200,7 @@ package tb_acl_pkg;
     int lk_rate;  // percent of the allowed lookup cycles that carry a lookup
     bit lk_gap;
     key_t focus[$];  // when not empty, lookups take their keys from here
+    int focus_rate;  // percent of the lookups that take a focus key
     rule_t pool[$];  // rules ever added, to aim keys at
 
     // Commit and reclaim as the table manager makes them
@@ -264,17 +228,17 @@ package tb_acl_pkg;
     longint n_permit;
     int n_status[256];
     int n_commits;
-    int n_either;
     longint rule_hits[NumAclRules];
     longint cmd_cycles;  // command taken to its result, summed
     longint cmd_count;
     longint cmd_max;
+    longint cmd_last;  // command taken to its result, last command
     longint reclaim_max;
 
-    function new(input virtual tb_acl_if vif, input string name, input int capacity);
+    function new(input virtual tb_acl_if vif, input string name);
       this.vif   = vif;
       this.name  = name;
-      this.model = new(capacity);
+      this.model = new();
       lk_rate    = 100;
       clear_state();
     endfunction
@@ -287,6 +251,7 @@ package tb_acl_pkg;
       lk_single   = 0;
       lk_gap      = 1'b0;
       focus.delete();
+      focus_rate   = 100;
       commit_req   = 1'b0;
       flip_pending = 1'b0;
       reclaim_req  = 1'b0;
@@ -339,7 +304,9 @@ package tb_acl_pkg;
 
     function key_t pick_key();
       key_t k;
-      if (focus.size() != 0) return focus[$urandom_range(focus.size()-1)];
+      if (focus.size() != 0 && $urandom_range(99) < focus_rate) begin
+        return focus[$urandom_range(focus.size()-1)];
+      end
       if (pool.size() != 0 && $urandom_range(99) < 85) begin
         return aim(pool[$urandom_range(pool.size()-1)]);
       end
@@ -569,7 +536,8 @@ package tb_acl_pkg;
       end
       status = done_status;
       cmd_count++;
-      cmd_cycles += vif.cycle - taken_at;
+      cmd_last = vif.cycle - taken_at;
+      cmd_cycles += cmd_last;
       if (vif.cycle - taken_at > cmd_max) cmd_max = vif.cycle - taken_at;
       cmd_open  = 1'b0;
       cmd_taken = 1'b0;
@@ -578,9 +546,8 @@ package tb_acl_pkg;
     task add(input int i, input rule_t r, output pna_status_e got);
       pna_acl_cmd_t c;
       pna_status_e  expected;
-      bit           either;
       bit           aborted;
-      expected = model.add_outcome(i, r, either);
+      expected = model.add_outcome(i);
       c        = '0;
       c.del    = 1'b0;
       c.rule   = RuleW'(i);
@@ -599,20 +566,16 @@ package tb_acl_pkg;
       end
       n_status[int'(got)]++;
       if (got != expected) begin
-        if (either && (got == StatusIndexBusy || got == StatusTableFull)) begin
-          n_either++;
-        end else begin
-          error($sformatf(
-                "acl_add %0d %s with %0d source prefixes held: status %s, expected %s",
-                i,
-                rule_text(
-                    r
-                ),
-                model.sources(),
-                got.name(),
-                expected.name()
-                ));
-        end
+        error($sformatf(
+              "acl_add %0d %s with %0d rules pending: status %s, expected %s",
+              i,
+              rule_text(
+                  r
+              ),
+              model.pend.count(),
+              got.name(),
+              expected.name()
+              ));
       end
       if (got == StatusOk) model.add(i, r);
     endtask
@@ -735,10 +698,6 @@ package tb_acl_pkg;
         $display(
             "INFO %s: commands took %0d cycles on average and at most %0d, reclaims at most %0d",
             name, cmd_cycles / cmd_count, cmd_max, reclaim_max);
-      end
-      if (n_either != 0) begin
-        $display("INFO %s: %0d adds found the index busy and the table full at once", name,
-                 n_either);
       end
     endfunction
   endclass
