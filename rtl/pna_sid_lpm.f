@@ -7,7 +7,6 @@ rtl/sid_lpm/pna_sid_lpm_mknode.sv
 rtl/sid_lpm/pna_sid_lpm_walk.sv
 rtl/sid_lpm/pna_sid_lpm_root.sv
 rtl/sid_lpm/pna_sid_lpm_release.sv
-rtl/sid_lpm/pna_sid_lpm_short.sv
 rtl/sid_lpm/pna_sid_lpm_update.sv
 rtl/sid_lpm/pna_sid_lpm_trie.sv
 rtl/pna_sid_lpm.sv

@@ -35,9 +35,6 @@ module pna_sid_lpm
   logic [         1:0] trie_status;
   logic                res_hit;
   logic [         1:0] res_data;
-  logic                early_valid;
-  logic                early_hit;
-  logic [         1:0] early_data;
 
   assign cmd_key = cmd_i.prefix & ~({LocFuncW{1'b1}} >> cmd_i.plen);
 
@@ -56,9 +53,6 @@ module pna_sid_lpm
       .res_valid_o   (res_valid_o),
       .res_hit_o     (res_hit),
       .res_data_o    (res_data),
-      .early_valid_o (early_valid),
-      .early_hit_o   (early_hit),
-      .early_data_o  (early_data),
       .cmd_valid_i   (cmd_valid_i),
       .cmd_ready_o   (cmd_ready_o),
       .cmd_del_i     (cmd_i.del),
@@ -88,10 +82,6 @@ module pna_sid_lpm
   // Only the locator and function bits take part in the lookup
   logic unused_lkup;
   assign unused_lkup = ^{lkup_i.da[SidW-LocFuncW-1:0], lkup_i.sa_pfx, lkup_i.tag};
-
-  // The early result serves the ACL's vector read only
-  logic unused_early;
-  assign unused_early = ^{early_valid, early_hit, early_data};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

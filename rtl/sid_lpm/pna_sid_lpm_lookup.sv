@@ -31,18 +31,9 @@ module pna_sid_lpm_lookup #(
 
     output logic [Banks-1:0] busy_o,
 
-    // Longest prefix shorter than the root index, read in the issue cycle
-    input logic             root_best_v_i,
-    input logic [DataW-1:0] root_best_d_i,
-
     output logic             res_valid_o,
     output logic             res_hit_o,
-    output logic [DataW-1:0] res_data_o,
-
-    // The same result one cycle ahead, for a table read indexed by the data
-    output logic             early_valid_o,
-    output logic             early_hit_o,
-    output logic [DataW-1:0] early_data_o
+    output logic [DataW-1:0] res_data_o
 );
 
   `include "pna_assert.svh"
@@ -106,8 +97,8 @@ module pna_sid_lpm_lookup #(
     alive_d[1]     = valid_q[0] && root.kind == CodeChild;
     wmode_d[1]     = 1'b0;
     key_d[1]       = key_q[0];
-    best_v_d[1]    = root_best_v_i;
-    best_d_d[1]    = root_best_d_i;
+    best_v_d[1]    = 1'b0;
+    best_d_d[1]    = '0;
     leaf_v_d[1]    = valid_q[0] && (root.kind == CodeOne || root.kind == CodeTwo);
     leaf_base_d[1] = LPtrW'(root.ptr);
     leaf_idx_d[1]  = '0;
@@ -121,6 +112,7 @@ module pna_sid_lpm_lookup #(
   // NODE LEVELS
   for (genvar s = 1; s <= Levels + 1; s++) begin : g_level
     node_t              node;
+    intw_t              intw;
     logic  [Stride-1:0] branch;
     logic  [Stride-1:0] prev_branch;
     code_e              code;
@@ -139,7 +131,8 @@ module pna_sid_lpm_lookup #(
     assign child_mask  = node.hi & node.lo;
     assign child_rank  = popcount(child_mask & below(branch));
     assign child_count = popcount(child_mask);
-    assign int_hit     = int_best_raw(node_rdata_i[s][IntStoreW-1:0], prev_branch);
+    assign intw        = intw_t'(node_rdata_i[s][$bits(intw_t)-1:0]);
+    assign int_hit     = int_best(intw.ibm, intw.data, prev_branch);
 
     // Words before the branch in the leaf block; the second word of a bucket is counted with a
     // carry in beside the first, to keep an increment off the leaf read path.
@@ -199,7 +192,7 @@ module pna_sid_lpm_lookup #(
 
     // Private flags and the tag only matter to updates
     logic unused_flags;
-    assign unused_flags = ^{node.cpriv, node.lpriv, node.tag};
+    assign unused_flags = ^{node.cpriv, node.lpriv, node.tag, intw.tag};
   end
 
   // REGISTERS
@@ -247,6 +240,7 @@ module pna_sid_lpm_lookup #(
   // LEAF MATCH
   // Both words of the bucket are compared with the key; the internal word of the last level is decoded.
   logic                      last_valid;
+  intw_t                     last_intw;
   logic  [          DataW:0] last_int;
   logic                      first_odd;
   leaf_t                     first_word;
@@ -258,8 +252,9 @@ module pna_sid_lpm_lookup #(
 
   assign last_valid = valid_q[Stages-1];
   assign last_key = key_q[Stages-1][KeyW-RootBits-1:0];
-  assign last_int = int_best_raw(
-      node_rdata_i[Levels+1][IntStoreW-1:0], level_bits(key_q[Stages-1], LevelW'(Levels))
+  assign last_intw = intw_t'(node_rdata_i[Levels+1][$bits(intw_t)-1:0]);
+  assign last_int = int_best(
+      last_intw.ibm, last_intw.data, level_bits(key_q[Stages-1], LevelW'(Levels))
   );
   assign first_odd = leaf_base_q[Stages-1][0] | leaf_idx_q[Stages-1][0];
   assign first_word = leaf_t'(leaf_rdata_i[first_odd]);
@@ -322,13 +317,9 @@ module pna_sid_lpm_lookup #(
     res_data_q <= res_data_d;
   end
 
-  assign early_valid_o = fin_valid_q;
-  assign early_hit_o   = res_hit_d;
-  assign early_data_o  = res_data_d;
-
   // The root bits of the key and the private flags do not take part in the last stages
   logic unused_final;
-  assign unused_final = ^{first_word.tag, second_word.tag, root.priv, read_second[0],
+  assign unused_final = ^{first_word.tag, second_word.tag, root.priv, last_intw.tag, read_second[0],
                           leaf_idx1_q[Stages-1], leaf_idx1_q[0]};
 
   assign res_valid_o = res_valid_q;

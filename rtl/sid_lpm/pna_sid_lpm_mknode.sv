@@ -83,6 +83,19 @@ module pna_sid_lpm_mknode #(
   node_t node_q, node_d;
   logic [1:0] wr_q, wr_d;  // leaf word being written
   logic [AddrW-1:0] base_q, base_d;
+  logic [BankW-1:0] bank_q;  // bank of the block being taken and written
+
+  // The bank has a register of its own, so that the level register does not also fan out into the
+  // bank selects of the whole trie.
+  logic [BankW-1:0] bank_d;
+
+  always_comb begin
+    unique case (state_d)
+      StIntAlloc, StIntWait, StIntWr:    bank_d = BankW'(lvl_d) + 1'b1;
+      StLeafAlloc, StLeafWait, StLeafWr: bank_d = BankW'(LeafBank);
+      default:                           bank_d = BankW'(lvl_d);
+    endcase
+  end
 
   // PLACEMENT AT THE CURRENT LEVEL
   logic  [2:0]             inner;  // ends inside the node
@@ -119,29 +132,6 @@ module pna_sid_lpm_mknode #(
         intw.data[pos] = pfx_q[i].data;
       end
     end
-  end
-
-  // Stored form. Slots take the inner prefixes straight, which keeps the packer off the write path.
-  logic [IntStoreW-1:0] intw_store;
-
-  if (IntSlots >= 3) begin : g_slots
-    always_comb begin
-      ints_t              slots;
-      logic  [Stride-1:0] l;
-      slots = '0;
-      for (int i = 0; i < 3; i++) begin
-        l             = Stride'(pfx_q[i].len - depth);
-        slots.v[i]    = inner[i];
-        slots.pos[i]  = int_pos(l, Stride'(branch[i] >> (LenW'(Stride) - LenW'(l))));
-        slots.data[i] = pfx_q[i].data;
-      end
-      intw_store = IntStoreW'(slots);
-    end
-
-    logic unused_full;
-    assign unused_full = ^intw;
-  end else begin : g_full
-    assign intw_store = int_pack(intw);
   end
 
   // Leaf words in branch order; two words in one branch form a bucket of two
@@ -186,11 +176,11 @@ module pna_sid_lpm_mknode #(
     base_d      = base_q;
 
     al_req_o    = 1'b0;
-    al_bank_o   = BankW'(lvl_q) + 1'b1;
+    al_bank_o   = bank_q;
     al_cls_o    = '0;
     acc_req_o   = 1'b0;
     acc_we_o    = 1'b1;
-    acc_bank_o  = BankW'(lvl_q) + 1'b1;
+    acc_bank_o  = bank_q;
     acc_addr_o  = base_q;
     acc_wdata_o = '0;
     jnl_valid_o = 1'b0;
@@ -236,7 +226,7 @@ module pna_sid_lpm_mknode #(
 
       StIntWr: begin
         acc_req_o   = 1'b1;
-        acc_wdata_o = AccW'(intw_store);
+        acc_wdata_o = AccW'(intw);
         if (acc_gnt_i) begin
           node_d.cptr  = NPtrW'(base_q);
           node_d.iv    = 1'b1;
@@ -247,18 +237,15 @@ module pna_sid_lpm_mknode #(
 
       // LEAF BLOCK
       StLeafAlloc: begin
-        al_req_o  = 1'b1;
-        al_bank_o = BankW'(LeafBank);
-        al_cls_o  = class_of(LeafIdxW'(below_count));
-        wr_d      = '0;
-        state_d   = StLeafWait;
+        al_req_o = 1'b1;
+        al_cls_o = class_of(LeafIdxW'(below_count));
+        wr_d     = '0;
+        state_d  = StLeafWait;
       end
 
       StLeafWait: begin
-        al_bank_o  = BankW'(LeafBank);
-        al_cls_o   = class_of(LeafIdxW'(below_count));
-        jnl_bank_o = al_bank_o;
-        jnl_cls_o  = al_cls_o;
+        al_cls_o  = class_of(LeafIdxW'(below_count));
+        jnl_cls_o = al_cls_o;
         if (al_done_i) begin
           if (al_ok_i) begin
             jnl_valid_o = 1'b1;
@@ -272,7 +259,6 @@ module pna_sid_lpm_mknode #(
 
       StLeafWr: begin
         acc_req_o   = 1'b1;
-        acc_bank_o  = BankW'(LeafBank);
         acc_addr_o  = base_q | AddrW'(wr_q);
         acc_wdata_o = AccW'(leaf_word(pfx_q[order[wr_q]]));
         if (acc_gnt_i) begin
@@ -295,15 +281,12 @@ module pna_sid_lpm_mknode #(
           node_d.fbd = fb_d_q;
           state_d    = StDone;
         end else begin
-          al_req_o  = 1'b1;
-          al_bank_o = BankW'(lvl_q);
-          state_d   = StChainWait;
+          al_req_o = 1'b1;
+          state_d  = StChainWait;
         end
       end
 
       StChainWait: begin
-        al_bank_o  = BankW'(lvl_q);
-        jnl_bank_o = al_bank_o;
         if (al_done_i) begin
           if (al_ok_i) begin
             jnl_valid_o = 1'b1;
@@ -317,7 +300,6 @@ module pna_sid_lpm_mknode #(
 
       StChainWr: begin
         acc_req_o   = 1'b1;
-        acc_bank_o  = BankW'(lvl_q);
         acc_wdata_o = AccW'(node_q);
         if (acc_gnt_i) begin
           node_d                                          = '0;
@@ -350,10 +332,12 @@ module pna_sid_lpm_mknode #(
       state_q <= StIdle;
       lvl_q   <= '0;
       wr_q    <= '0;
+      bank_q  <= '0;
     end else begin
       state_q <= state_d;
       lvl_q   <= (state_q == StIdle && start_i) ? top_i : lvl_d;
       wr_q    <= wr_d;
+      bank_q  <= bank_d;
     end
   end
 
@@ -375,5 +359,8 @@ module pna_sid_lpm_mknode #(
   `PNA_ASSERT(start_when_idle, start_i |-> state_q == StIdle)
   `PNA_ASSERT(split_within_levels, (state_q == StSplit) |-> 32'(lvl_q) <= Levels)
   `PNA_ASSERT(no_chain_at_last_level, (state_q == StSplit && 32'(lvl_q) == Levels) |-> !chain)
+  `PNA_ASSERT(
+      bank_of_step,
+      (state_q == StIntWr || state_q == StChainWr || state_q == StLeafWr) |-> bank_q == ((state_q == StIntWr) ? BankW'(lvl_q) + 1'b1 : (state_q == StLeafWr) ? BankW'(LeafBank) : BankW'(lvl_q)))
 
 endmodule

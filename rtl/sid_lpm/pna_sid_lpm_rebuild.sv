@@ -79,6 +79,7 @@ module pna_sid_lpm_rebuild #(
 
   typedef enum logic [3:0] {
     StIdle,
+    StSize,
     StAlloc,
     StAllocWait,
     StNext,
@@ -115,10 +116,15 @@ module pna_sid_lpm_rebuild #(
   logic [AccW-1:0] word_q, word_d;
 
   // BLOCK GEOMETRY
+  // The block sizes are counted in a cycle of their own after the start and then held, which keeps the
+  // popcounts off the allocator request, the journal write and the tail address.
   logic [Fan-1:0] old_child, new_child;
   logic [RankW-1:0] old_nch, new_nch;
+  logic [RankW-1:0] old_nch_q, new_nch_q;
   logic new_iv;
   logic [LeafIdxW-1:0] old_size, new_size;
+  logic [LeafIdxW-1:0] old_size_q, new_size_q;
+  logic [ClassW-1:0] old_cls_q, new_cls_q;
   logic [LeafIdxW-1:0] old_lw, new_lw;
   logic [Stride-1:0] bb_next;
   logic [Stride-1:0] bb_q, bb_d;  // branch being copied
@@ -195,7 +201,7 @@ module pna_sid_lpm_rebuild #(
 
     al_req_o    = 1'b0;
     al_bank_o   = bank_q;
-    al_cls_o    = class_of(new_size);
+    al_cls_o    = new_cls_q;
     acc_req_o   = 1'b0;
     acc_we_o    = 1'b0;
     acc_bank_o  = bank_q;
@@ -205,7 +211,7 @@ module pna_sid_lpm_rebuild #(
     jnl_new_o   = 1'b1;
     jnl_bank_o  = bank_q;
     jnl_ptr_o   = al_ptr_i;
-    jnl_cls_o   = class_of(new_size);
+    jnl_cls_o   = new_cls_q;
     jnl_priv_o  = 1'b1;
     done_o      = 1'b0;
     fail_o      = 1'b0;
@@ -213,14 +219,18 @@ module pna_sid_lpm_rebuild #(
     unique case (state_q)
       StIdle: begin
         if (start_i) begin
-          state_d = StAlloc;
+          state_d = StSize;
         end
+      end
+
+      StSize: begin
+        state_d = StAlloc;
       end
 
       StAlloc: begin
         rem_d = leaf_q ? (new_hi_q ^ new_lo_q) : new_child;
         sub_d = 1'b0;
-        if (new_size == '0) begin
+        if (new_size_q == '0) begin
           base_d  = '0;
           state_d = StJournal;
         end else begin
@@ -289,7 +299,7 @@ module pna_sid_lpm_rebuild #(
         if (leaf_q || !new_iv) begin
           state_d = StJournal;
         end else if (wmode_q) begin
-          word_d  = AccW'(int_pack(wnew_q));
+          word_d  = AccW'(wnew_q);
           state_d = StTailWr;
         end else begin
           state_d = StTailRd;
@@ -298,7 +308,7 @@ module pna_sid_lpm_rebuild #(
 
       StTailRd: begin
         acc_req_o  = 1'b1;
-        acc_addr_o = AddrW'(cur_q.cptr) | AddrW'(old_nch);
+        acc_addr_o = AddrW'(cur_q.cptr) | AddrW'(old_nch_q);
         if (acc_gnt_i) begin
           state_d = StTailCap;
         end
@@ -312,18 +322,18 @@ module pna_sid_lpm_rebuild #(
       StTailWr: begin
         acc_req_o  = 1'b1;
         acc_we_o   = 1'b1;
-        acc_addr_o = base_q | AddrW'(new_nch);
+        acc_addr_o = base_q | AddrW'(new_nch_q);
         if (acc_gnt_i) begin
           state_d = StJournal;
         end
       end
 
       StJournal: begin
-        if (old_size != '0) begin
+        if (old_size_q != '0) begin
           jnl_valid_o = 1'b1;
           jnl_new_o   = 1'b0;
           jnl_ptr_o   = old_base;
-          jnl_cls_o   = class_of(old_size);
+          jnl_cls_o   = old_cls_q;
           jnl_priv_o  = old_priv;
         end
         state_d = StDone;
@@ -352,10 +362,10 @@ module pna_sid_lpm_rebuild #(
     n.lo = new_lo_q;
     if (leaf_q) begin
       n.lptr  = LPtrW'(base_q);
-      n.lpriv = new_size != '0;
+      n.lpriv = new_size_q != '0;
     end else begin
       n.cptr  = NPtrW'(base_q);
-      n.cpriv = new_size != '0;
+      n.cpriv = new_size_q != '0;
       n.iv    = new_iv;
     end
     cur_o = n;
@@ -378,8 +388,16 @@ module pna_sid_lpm_rebuild #(
   always_ff @(posedge clk_i) begin
     word_q <= word_d;
     bb_q   <= bb_d;
-    src_q  <= src_d;
-    dst_q  <= dst_d;
+    if (state_q == StSize) begin
+      old_nch_q  <= old_nch;
+      new_nch_q  <= new_nch;
+      old_size_q <= old_size;
+      new_size_q <= new_size;
+      old_cls_q  <= class_of(old_size);
+      new_cls_q  <= class_of(new_size);
+    end
+    src_q <= src_d;
+    dst_q <= dst_d;
     if (state_q == StIdle && start_i) begin
       leaf_q     <= leaf_i;
       bank_q     <= leaf_i ? BankW'(LeafBank) : BankW'(level_i) + 1'b1;
@@ -403,7 +421,7 @@ module pna_sid_lpm_rebuild #(
   // ASSERTIONS
   `PNA_ASSERT(start_when_idle, start_i |-> state_q == StIdle)
   `PNA_ASSERT(read_data_expected, (state_q == StCap || state_q == StTailCap) |-> acc_rvalid_i)
-  `PNA_ASSERT(block_fits, (state_q == StAlloc && new_size != '0) |-> 32'(new_size) <= 2 * Fan)
+  `PNA_ASSERT(block_fits, (state_q == StAlloc && new_size_q != '0) |-> 32'(new_size_q) <= 2 * Fan)
   `PNA_ASSERT(no_target_outside,
               (state_q == StAlloc && tgt_v_q && !leaf_q) |-> new_child[tgt_q] || wmode_q)
 

@@ -1,4 +1,4 @@
-// Pipelined multibit trie with copy-on-write updates, shared by the SID table and the ACL source trie.
+// Pipelined multibit trie with copy-on-write updates.
 module pna_sid_lpm_trie #(
     parameter int unsigned KeyW = 64,
     parameter int unsigned RootBits = 9,
@@ -36,11 +36,6 @@ module pna_sid_lpm_trie #(
     output logic             res_valid_o,
     output logic             res_hit_o,
     output logic [DataW-1:0] res_data_o,
-
-    // The result one cycle ahead of res_valid_o
-    output logic             early_valid_o,
-    output logic             early_hit_o,
-    output logic [DataW-1:0] early_data_o,
 
     input  logic               cmd_valid_i,
     output logic               cmd_ready_o,
@@ -83,21 +78,15 @@ module pna_sid_lpm_trie #(
   localparam int unsigned IntFmtW = $bits(intw_t);
   localparam int unsigned PfxW = $bits(pfx_t);
 
-  localparam bit ShortPfx = MinLen < RootBits;
-
   if (RootBits + Stride * Levels != KeyW || RtBits > AccW) begin : g_param_check
     $error("pna_sid_lpm_trie: the root index and the levels must cover the key exactly");
   end
 
-  // Prefixes shorter than the root index
-  logic                            short_best_v;
-  logic [ DataW-1:0]               short_best_d;
-  logic                            short_init_busy;
-  logic                            short_start;
-  logic                            short_full;
-  logic                            short_busy;
-  logic                            short_done;
-  logic [       1:0]               short_status;
+  // Every prefix reaches below the root index, so a root entry holds a node or leaves only
+  if (MinLen < RootBits) begin : g_min_len_check
+    $error("pna_sid_lpm_trie: prefixes must be at least as long as the root index");
+  end
+
   logic                            upd_init_busy;
   logic                            upd_cmd_ready;
 
@@ -125,81 +114,28 @@ module pna_sid_lpm_trie #(
       .LeafW   (LeafBits),
       .RtW     (RtBits)
   ) u_lookup (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .lkup_valid_i (lkup_valid_i),
-      .lkup_key_i   (lkup_key_i),
-      .lkup_ver_i   (lkup_ver_i),
-      .rt_req_o     (rt_req),
-      .rt_addr_o    (rt_addr),
-      .rt_rdata_i   (rt_rdata),
-      .node_req_o   (node_req),
-      .node_addr_o  (node_addr),
-      .node_rdata_i (node_rdata),
-      .leaf_req_o   (leaf_req),
-      .leaf_addr_o  (leaf_addr),
-      .leaf_rdata_i (leaf_rdata),
-      .busy_o       (busy),
-      .root_best_v_i(short_best_v),
-      .root_best_d_i(short_best_d),
-      .res_valid_o  (res_valid_o),
-      .res_hit_o    (res_hit_o),
-      .res_data_o   (res_data_o),
-      .early_valid_o(early_valid_o),
-      .early_hit_o  (early_hit_o),
-      .early_data_o (early_data_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lkup_valid_i(lkup_valid_i),
+      .lkup_key_i  (lkup_key_i),
+      .lkup_ver_i  (lkup_ver_i),
+      .rt_req_o    (rt_req),
+      .rt_addr_o   (rt_addr),
+      .rt_rdata_i  (rt_rdata),
+      .node_req_o  (node_req),
+      .node_addr_o (node_addr),
+      .node_rdata_i(node_rdata),
+      .leaf_req_o  (leaf_req),
+      .leaf_addr_o (leaf_addr),
+      .leaf_rdata_i(leaf_rdata),
+      .busy_o      (busy),
+      .res_valid_o (res_valid_o),
+      .res_hit_o   (res_hit_o),
+      .res_data_o  (res_data_o)
   );
 
-  // SHORT PREFIXES
-  if (ShortPfx) begin : g_short
-    localparam int unsigned SLenW = $clog2(RootBits);
-
-    logic short_reclaim_done;
-
-    pna_sid_lpm_short #(
-        .RootBits(RootBits),
-        .DataW   (DataW)
-    ) u_short (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .init_busy_o   (short_init_busy),
-        .lkup_valid_i  (lkup_valid_i),
-        .lkup_idx_i    (lkup_key_i[KeyW-1-:RootBits]),
-        .lkup_ver_i    (lkup_ver_i),
-        .best_v_o      (short_best_v),
-        .best_d_o      (short_best_d),
-        .busy_o        (short_busy),
-        .cmd_valid_i   (short_start),
-        .cmd_del_i     (cmd_del_i),
-        .cmd_bits_i    (cmd_key_i[KeyW-1-:RootBits]),
-        .cmd_len_i     (SLenW'(cmd_len_i)),
-        .cmd_data_i    (cmd_data_i),
-        .cmd_full_i    (short_full),
-        .cmd_ver_i     (!live_ver_i),
-        .done_o        (short_done),
-        .status_o      (short_status),
-        .live_ver_i    (live_ver_i),
-        .reclaim_i     (reclaim_i),
-        .reclaim_done_o(short_reclaim_done)
-    );
-
-    // The command engine waits for the whole copy through the busy flag
-    logic unused_short;
-    assign unused_short = short_reclaim_done;
-  end else begin : g_no_short
-    assign short_best_v    = 1'b0;
-    assign short_best_d    = '0;
-    assign short_init_busy = 1'b0;
-    assign short_busy      = 1'b0;
-    assign short_done      = 1'b0;
-    assign short_status    = '0;
-
-    logic unused_short;
-    assign unused_short = ^{short_start, short_full};
-  end
-
-  assign init_busy_o = upd_init_busy || short_init_busy;
-  assign cmd_ready_o = upd_cmd_ready && !short_init_busy;
+  assign init_busy_o = upd_init_busy;
+  assign cmd_ready_o = upd_cmd_ready;
 
   // BANKS
   logic             acc_req;
@@ -256,38 +192,21 @@ module pna_sid_lpm_trie #(
   logic [AddrW-1:0] u_acc_addr, w_acc_addr, r_acc_addr, m_acc_addr, a_acc_addr, o_acc_addr;
   logic [AccW-1:0] u_acc_wdata, r_acc_wdata, m_acc_wdata, a_acc_wdata, o_acc_wdata;
 
+  // At most one engine requests at a time, so the requests are merged with an AND-OR rather than a
+  // priority chain, which keeps the bank, and with it the grant, a short path from the engine flops.
   always_comb begin
-    acc_req   = u_acc_req | w_acc_req | r_acc_req | m_acc_req | a_acc_req | o_acc_req;
-    acc_we    = u_acc_we;
-    acc_bank  = u_acc_bank;
-    acc_addr  = u_acc_addr;
-    acc_wdata = u_acc_wdata;
-    if (a_acc_req) begin
-      acc_we    = a_acc_we;
-      acc_bank  = a_acc_bank;
-      acc_addr  = a_acc_addr;
-      acc_wdata = a_acc_wdata;
-    end else if (r_acc_req) begin
-      acc_we    = r_acc_we;
-      acc_bank  = r_acc_bank;
-      acc_addr  = r_acc_addr;
-      acc_wdata = r_acc_wdata;
-    end else if (m_acc_req) begin
-      acc_we    = m_acc_we;
-      acc_bank  = m_acc_bank;
-      acc_addr  = m_acc_addr;
-      acc_wdata = m_acc_wdata;
-    end else if (o_acc_req) begin
-      acc_we    = o_acc_we;
-      acc_bank  = o_acc_bank;
-      acc_addr  = o_acc_addr;
-      acc_wdata = o_acc_wdata;
-    end else if (w_acc_req) begin
-      acc_we    = 1'b0;
-      acc_bank  = w_acc_bank;
-      acc_addr  = w_acc_addr;
-      acc_wdata = '0;
-    end
+    acc_req = u_acc_req | w_acc_req | r_acc_req | m_acc_req | a_acc_req | o_acc_req;
+    acc_we    = (u_acc_req & u_acc_we) | (r_acc_req & r_acc_we) | (m_acc_req & m_acc_we) |
+        (a_acc_req & a_acc_we) | (o_acc_req & o_acc_we);
+    acc_bank  = ({BankW{u_acc_req}} & u_acc_bank) | ({BankW{w_acc_req}} & w_acc_bank) |
+        ({BankW{r_acc_req}} & r_acc_bank) | ({BankW{m_acc_req}} & m_acc_bank) |
+        ({BankW{a_acc_req}} & a_acc_bank) | ({BankW{o_acc_req}} & o_acc_bank);
+    acc_addr  = ({AddrW{u_acc_req}} & u_acc_addr) | ({AddrW{w_acc_req}} & w_acc_addr) |
+        ({AddrW{r_acc_req}} & r_acc_addr) | ({AddrW{m_acc_req}} & m_acc_addr) |
+        ({AddrW{a_acc_req}} & a_acc_addr) | ({AddrW{o_acc_req}} & o_acc_addr);
+    acc_wdata = ({AccW{u_acc_req}} & u_acc_wdata) | ({AccW{r_acc_req}} & r_acc_wdata) |
+        ({AccW{m_acc_req}} & m_acc_wdata) | ({AccW{a_acc_req}} & a_acc_wdata) |
+        ({AccW{o_acc_req}} & o_acc_wdata);
   end
 
   // Allocator requests
@@ -413,13 +332,12 @@ module pna_sid_lpm_trie #(
       .BankW      (BankW),
       .AddrW      (AddrW),
       .MaxPrefixes(MaxPrefixes),
-      .DeferDepth (DeferDepth),
-      .ShortPfx   (ShortPfx)
+      .DeferDepth (DeferDepth)
   ) u_update (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .init_busy_o     (upd_init_busy),
-      .cmd_valid_i     (cmd_valid_i && !short_init_busy),
+      .cmd_valid_i     (cmd_valid_i),
       .cmd_ready_o     (upd_cmd_ready),
       .cmd_del_i       (cmd_del_i),
       .cmd_key_i       (cmd_key_i),
@@ -431,11 +349,6 @@ module pna_sid_lpm_trie #(
       .live_ver_i      (live_ver_i),
       .reclaim_i       (reclaim_i),
       .reclaim_done_o  (reclaim_done_o),
-      .sh_start_o      (short_start),
-      .sh_full_o       (short_full),
-      .sh_busy_i       (short_busy),
-      .sh_done_i       (short_done),
-      .sh_status_i     (short_status),
       .wk_start_o      (wk_start),
       .wk_key_o        (wk_key),
       .wk_len_o        (wk_len),

@@ -40,19 +40,6 @@ typedef struct packed {
   logic                       tag;
 } intw_t;
 
-// Internal words of strides above 5 are stored as slots of (position, data), as many as fit in a node
-// word. The full word would be about four times as wide as a node and set the width of every bank.
-localparam int unsigned IntSlots = (Stride > 5) ? ($bits(node_t) - 1) / (1 + Stride + DataW) : 0;
-localparam int unsigned IntSlotsW = (IntSlots > 0) ? IntSlots : 1;
-localparam int unsigned SlotIdxW = (IntSlotsW > 1) ? $clog2(IntSlotsW) : 1;
-
-typedef struct packed {
-  logic [IntSlotsW-1:0]             v;
-  logic [IntSlotsW-1:0][Stride-1:0] pos;
-  logic [IntSlotsW-1:0][DataW-1:0]  data;
-  logic                             tag;
-} ints_t;
-
 typedef struct packed {
   logic [LowKeyW-1:0]  key;   // prefix bits below the root, zero past the length
   logic [LeafLenW-1:0] len;   // prefix length minus the root bits
@@ -85,8 +72,7 @@ typedef struct packed {
 // Bank word widths; sub-modules receive them as parameters and check them against these.
 // Not every module that includes the formats needs every width.
 /* verilator lint_off UNUSEDPARAM */
-localparam int unsigned IntStoreW = (IntSlots > 0) ? $bits(ints_t) : $bits(intw_t);
-localparam int unsigned NodeBits = ($bits(node_t) > IntStoreW) ? $bits(node_t) : IntStoreW;
+localparam int unsigned NodeBits = ($bits(node_t) > $bits(intw_t)) ? $bits(node_t) : $bits(intw_t);
 localparam int unsigned LeafBits = $bits(leaf_t);
 localparam int unsigned RtBits = $bits(rt_t);
 /* verilator lint_on UNUSEDPARAM */
@@ -164,86 +150,6 @@ function automatic logic [DataW:0] int_best(
     end
   end
 endfunction
-
-// Stored form of an internal word; the update engine checks that the prefixes fit the slots.
-// Ranks are counted per block of eight positions, which keeps the adder chain short.
-function automatic logic [IntStoreW-1:0] int_pack(input intw_t w);
-  ints_t                        packed_word;
-  logic  [  Fan-1:0]            set_bits;
-  logic  [Fan/8-1:0][RankW-1:0] block_count;
-  logic  [Fan/8-1:0][RankW-1:0] block_base;
-  logic  [RankW-1:0]            rank;
-  if (IntSlots == 0) begin
-    return IntStoreW'(w);
-  end
-  set_bits = {1'b0, w.ibm};
-  for (int blk = 0; blk < Fan / 8; blk++) begin
-    block_count[blk] = '0;
-    for (int i = 0; i < 8; i++) begin
-      block_count[blk] = block_count[blk] + RankW'(set_bits[blk*8+i]);
-    end
-  end
-  block_base[0] = '0;
-  for (int blk = 1; blk < Fan / 8; blk++) begin
-    block_base[blk] = block_base[blk-1] + block_count[blk-1];
-  end
-  packed_word = '0;
-  for (int p = 0; p < IntW; p++) begin
-    rank = block_base[p/8];
-    for (int i = 0; i < p % 8; i++) begin
-      rank = rank + RankW'(set_bits[(p/8)*8+i]);
-    end
-    if (set_bits[p] && 32'(rank) < IntSlotsW) begin
-      packed_word.v[SlotIdxW'(rank)]    = 1'b1;
-      packed_word.pos[SlotIdxW'(rank)]  = Stride'(p);
-      packed_word.data[SlotIdxW'(rank)] = w.data[p];
-    end
-  end
-  packed_word.tag = w.tag;
-  return IntStoreW'(packed_word);
-endfunction
-
-function automatic intw_t int_unpack(input logic [IntStoreW-1:0] raw);
-  intw_t w;
-  ints_t packed_word;
-  if (IntSlots == 0) begin
-    return intw_t'($bits(intw_t)'(raw));
-  end
-  packed_word = ints_t'($bits(ints_t)'(raw));
-  w = '0;
-  for (int k = 0; k < IntSlotsW; k++) begin
-    if (packed_word.v[k]) begin
-      w.ibm[packed_word.pos[k]]  = 1'b1;
-      w.data[packed_word.pos[k]] = packed_word.data[k];
-    end
-  end
-  w.tag = packed_word.tag;
-  return w;
-endfunction
-
-// Longest internal prefix covering branch b, straight from the stored word; the tag plays no part
-/* verilator lint_off UNUSEDSIGNAL */
-function automatic logic [DataW:0] int_best_raw(input logic [IntStoreW-1:0] raw,
-                                                input logic [Stride-1:0] b);
-  intw_t              w;
-  ints_t              packed_word;
-  logic  [Stride-1:0] pos;
-  if (IntSlots == 0) begin
-    w = int_unpack(raw);
-    return int_best(w.ibm, w.data, b);
-  end
-  packed_word  = ints_t'($bits(ints_t)'(raw));
-  int_best_raw = '0;
-  for (int l = 0; l < Stride; l++) begin
-    pos = int_pos(Stride'(l), Stride'(b >> (Stride - l)));
-    for (int k = 0; k < IntSlotsW; k++) begin
-      if (packed_word.v[k] && packed_word.pos[k] == pos) begin
-        int_best_raw = {1'b1, packed_word.data[k]};
-      end
-    end
-  end
-endfunction
-/* verilator lint_on UNUSEDSIGNAL */
 
 // Prefix bits of a leaf, from the top of the key bits below the root
 function automatic logic [LowKeyW-1:0] leaf_mask(input logic [LeafLenW-1:0] llen);

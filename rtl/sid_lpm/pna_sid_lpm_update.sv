@@ -15,7 +15,6 @@ module pna_sid_lpm_update #(
     parameter int unsigned AddrW = 13,
     parameter int unsigned MaxPrefixes = 4096,
     parameter int unsigned DeferDepth = 256,
-    parameter bit ShortPfx = 1'b0,  // prefixes shorter than the root index exist
     localparam int unsigned FanW = 1 << Stride,
     localparam int unsigned NodeFmtW = 2 * FanW + NPtrW + LPtrW + DataW + 5,
     localparam int unsigned IntFmtW = (FanW - 1) * (DataW + 1) + 1,
@@ -43,13 +42,6 @@ module pna_sid_lpm_update #(
     input  logic live_ver_i,
     input  logic reclaim_i,
     output logic reclaim_done_o,
-
-    // Short prefixes, handled beside the trie
-    output logic       sh_start_o,
-    output logic       sh_full_o,
-    input  logic       sh_busy_i,
-    input  logic       sh_done_i,
-    input  logic [1:0] sh_status_i,
 
     // Path walk
     output logic                             wk_start_o,
@@ -176,6 +168,7 @@ module pna_sid_lpm_update #(
     StInitAlloc,
     StIdle,
     StWalk,
+    StBottom,
     StDecide,
     StRbWait,
     StMkWait,
@@ -187,6 +180,7 @@ module pna_sid_lpm_update #(
     StGatherInt,
     StGatherPfx,
     StGatherJnl,
+    StUpRd,
     StUp,
     StUpLeaf,
     StUpDone,
@@ -196,8 +190,7 @@ module pna_sid_lpm_update #(
     StDone,
     StRcFree,
     StRcCopy,
-    StRcDone,
-    StShort
+    StRcDone
   } state_e;
 
   state_e state_q, state_d;
@@ -277,8 +270,15 @@ module pna_sid_lpm_update #(
   assign qraw = wk_bucket_i;
 
   // DECISION INPUTS
+  // The bottom node and its counts are registered before the decision, which keeps the path mux and
+  // the popcounts off the decision and off the bank request of the gather.
   logic  [    LvlW-1:0] kb_node;
-  node_t                bot;  // bottom node, owned
+  node_t                bot_in;
+  node_t                bot_q;  // bottom node, owned
+  node_t                bot;
+  logic  [LeafIdxW-1:0] bot_lw_q;
+  logic  [   RankW-1:0] bot_nch_q;
+  logic  [   RankW-1:0] wcount_q;  // internal prefixes of the bottom node
   logic  [    LenW-1:0] bot_depth;
   logic                 is_int;
   logic  [  Stride-1:0] bot_branch;
@@ -298,15 +298,16 @@ module pna_sid_lpm_update #(
 
   // Level 0 stands for the root entry, which has no node; level 1 is read in its place and ignored
   assign kb_node     = (kb == '0) ? LvlW'(1) : kb;
-  assign bot         = owned(path[kb_node], wk_path_priv_i[kb_node]);
+  assign bot_in      = owned(path[kb_node], wk_path_priv_i[kb_node]);
+  assign bot         = bot_q;
   assign bot_depth   = level_depth(kb);
   assign is_int      = kb != '0 && pfx_q.len < bot_depth + LenW'(Stride);
   assign bot_branch  = level_bits(pfx_q.key, kb);
   assign int_l       = Stride'(pfx_q.len - bot_depth);
   assign ipos        = int_pos(int_l, Stride'(bot_branch >> (LenW'(Stride) - LenW'(int_l))));
   assign int_present = bot.iv && wbot.ibm[ipos];
-  assign bot_lw      = leaf_rank(bot.hi, bot.lo, '1);
-  assign bot_nch     = popcount(bot.hi & bot.lo);
+  assign bot_lw      = bot_lw_q;
+  assign bot_nch     = bot_nch_q;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -325,7 +326,7 @@ module pna_sid_lpm_update #(
 
   // A node left with two prefixes or fewer becomes a bucket in its parent
   always_comb begin
-    wcount_after = popcount({1'b0, bot.iv ? wbot.ibm : IntW'(0)}) - RankW'(is_int);
+    wcount_after = wcount_q - RankW'(is_int);
     lw_after     = bot_lw - LeafIdxW'(!is_int);
     collapse     = bot_nch == '0 && 32'(lw_after) + 32'(wcount_after) <= 2;
   end
@@ -376,19 +377,17 @@ module pna_sid_lpm_update #(
   end
 
   // UP LEVEL INPUTS
+  // The node one level up is registered in a cycle of its own, as is the bottom node.
   logic  [  LvlW-1:0] up_lvl;
-  node_t              up;
+  node_t              up_in;
   logic  [Stride-1:0] up_branch;
   logic               up_chain;
+  logic               up_chain_q;
 
   assign up_lvl = (lvl_q == '0) ? LvlW'(1) : lvl_q;
-  assign up = owned(path[up_lvl], wk_path_priv_i[up_lvl]);
+  assign up_in = owned(path[up_lvl], wk_path_priv_i[up_lvl]);
   assign up_branch = level_bits(pfx_q.key, lvl_q);
-  assign up_chain = popcount(
-      up.hi & up.lo
-  ) == RankW'(1) && leaf_rank(
-      up.hi, up.lo, '1
-  ) == '0 && !up.iv;
+  assign up_chain = up_chain_q;
 
   // SEQUENCER
   always_comb begin
@@ -439,7 +438,6 @@ module pna_sid_lpm_update #(
     jnl_cls_o      = '0;
     jnl_priv_o     = 1'b0;
     wk_start_o     = 1'b0;
-    sh_start_o     = 1'b0;
     rl_clear_o     = 1'b0;
     rl_accept_o    = 1'b0;
     rl_reject_o    = 1'b0;
@@ -467,9 +465,6 @@ module pna_sid_lpm_update #(
         if (reclaim_i) begin
           rl_reclaim_o = 1'b1;
           state_d      = StRcFree;
-        end else if (cmd_valid_i && ShortPfx && 32'(cmd_len_i) < RootBits) begin
-          sh_start_o = 1'b1;
-          state_d    = StShort;
         end else if (cmd_valid_i) begin
           rl_clear_o = 1'b1;
           wk_start_o = 1'b1;
@@ -477,20 +472,14 @@ module pna_sid_lpm_update #(
         end
       end
 
-      StShort: begin
-        if (sh_done_i) begin
-          stat_d = stat_e'(sh_status_i);
-          if (sh_status_i == StatOk) begin
-            count_d = del_q ? count_q - 1'b1 : count_q + 1'b1;
-          end
-          state_d = StDone;
+      StWalk: begin
+        if (wk_done_i) begin
+          state_d = StBottom;
         end
       end
 
-      StWalk: begin
-        if (wk_done_i) begin
-          state_d = StDecide;
-        end
+      StBottom: begin
+        state_d = StDecide;
       end
 
       // DECIDE
@@ -506,11 +495,6 @@ module pna_sid_lpm_update #(
         end
         if (stat_d == StatOk && !del_q && 32'(count_q) >= MaxPrefixes) stat_d = StatFull;
         if (stat_d == StatOk && 32'(rl_defer_count_i) + MaxOld > DeferDepth) stat_d = StatFull;
-        if (stat_d == StatOk && !del_q && is_int && IntSlots > 0 && bot.iv && 32'(popcount(
-                {1'b0, wbot.ibm}
-            )) >= IntSlots) begin
-          stat_d = StatFull;
-        end
 
         cur_d      = bot;
         old_hi_d   = bot.hi;
@@ -630,7 +614,7 @@ module pna_sid_lpm_update #(
         rep_node_d = cur_q;
         rep_d      = RepNode;
         lvl_d      = kb - 1'b1;
-        state_d    = StUp;
+        state_d    = StUpRd;
       end
 
       // GATHER
@@ -688,17 +672,21 @@ module pna_sid_lpm_update #(
           jnl_priv_o  = cur_q.lpriv;
           rep_d       = (rep_cnt_q == '0) ? RepEmpty : RepBucket;
           lvl_d       = kb - 1'b1;
-          state_d     = StUp;
+          state_d     = StUpRd;
         end
       end
 
       // PATH COPY
+      StUpRd: begin
+        cur_d   = up_in;
+        state_d = StUp;
+      end
+
       StUp: begin
-        cur_d      = up;
-        old_hi_d   = up.hi;
-        old_lo_d   = up.lo;
-        new_hi_d   = up.hi;
-        new_lo_d   = up.lo;
+        old_hi_d   = cur_q.hi;
+        old_lo_d   = cur_q.lo;
+        new_hi_d   = cur_q.hi;
+        new_lo_d   = cur_q.lo;
         rb_level_d = lvl_q;
         rb_tgt_d   = up_branch;
         rb_wmode_d = 1'b0;
@@ -714,9 +702,10 @@ module pna_sid_lpm_update #(
           // A node whose only content collapsed goes away too
           jnl_valid_o = 1'b1;
           jnl_bank_o  = BankW'(lvl_q) + 1'b1;
-          jnl_ptr_o   = AddrW'(up.cptr);
-          jnl_priv_o  = up.cpriv;
+          jnl_ptr_o   = AddrW'(cur_q.cptr);
+          jnl_priv_o  = cur_q.cpriv;
           lvl_d       = lvl_q - 1'b1;
+          state_d     = StUpRd;
         end else begin
           {new_hi_d[up_branch], new_lo_d[up_branch]} = rep_cnt_q;
           rb_leaf_d = 1'b0;
@@ -740,7 +729,7 @@ module pna_sid_lpm_update #(
         rep_node_d = cur_q;
         rep_d      = RepNode;
         lvl_d      = lvl_q - 1'b1;
-        state_d    = StUp;
+        state_d    = StUpRd;
       end
 
       // ROOT ENTRY
@@ -788,12 +777,9 @@ module pna_sid_lpm_update #(
         end
       end
 
-      // The short prefix table copies its own root table at the same time
       StRcDone: begin
-        if (!sh_busy_i) begin
-          reclaim_done_o = 1'b1;
-          state_d        = StIdle;
-        end
+        reclaim_done_o = 1'b1;
+        state_d        = StIdle;
       end
 
       default: state_d = StIdle;
@@ -858,6 +844,16 @@ module pna_sid_lpm_update #(
     mk_pfx_q    <= mk_pfx_d;
     mk_top_q    <= mk_top_d;
     mk_fb_q     <= mk_fb_d;
+    if (state_q == StUpRd) begin
+      up_chain_q <= popcount(up_in.hi & up_in.lo) == RankW'(1) &&
+          leaf_rank(up_in.hi, up_in.lo, '1) == '0 && !up_in.iv;
+    end
+    if (state_q == StBottom) begin
+      bot_q     <= bot_in;
+      bot_lw_q  <= leaf_rank(bot_in.hi, bot_in.lo, '1);
+      bot_nch_q <= popcount(bot_in.hi & bot_in.lo);
+      wcount_q  <= bot_in.iv ? popcount({1'b0, wbot.ibm}) : '0;
+    end
     if (state_q == StIdle && cmd_valid_i && !reclaim_i) begin
       pfx_q.key  <= cmd_key_i;
       pfx_q.len  <= cmd_len_i;
@@ -902,7 +898,6 @@ module pna_sid_lpm_update #(
   assign mk_fb_d_o = mk_fb_q[DataW-1:0];
 
   assign init_busy_o = state_q == StInitRoot || state_q == StInitAlloc;
-  assign sh_full_o = 32'(count_q) >= MaxPrefixes;
   assign cmd_ready_o = state_q == StIdle && !reclaim_i;
   assign done_status_o = stat_q;
   assign reserve_o = !del_q && state_q != StIdle && state_q != StInitRoot && state_q != StInitAlloc;
@@ -921,6 +916,6 @@ module pna_sid_lpm_update #(
   `PNA_ASSERT(count_in_range, 32'(count_q) <= MaxPrefixes)
   `PNA_ASSERT(cmd_held, (cmd_valid_i && !cmd_ready_o) |=> cmd_valid_i)
   `PNA_ASSERT(gather_data_expected, state_q == StGatherCap |-> acc_rvalid_i)
-  `PNA_ASSERT(path_copy_in_levels, state_q == StUp |-> 32'(lvl_q) < Levels)
+  `PNA_ASSERT(path_copy_in_levels, (state_q == StUpRd || state_q == StUp) |-> 32'(lvl_q) < Levels)
 
 endmodule

@@ -89,13 +89,15 @@ module pna_sid_lpm_walk #(
   logic qi_q, qi_d;
   logic [AddrW-1:0] qaddr_q, qaddr_d;
   leaf_t [       1:0] bucket_q;
+  node_t              node_q;  // node read last, a copy of its path entry
+  logic  [ AddrW-1:0] int_addr_q;  // its internal word, after its children
 
   node_t              walk;
   logic  [Stride-1:0] branch;
   code_e              code;
   rt_t                rt_in;
 
-  assign walk   = path_q[(lvl_q=='0)?LvlW'(1) : lvl_q];
+  assign walk   = node_q;
   assign branch = level_bits(key_q, lvl_q);
   assign code   = code_at(walk.hi, walk.lo, branch);
   assign rt_in  = rt_t'(acc_rdata_i[RtW-1:0]);
@@ -179,7 +181,7 @@ module pna_sid_lpm_walk #(
       StIntRd: begin
         acc_req_o  = 1'b1;
         acc_bank_o = BankW'(lvl_q) + 1'b1;
-        acc_addr_o = AddrW'(walk.cptr) | AddrW'(popcount(walk.hi & walk.lo));
+        acc_addr_o = int_addr_q;
         if (acc_gnt_i) begin
           state_d = StIntCap;
         end
@@ -232,6 +234,9 @@ module pna_sid_lpm_walk #(
     naddr_q <= naddr_d;
     npriv_q <= npriv_d;
     qaddr_q <= qaddr_d;
+    if (state_q == StNodeStep) begin
+      int_addr_q <= AddrW'(walk.cptr) | AddrW'(popcount(walk.hi & walk.lo));
+    end
     if (state_q == StIdle && start_i) begin
       key_q  <= key_i;
       len_q  <= len_i;
@@ -245,9 +250,10 @@ module pna_sid_lpm_walk #(
     if (state_q == StNodeCap) begin
       path_q[lvl_q] <= node_t'(acc_rdata_i[$bits(node_t)-1:0]);
       priv_q[lvl_q] <= npriv_q;
+      node_q        <= node_t'(acc_rdata_i[$bits(node_t)-1:0]);
     end
     if (state_q == StIntCap) begin
-      intw_q <= int_unpack(acc_rdata_i[IntStoreW-1:0]);
+      intw_q <= intw_t'(acc_rdata_i[$bits(intw_t)-1:0]);
     end
     if (state_q == StBucketCap) begin
       bucket_q[qi_q] <= leaf_t'(acc_rdata_i[LeafW-1:0]);

@@ -54,73 +54,6 @@ module tb_sid_lpm;
       .reclaim_done_o(reclaim_done)
   );
 
-  // TRIE WITH SHORT PREFIXES
-  // The parameters the ACL source trie will use: prefixes from /0, nine data bits, 512 prefixes.
-  localparam int unsigned AclPrefixes = 512;
-
-  logic        a_clk;
-  bit          a_clk_en;  // the instance is clocked only in its own test, to keep the others fast
-  logic        a_init_busy;
-  logic        a_lkup_valid;
-  logic [63:0] a_lkup_key;
-  logic        a_lkup_ver;
-  logic        a_res_valid;
-  logic        a_res_hit;
-  logic [ 8:0] a_res_data;
-  logic        a_early_valid;
-  logic        a_early_hit;
-  logic [ 8:0] a_early_data;
-  logic        a_cmd_valid;
-  logic        a_cmd_ready;
-  logic        a_cmd_del;
-  logic [63:0] a_cmd_key;
-  logic [ 6:0] a_cmd_len;
-  logic [ 8:0] a_cmd_data;
-  logic        a_done_valid;
-  logic [ 1:0] a_done_status;
-  logic        a_live_ver;
-  logic        a_commit;
-  logic        a_reclaim;
-  logic        a_reclaim_done;
-
-  pna_sid_lpm_trie #(
-      .RootBits   (10),
-      .Stride     (6),
-      .Levels     (9),
-      .DataW      (9),
-      .MinLen     (0),
-      .MaxPrefixes(AclPrefixes),
-      .NodeDepth  ('{default: 64}),
-      .LeafDepth  (1024)
-  ) acl (
-      .clk_i         (a_clk),
-      .rst_ni        (rst_n),
-      .init_busy_o   (a_init_busy),
-      .lkup_valid_i  (a_lkup_valid),
-      .lkup_key_i    (a_lkup_key),
-      .lkup_ver_i    (a_lkup_ver),
-      .res_valid_o   (a_res_valid),
-      .res_hit_o     (a_res_hit),
-      .res_data_o    (a_res_data),
-      .early_valid_o (a_early_valid),
-      .early_hit_o   (a_early_hit),
-      .early_data_o  (a_early_data),
-      .cmd_valid_i   (a_cmd_valid),
-      .cmd_ready_o   (a_cmd_ready),
-      .cmd_del_i     (a_cmd_del),
-      .cmd_key_i     (a_cmd_key),
-      .cmd_len_i     (a_cmd_len),
-      .cmd_data_i    (a_cmd_data),
-      .done_valid_o  (a_done_valid),
-      .done_status_o (a_done_status),
-      .live_ver_i    (a_live_ver),
-      .commit_i      (a_commit),
-      .reclaim_i     (a_reclaim),
-      .reclaim_done_o(a_reclaim_done)
-  );
-
-  assign a_clk = clk & a_clk_en;
-
   // TEST CONTROL
   string  test_name;
   int     seed;
@@ -887,11 +820,8 @@ module tb_sid_lpm;
           if (n < 256) begin
             key = locator[n];
           end else begin
-            do begin
-              key = {block, 16'($urandom), 24'd0};
-            end while (ref_pend.has(
-                key, 40
-            ));
+            do begin key = {block, 16'($urandom), 24'd0};
+                end while (ref_pend.has(key, 40));
           end
           try_add(key, 40, full);
           if (++batch == 64) begin
@@ -949,7 +879,8 @@ module tb_sid_lpm;
                peak_words[b]);
     end
     if (held < GuaranteedPrefixes) begin
-      fail($sformatf("%0d prefixes held, below the %0d that any plan holds", held, GuaranteedPrefixes));
+      fail($sformatf(
+           "%0d prefixes held, below the %0d that any plan holds", held, GuaranteedPrefixes));
     end
     drain_lookups();
   endtask
@@ -1007,266 +938,6 @@ module tb_sid_lpm;
     drain_lookups();
   endtask
 
-  // SHORT PREFIX INSTANCE
-  // Same checks as for the SID table: statuses against the reference, lookups at full cadence
-  // against the version live at their issue, commits as the table manager makes them.
-  sid_lpm_ref        a_ref_live;
-  sid_lpm_ref        a_ref_pend;
-  expect_t           a_expq         [$];
-  int                a_inflight     [2];
-  bit                a_lk_enable;
-  bit                a_lk_gap;
-  bit                a_commit_req;
-  bit                a_flip_pending;
-  logic       [63:0] a_pool_key     [$];
-  int                a_pool_len     [$];
-  int                a_lookups;
-  int                a_short_ok;
-
-  always @(negedge clk) begin
-    expect_t e;
-    a_commit     <= 1'b0;
-    a_lkup_valid <= 1'b0;
-    if (rst_n && a_ref_live != null) begin
-      if (a_flip_pending) begin
-        a_live_ver = !a_live_ver;
-        a_ref_live.copy_from(a_ref_pend);
-        a_flip_pending = 1'b0;
-      end
-      if (a_commit_req) begin
-        a_commit <= 1'b1;
-        a_commit_req   = 1'b0;
-        a_flip_pending = 1'b1;
-      end
-      if (a_lk_enable && !a_lk_gap) begin
-        int i;
-        e.key = {$urandom, $urandom};
-        if (a_pool_key.size() > 0 && $urandom_range(99) < 80) begin
-          i = $urandom_range(a_pool_key.size() - 1);
-          e.key = a_pool_key[i] | (e.key & ~sid_lpm_ref::mask(a_pool_len[i]));
-        end
-        e.hit    = a_ref_live.lookup(e.key, e.behav);
-        e.issued = cycle;
-        e.ver    = a_live_ver;
-        a_expq.push_back(e);
-        a_inflight[a_live_ver]++;
-        a_lkup_valid <= 1'b1;
-        a_lkup_key   <= e.key;
-        a_lkup_ver   <= a_live_ver;
-        a_lk_gap = 1'b1;
-      end else begin
-        a_lk_gap = 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    expect_t e;
-    if (rst_n && a_res_valid) begin
-      if (a_expq.size() == 0) fail("short instance: result without a lookup");
-      e = a_expq.pop_front();
-      a_inflight[e.ver]--;
-      a_lookups++;
-      if (cycle - e.issued > MaxLatency) begin
-        fail($sformatf("short instance: result %0d cycles after issue", cycle - e.issued));
-      end
-      if (a_res_hit !== e.hit || (e.hit && a_res_data !== e.behav)) begin
-        fail($sformatf(
-             "short instance: lookup %h ver %0d: got hit %0d data %0d, expected hit %0d data %0d",
-             e.key,
-             e.ver,
-             a_res_hit,
-             a_res_data,
-             e.hit,
-             e.behav
-             ));
-      end
-    end
-  end
-
-  // The early result leads the registered one by exactly one cycle
-  logic       a_early_valid_q;
-  logic       a_early_hit_q;
-  logic [8:0] a_early_data_q;
-
-  always @(posedge clk) begin
-    if (rst_n && a_clk_en) begin
-      if (a_res_valid !== a_early_valid_q ||
-          (a_res_valid && (a_res_hit !== a_early_hit_q || (a_res_hit && a_res_data !== a_early_data_q))))
-        fail("short instance: early result differs from the result");
-      a_early_valid_q <= a_early_valid;
-      a_early_hit_q   <= a_early_hit;
-      a_early_data_q  <= a_early_data;
-    end else begin
-      a_early_valid_q <= 1'b0;
-    end
-  end
-
-  task automatic a_do_cmd(input bit del, input logic [63:0] key, input int len,
-                          input logic [8:0] data);
-    pna_status_e exp;
-    pna_status_e got;
-    key = norm(key, len);
-    if (del) exp = a_ref_pend.has(key, len) ? StatusOk : StatusNotFound;
-    else if (a_ref_pend.has(key, len)) exp = StatusDuplicate;
-    else if (a_ref_pend.size() >= AclPrefixes) exp = StatusTableFull;
-    else exp = StatusOk;
-    @(negedge clk);
-    a_cmd_valid <= 1'b1;
-    a_cmd_del   <= del;
-    a_cmd_key   <= key;
-    a_cmd_len   <= 7'(len);
-    a_cmd_data  <= data;
-    do @(posedge clk); while (!a_cmd_ready);
-    @(negedge clk);
-    a_cmd_valid <= 1'b0;
-    do @(posedge clk); while (!a_done_valid);
-    unique case (a_done_status)
-      2'd0: got = StatusOk;
-      2'd1: got = StatusDuplicate;
-      2'd2: got = StatusNotFound;
-      default: got = StatusTableFull;
-    endcase
-    if (got != exp && !(got == StatusTableFull && exp == StatusOk)) begin
-      fail($sformatf(
-           "short instance: %s %h/%0d: status %s, expected %s",
-           del ? "del" : "add",
-           key,
-           len,
-           got.name(),
-           exp.name()
-           ));
-    end
-    if (got == StatusOk) begin
-      if (len < 9) a_short_ok++;
-      if (del) begin
-        a_ref_pend.del(key, len);
-      end else begin
-        a_ref_pend.add(key, len, data);
-        a_pool_key.push_back(key);
-        a_pool_len.push_back(len);
-      end
-    end
-  endtask
-
-  // A command whose status is known in advance, with no allowance for a full table
-  task automatic a_strict_cmd(input bit del, input logic [63:0] key, input int len,
-                              input logic [8:0] data, input pna_status_e exp);
-    pna_status_e got;
-    @(negedge clk);
-    a_cmd_valid <= 1'b1;
-    a_cmd_del   <= del;
-    a_cmd_key   <= key;
-    a_cmd_len   <= 7'(len);
-    a_cmd_data  <= data;
-    do @(posedge clk); while (!a_cmd_ready);
-    @(negedge clk);
-    a_cmd_valid <= 1'b0;
-    do @(posedge clk); while (!a_done_valid);
-    unique case (a_done_status)
-      2'd0: got = StatusOk;
-      2'd1: got = StatusDuplicate;
-      2'd2: got = StatusNotFound;
-      default: got = StatusTableFull;
-    endcase
-    if (got != exp) begin
-      fail($sformatf("short instance: node slots: %s %h/%0d: status %s, expected %s", del ? "del" : "add",
-                     key, len, got.name(), exp.name()));
-    end
-    if (got == StatusOk) begin
-      if (del) a_ref_pend.del(key, len);
-      else a_ref_pend.add(key, len, data);
-    end
-  endtask
-
-  task automatic a_do_commit();
-    bit old;
-    @(negedge clk);
-    old = a_live_ver;
-    a_commit_req = 1'b1;
-    do @(posedge clk); while (a_commit_req || a_flip_pending);
-    while (a_inflight[old] != 0) @(posedge clk);
-    @(negedge clk);
-    a_reclaim <= 1'b1;
-    @(negedge clk);
-    a_reclaim <= 1'b0;
-    do @(posedge clk); while (!a_reclaim_done);
-  endtask
-
-  task automatic test_short();
-    logic [63:0] key;
-    int len;
-    a_ref_live = new();
-    a_ref_pend = new();
-    @(negedge clk);
-    a_clk_en = 1'b1;
-    repeat (2) @(posedge clk);
-    while (a_init_busy) @(posedge clk);
-    a_lk_enable = 1'b1;
-    for (int n = 0; n < 1200; n++) begin
-      int r;
-      r = $urandom_range(99);
-      if (r < 4) begin
-        a_do_commit();
-      end else if (r < 60 || a_pool_key.size() == 0) begin
-        if ($urandom_range(99) < 40) len = $urandom_range(8);
-        else len = $urandom_range(64);
-        key = {$urandom, $urandom};
-        if (a_pool_key.size() > 0 && $urandom_range(99) < 60) begin
-          int i;
-          i   = $urandom_range(a_pool_key.size() - 1);
-          key = a_pool_key[i] | (key & ~sid_lpm_ref::mask(a_pool_len[i]));
-        end else if ($urandom_range(99) < 70) begin
-          key[63:58] = 6'b101100;
-        end
-        a_do_cmd(0, key, len, 9'($urandom));
-      end else begin
-        int i;
-        i = $urandom_range(a_pool_key.size() - 1);
-        a_do_cmd(1, a_pool_key[i], a_pool_len[i], 0);
-      end
-    end
-    a_do_commit();
-    foreach (a_pool_key[i]) begin
-      if (a_ref_pend.has(a_pool_key[i], a_pool_len[i]))
-        a_do_cmd(1, a_pool_key[i], a_pool_len[i], 0);
-      if (i % 32 == 31) a_do_commit();
-    end
-    a_do_commit();
-    if (a_ref_live.size() != 0) fail("short instance: prefixes left after deleting all");
-    if (a_short_ok < 50) fail($sformatf("only %0d short prefix commands succeeded", a_short_ok));
-
-    // Ten prefixes of /10 to /13 under one root index all end inside one node, whose slots hold nine
-    begin
-      logic [63:0] node_key[10];
-      int node_len[10];
-      node_key = '{
-          64'hA5C0_0000_0000_0000,
-          64'hA5C0_0000_0000_0000,
-          64'hA5E0_0000_0000_0000,
-          64'hA5C0_0000_0000_0000,
-          64'hA5D0_0000_0000_0000,
-          64'hA5E0_0000_0000_0000,
-          64'hA5F0_0000_0000_0000,
-          64'hA5C0_0000_0000_0000,
-          64'hA5C8_0000_0000_0000,
-          64'hA5D8_0000_0000_0000
-      };
-      node_len = '{10, 11, 11, 12, 12, 12, 12, 13, 13, 13};
-      for (int i = 0; i < 10; i++) begin
-        a_strict_cmd(0, node_key[i], node_len[i], 9'(i + 1), (i < 9) ? StatusOk : StatusTableFull);
-      end
-      a_do_commit();
-      for (int i = 0; i < 9; i++) a_strict_cmd(1, node_key[i], node_len[i], 0, StatusOk);
-      a_do_commit();
-    end
-    a_lk_enable = 1'b0;
-    while (a_expq.size() != 0) @(posedge clk);
-    $display("INFO short: %0d lookups, %0d short prefix commands", a_lookups, a_short_ok);
-    // The SID table still has to pass its own reclaim check
-    do_commit();
-  endtask
-
   // Reset in the middle of an update and of lookups, then a command right after the walk.
   task automatic test_reset();
     logic [63:0] key;
@@ -1313,12 +984,6 @@ module tb_sid_lpm;
     lookups_done = 0;
     lkup_valid = 1'b0;
     lkup = '0;
-    a_cmd_valid = 1'b0;
-    a_reclaim = 1'b0;
-    a_live_ver = 1'b0;
-    a_lk_enable = 1'b0;
-    a_commit_req = 1'b0;
-    a_flip_pending = 1'b0;
     do_reset();
     unique case (test_name)
       "basic":      test_basic();
@@ -1329,7 +994,6 @@ module tb_sid_lpm;
       "capacity":   test_capacity();
       "reset":      test_reset();
       "exhaust":    test_exhaust();
-      "short":      test_short();
       default:      fail($sformatf("unknown test %s", test_name));
     endcase
     if (conservation_checks == 0) fail("no conservation check ran");
