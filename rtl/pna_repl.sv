@@ -114,6 +114,7 @@ module pna_repl
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .run_i         (run_q),
+      .commit_i      (commit_i),
       .copy_req_i    (child_req),
       .copy_idx_i    (child_idx),
       .copy_sid_o    (child_sid),

@@ -375,7 +375,7 @@ module pna_tblmgr
       end
 
       StPost: begin
-        if (res_ready_i) state_d = StIdle;
+        if (res_valid_o && res_ready_i) state_d = StIdle;
       end
 
       default: state_d = StIdle;
@@ -437,7 +437,21 @@ module pna_tblmgr
   // ---------------------------------------------------------------------------
   // RESULTS
   // ---------------------------------------------------------------------------
-  assign res_valid_o = (state_q == StPost);
+  // A group_set posts only once pna_repl has written its last child, which it shows by raising
+  // child_wr_ready_i again, so the commit behind it never meets a child write still in its buffer.
+  logic child_wr_buffered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      child_wr_buffered_q <= 1'b0;
+    end else if (child_wr_valid_o && child_wr_ready_i) begin
+      child_wr_buffered_q <= 1'b1;
+    end else if (child_wr_ready_i) begin
+      child_wr_buffered_q <= 1'b0;
+    end
+  end
+
+  assign res_valid_o = (state_q == StPost) && (!child_wr_buffered_q || child_wr_ready_i);
   assign res_o = '{opcode: pna_opcode_e'(opcode_q), tag: tag_q, status: status_q, data: data_q};
 
   // ---------------------------------------------------------------------------

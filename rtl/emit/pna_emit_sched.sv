@@ -454,8 +454,19 @@ module pna_emit_sched
           len_ok: len_ok
       };
 
-  assign pcred_take_valid_o = claim_valid_o && (dest_q[rd_qid_q] == DestUp);
-  assign pcred_take_qid_o = QidW'(rd_qid_q);
+  // The parent credit is taken one cycle after the claim, from a register, so the queue's flags do
+  // not reach the credit unit's counters in one cycle. Another claim comes three cycles later at the
+  // earliest, when pcred_avail_i already shows the take.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pcred_take_valid_o <= 1'b0;
+      pcred_take_qid_o   <= '0;
+    end else begin
+      pcred_take_valid_o <= claim_valid_o && (dest_q[rd_qid_q] == DestUp);
+      pcred_take_qid_o   <= QidW'(rd_qid_q);
+    end
+  end
+
   assign lagg_resv_valid_o = claim_valid_o && (dest_q[rd_qid_q] == DestLocal);
   assign lagg_resv_lines_o = resv_lines;
 
@@ -502,7 +513,10 @@ module pna_emit_sched
   `PNA_ASSERT(cmpl_in_range, cmpl_valid_i |-> (32'(cmpl_qid_i) < NumQueues))
   `PNA_ASSERT(commit_in_range, commit_valid_i |-> (32'(commit_qid_i) < NumQueues))
   `PNA_ASSERT(qev_in_range, qev_valid_i |-> (32'(qev_i.qid) < NumQueues))
-  `PNA_ASSERT(take_has_credit, pcred_take_valid_o |-> pcred_avail_i[rd_qid_q])
+  `PNA_ASSERT(take_has_credit, pcred_take_valid_o |-> pcred_avail_i[pcred_take_qid_o[QIdxW-1:0]])
+  `PNA_ASSERT(take_before_qev,
+              pcred_take_valid_o |-> !(qev_valid_i && (qev_i.qid == pcred_take_qid_o)))
+  `PNA_ASSERT(claims_three_apart, claim_valid_o |-> ##1 !claim_valid_o ##1 !claim_valid_o)
   `PNA_ASSERT(one_claim_per_idle, claim_valid_o |=> !claim_valid_o)
   `PNA_ASSERT_KNOWN(release_known, cmpl_rel_valid_i)
   `PNA_ASSERT_KNOWN(verdict_known, cmpl_len_valid_i)

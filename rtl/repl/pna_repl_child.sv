@@ -5,8 +5,9 @@ module pna_repl_child
     input logic clk_i,
     input logic rst_ni,
     input logic run_i,
+    input logic commit_i,
 
-    // Copy engine, granted whenever it asks; SID valid the next cycle
+    // Copy engine, from flops, granted whenever it asks; SID valid the next cycle
     input  logic              copy_req_i,
     input  logic [ChildW-1:0] copy_idx_i,
     output logic [  SidW-1:0] copy_sid_o,
@@ -27,23 +28,47 @@ module pna_repl_child
   `include "pna_assert.svh"
 
   // ---------------------------------------------------------------------------
+  // WRITE BUFFER
+  // ---------------------------------------------------------------------------
+  // A write is taken into a register and written from there, so the table address and both readies
+  // come from flops. The table manager posts a group_set only once its last child write has left this
+  // buffer, so a commit never finds a write here and no read of a live entry can miss one.
+  logic wb_valid_q;
+  pna_child_wr_t wb_q;
+  logic wb_go;
+
+  assign wr_ready_o = run_i && !wb_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= (wr_valid_i && wr_ready_o) || (wb_valid_q && !wb_go);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i && wr_ready_o) begin
+      wb_q <= wr_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // ARBITRATION
   // ---------------------------------------------------------------------------
-  // The copy engine asks at most every other cycle, so the table manager and the credit unit share
+  // The copy engine asks at most every other cycle, so the buffered write and the credit unit share
   // the rest and take turns when both wait.
   logic write_turn_q;
-  logic wr_fire;
   logic rd_fire;
 
-  assign wr_ready_o = run_i && !copy_req_i && (write_turn_q || !rd_valid_i);
-  assign rd_ready_o = run_i && !copy_req_i && (!write_turn_q || !wr_valid_i);
-  assign wr_fire = wr_valid_i && wr_ready_o;
+  assign wb_go = wb_valid_q && !copy_req_i && (write_turn_q || !rd_valid_i);
+  assign rd_ready_o = run_i && !copy_req_i && (!write_turn_q || !wb_valid_q);
   assign rd_fire = rd_valid_i && rd_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_turn_q <= 1'b0;
-    end else if (wr_fire) begin
+    end else if (wb_go) begin
       write_turn_q <= 1'b0;
     end else if (rd_fire) begin
       write_turn_q <= 1'b1;
@@ -59,8 +84,8 @@ module pna_repl_child
   always_comb begin
     if (copy_req_i) begin
       addr = copy_idx_i;
-    end else if (wr_fire) begin
-      addr = wr_i.idx;
+    end else if (wb_go) begin
+      addr = wb_q.idx;
     end else begin
       addr = rd_idx_i;
     end
@@ -72,10 +97,10 @@ module pna_repl_child
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (copy_req_i || wr_fire || rd_fire),
-      .we_i   (wr_fire),
+      .req_i  (copy_req_i || wb_go || rd_fire),
+      .we_i   (wb_go),
       .addr_i (addr),
-      .wdata_i(wr_i.sid),
+      .wdata_i(wb_q.sid),
       .rdata_o(rdata)
   );
 
@@ -105,7 +130,8 @@ module pna_repl_child
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `PNA_ASSERT(one_grant, !(wr_fire && rd_fire))
+  `PNA_ASSERT(one_grant, !(wb_go && rd_fire))
+  `PNA_ASSERT(no_commit_with_buffered_write, commit_i |-> !wb_valid_q)
   `PNA_ASSERT(copy_spaced, copy_req_i |=> !copy_req_i)
   `PNA_ASSERT(wr_hold, (wr_valid_i && !wr_ready_o) |=> (wr_valid_i && $stable(wr_i)))
   `PNA_ASSERT(rd_hold, (rd_valid_i && !rd_ready_o) |=> (rd_valid_i && $stable(rd_idx_i)))

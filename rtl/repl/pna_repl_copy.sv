@@ -17,7 +17,7 @@ module pna_repl_copy
     input  logic [    DataW-1:0] bank0_data_i,
     input  logic [    DataW-1:0] bank1_data_i,
 
-    // Child SID, granted whenever asked, data the next cycle
+    // Child SID, asked from flops, granted whenever asked, data the next cycle
     output logic              child_req_o,
     output logic [ChildW-1:0] child_idx_o,
     input  logic [  SidW-1:0] child_sid_i,
@@ -70,8 +70,6 @@ module pna_repl_copy
 
   assign rd_valid_o = issue;
   assign rd_line_o = line_q;
-  assign child_req_o = issue && (beat_q == '0);
-  assign child_idx_o = child_q;
 
   // ---------------------------------------------------------------------------
   // SEQUENCING
@@ -128,6 +126,51 @@ module pna_repl_copy
   end
 
   // ---------------------------------------------------------------------------
+  // CHILD SID
+  // ---------------------------------------------------------------------------
+  // The SID of a copy is asked one cycle ahead of its beat 0 at the earliest: at the load for the
+  // first child, and at beat 1 of a copy for the next child, because every frame has two beats at
+  // least. The request thus comes from flops. A SID that arrives before its beat 0 is read waits in
+  // sid_q; the SID is used once, in the cycle after beat 0 is read.
+  logic sid_req_q;
+  logic [ChildW-1:0] sid_idx_q;
+  logic sid_arrive_q;
+  logic sid_asked_q;  // SID of the next beat 0 asked and not yet used
+  logic [SidW-1:0] sid_q;
+  logic [SidW-1:0] sid;
+  logic ask_next;
+
+  assign ask_next = issue && (beat_q == ReplLineW'(1)) && !last_copy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sid_req_q    <= 1'b0;
+      sid_idx_q    <= '0;
+      sid_arrive_q <= 1'b0;
+      sid_asked_q  <= 1'b0;
+    end else begin
+      sid_req_q    <= (load && (rec_i.grp.count != '0)) || ask_next;
+      sid_arrive_q <= sid_req_q;
+      if (load) begin
+        sid_idx_q <= rec_i.grp.base;
+      end else if (ask_next) begin
+        sid_idx_q <= child_q + 1'b1;
+      end
+      sid_asked_q <= (sid_asked_q || sid_req_q) && !(issue && (beat_q == '0));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sid_arrive_q) begin
+      sid_q <= child_sid_i;
+    end
+  end
+
+  assign child_req_o = sid_req_q;
+  assign child_idx_o = sid_idx_q;
+  assign sid = sid_arrive_q ? child_sid_i : sid_q;
+
+  // ---------------------------------------------------------------------------
   // READ DATA AND ADDRESS REWRITE
   // ---------------------------------------------------------------------------
   logic p_bank_q;
@@ -162,7 +205,7 @@ module pna_repl_copy
     beat.beat.data = p_bank_q ? bank1_data_i : bank0_data_i;
     if (p_first_q) begin
       for (int unsigned b = 0; b < SidBytes; b++) begin
-        beat.beat.data[(DaOffset+b)*8+:8] = child_sid_i[SidW-1-8*b-:8];
+        beat.beat.data[(DaOffset+b)*8+:8] = sid[SidW-1-8*b-:8];
       end
     end
     beat.beat.len_m1 = p_len_m1_q;
@@ -212,6 +255,8 @@ module pna_repl_copy
   `PNA_ASSERT(out_no_gap, (out_valid_o && out_ready_i && !out_o.last) |=> out_valid_o)
   `PNA_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_o)))
   `PNA_ASSERT(frame_two_beats, load |-> (rec_i.beats_m1 != '0))
+  `PNA_ASSERT(sid_asked_first, (issue && (beat_q == '0)) |-> (sid_req_q || sid_asked_q))
+  `PNA_ASSERT(sid_one_ahead, sid_req_q |-> !sid_asked_q)
   `PNA_ASSERT(count_in_range, cur_valid_q |-> (32'(cur_q.grp.count) <= MaxChildren))
   `PNA_ASSERT_KNOWN(out_ready_known, out_ready_i)
 

@@ -1,4 +1,4 @@
-// Group table with a live and a pending entry per group, in one single-port RAM.
+// Group table with a live and a pending entry per group, one single-port RAM per entry.
 module pna_repl_grp
   import pna_pkg::*;
 (
@@ -18,7 +18,7 @@ module pna_repl_grp
     input  logic                rd_ver_i,
     output pna_grp_t            rd_o,
 
-    // Local aggregate read in its version, data one cycle after the grant
+    // Local aggregate read in its version, from flops, data one cycle after the grant
     input  logic                lagg_rd_valid_i,
     output logic                lagg_rd_ready_o,
     input  logic     [GidW-1:0] lagg_rd_gid_i,
@@ -29,7 +29,7 @@ module pna_repl_grp
   `include "pna_assert.svh"
 
   localparam int unsigned EntryW = $bits(pna_grp_t);
-  localparam int unsigned AddrW = GidW + 1;
+  localparam int unsigned NumEntries = 2;
 
   // ---------------------------------------------------------------------------
   // INITIALIZATION WALK
@@ -37,15 +37,15 @@ module pna_repl_grp
   // Both entries of every group are written empty after reset, which saves a valid flag per entry.
   // No read or write may arrive before the walk ends.
   logic walk_q;
-  logic [AddrW-1:0] walk_addr_q;
+  logic [GidW-1:0] walk_gid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_q      <= 1'b1;
-      walk_addr_q <= '0;
+      walk_q     <= 1'b1;
+      walk_gid_q <= '0;
     end else if (walk_q) begin
-      walk_q      <= (walk_addr_q != '1);
-      walk_addr_q <= walk_addr_q + 1'b1;
+      walk_q     <= (walk_gid_q != '1);
+      walk_gid_q <= walk_gid_q + 1'b1;
     end
   end
 
@@ -73,77 +73,112 @@ module pna_repl_grp
   end
 
   // ---------------------------------------------------------------------------
-  // PORT ARBITRATION
+  // WRITE BUFFER
   // ---------------------------------------------------------------------------
-  // Decision reads have fixed timing and always win. A write that meets one waits a cycle in the
-  // write buffer, which always drains next, because decision reads are two cycles apart. The local
-  // aggregate read takes the cycles left. The walk's writes go through the write path.
+  // Every write waits here for one cycle at least, with its entry resolved, so that the table
+  // address never depends on a flag select of an input. It drains within two cycles, because
+  // decision reads are two cycles apart. The pending flag and the entry are set when the write comes
+  // in, so a commit in the cycle after it switches the group to the entry that the write still has
+  // to land in, and no read of the new version can come before it lands.
   logic wb_valid_q;
-  logic [AddrW-1:0] wb_addr_q;
+  logic [GidW-1:0] wb_gid_q;
+  logic wb_entry_q;
   pna_grp_t wb_data_q;
-  logic [AddrW-1:0] wr_addr;
-  logic wr_go;
-  logic lagg_go;
+  logic wb_go;
 
-  assign wr_addr = walk_q ? walk_addr_q : {wr_i.gid, !sel_q[wr_i.gid]};
-  assign wr_go = walk_q || (!rd_valid_i && (wb_valid_q || wr_valid_i));
-  assign lagg_rd_ready_o = !walk_q && !rd_valid_i && !wb_valid_q && !wr_valid_i;
-  assign lagg_go = lagg_rd_valid_i && lagg_rd_ready_o;
-
-  // A new write that finds the buffer draining takes its place.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
-      wb_addr_q  <= '0;
+      wb_gid_q   <= '0;
+      wb_entry_q <= 1'b0;
       wb_data_q  <= '0;
     end else begin
-      wb_valid_q <= (wr_valid_i && (rd_valid_i || wb_valid_q)) || (wb_valid_q && rd_valid_i);
+      wb_valid_q <= wr_valid_i || (wb_valid_q && !wb_go);
       if (wr_valid_i) begin
-        wb_addr_q <= wr_addr;
-        wb_data_q <= wr_i.grp;
+        wb_gid_q   <= wr_i.gid;
+        wb_entry_q <= !sel_q[wr_i.gid];
+        wb_data_q  <= wr_i.grp;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
+  // PORT ARBITRATION
+  // ---------------------------------------------------------------------------
+  // Decision reads have fixed timing and always win. The write buffer goes next, and the local
+  // aggregate read takes the cycles left. The walk writes both entries at once.
+  logic rd_go;
+  logic lagg_go;
+
+  assign wb_go = wb_valid_q && !rd_valid_i && !walk_q;
+  assign lagg_rd_ready_o = !walk_q && !rd_valid_i && !wb_valid_q;
+  assign lagg_go = lagg_rd_valid_i && lagg_rd_ready_o;
+  assign rd_go = rd_valid_i || lagg_go;
+
+  // ---------------------------------------------------------------------------
   // READ ENTRY
   // ---------------------------------------------------------------------------
-  // A frame of the previous version sees the entry that was live before the last commit, but only for
-  // groups that the commit switched; every other group has one entry for both versions.
-  logic [GidW-1:0] rd_gid;
-  logic rd_ver;
-  logic use_live;
+  // Both entries are read, and the one to answer with is chosen beside the access. A frame of the
+  // previous version sees the entry that was live before the last commit, but only for groups that
+  // the commit switched; every other group has one entry for both versions.
+  logic [GidW-1:0] lagg_gid;
+  logic lagg_entry;
   logic rd_entry;
+  logic entry_q;
 
-  assign rd_gid   = rd_valid_i ? rd_gid_i : lagg_rd_gid_i;
-  assign rd_ver   = rd_valid_i ? rd_ver_i : lagg_rd_ver_i;
-  assign use_live = (rd_ver == live_ver_i) || !changed_q[rd_gid];
-  assign rd_entry = use_live ? sel_q[rd_gid] : !sel_q[rd_gid];
+  assign lagg_gid = lagg_rd_gid_i;
+  assign rd_entry = ((rd_ver_i == live_ver_i) || !changed_q[rd_gid_i]) ?
+      sel_q[rd_gid_i] : !sel_q[rd_gid_i];
+  assign lagg_entry = ((lagg_rd_ver_i == live_ver_i) || !changed_q[lagg_gid]) ?
+      sel_q[lagg_gid] : !sel_q[lagg_gid];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= 1'b0;
+    end else if (rd_go) begin
+      entry_q <= rd_valid_i ? rd_entry : lagg_entry;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // TABLE
   // ---------------------------------------------------------------------------
-  logic ram_req;
-  logic [AddrW-1:0] ram_addr;
+  logic [GidW-1:0] ram_addr;
   pna_grp_t ram_wdata;
-  logic [EntryW-1:0] ram_rdata;
+  logic [EntryW-1:0] ram_rdata[NumEntries];
 
-  assign ram_req   = rd_valid_i || wr_go || lagg_go;
-  assign ram_addr  = wr_go ? (wb_valid_q ? wb_addr_q : wr_addr) : {rd_gid, rd_entry};
-  assign ram_wdata = walk_q ? '0 : (wb_valid_q ? wb_data_q : wr_i.grp);
+  always_comb begin
+    if (walk_q) begin
+      ram_addr = walk_gid_q;
+    end else if (rd_valid_i) begin
+      ram_addr = rd_gid_i;
+    end else if (wb_valid_q) begin
+      ram_addr = wb_gid_q;
+    end else begin
+      ram_addr = lagg_gid;
+    end
+  end
 
-  pna_ram_sp #(
-      .Depth(2 * NumGroups),
-      .Width(EntryW)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .we_i   (wr_go),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
-  );
+  assign ram_wdata = walk_q ? '0 : wb_data_q;
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_entry
+    logic wr_here;
+
+    assign wr_here = walk_q || (wb_go && (wb_entry_q == 1'(e)));
+
+    pna_ram_sp #(
+        .Depth(NumGroups),
+        .Width(EntryW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (rd_go || wr_here),
+        .we_i   (wr_here),
+        .addr_i (ram_addr),
+        .wdata_i(ram_wdata),
+        .rdata_o(ram_rdata[e])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // READ DATA
@@ -160,7 +195,7 @@ module pna_repl_grp
     end
   end
 
-  assign fresh = pna_grp_t'(ram_rdata);
+  assign fresh = pna_grp_t'(ram_rdata[entry_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,17 +211,22 @@ module pna_repl_grp
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `PNA_ASSERT(no_read_in_walk, walk_q |-> !rd_valid_i)
+  `PNA_ASSERT(no_read_in_walk, walk_q |-> !(rd_valid_i || lagg_rd_valid_i))
   `PNA_ASSERT(no_write_in_walk, walk_q |-> !(wr_valid_i || commit_i))
   `PNA_ASSERT(decision_reads_spaced, rd_valid_i |=> !rd_valid_i)
-  `PNA_ASSERT(write_buffer_no_overflow, !(wb_valid_q && wr_valid_i && rd_valid_i))
+  `PNA_ASSERT(writes_spaced, wr_valid_i |=> !wr_valid_i)
+  `PNA_ASSERT(write_buffer_no_overflow, wr_valid_i |-> (!wb_valid_q || wb_go))
   `PNA_ASSERT(no_write_at_commit, !(commit_i && wr_valid_i))
-  `PNA_ASSERT(one_access, !(wr_go && (rd_valid_i || lagg_go)))
+  `PNA_ASSERT(buffered_write_pending,
+              (commit_i && wb_valid_q) |-> (pending_q[wb_gid_q] && (wb_entry_q != sel_q[wb_gid_q])))
+  `PNA_ASSERT(lagg_hold, (lagg_rd_valid_i && !lagg_rd_ready_o) |=> (lagg_rd_valid_i && $stable
+                         (lagg_rd_gid_i) && $stable(lagg_rd_ver_i)))
   `PNA_ASSERT(count_in_range, wr_valid_i |-> (32'(wr_i.grp.count) <= MaxChildren))
   `PNA_ASSERT(children_in_range,
               wr_valid_i |-> ((32'(wr_i.grp.base) + 32'(wr_i.grp.count)) <= NumChildren))
   `PNA_ASSERT_KNOWN(rd_valid_known, rd_valid_i)
   `PNA_ASSERT_KNOWN(wr_valid_known, wr_valid_i)
   `PNA_ASSERT_KNOWN(commit_known, commit_i)
+  `PNA_ASSERT_KNOWN(lagg_rd_valid_known, lagg_rd_valid_i)
 
 endmodule

@@ -99,14 +99,26 @@ module pna_repl_wr
   // ---------------------------------------------------------------------------
   // SPACE
   // ---------------------------------------------------------------------------
-  // free_q counts lines neither allocated nor reserved; spare_q is the same less the held frame and
-  // may go negative while that frame waits.
+  // Lines neither allocated nor reserved, and the same less the held frame, which may go negative
+  // while that frame waits. Reservations and returned lines are registered at the port and counted
+  // a cycle late, so the emitter's claim never runs on into these sums. Until then the Replicate
+  // start sees free_q less the pending reservation, and space_q (lagg_space_o) is spare_q less it.
   logic [SpaceW-1:0] free_q;
   logic signed [SumW-1:0] spare_q;
   logic [SpaceW-1:0] resv_q;
+  logic [SpaceW-1:0] resv_pend_q;  // reserved in the previous cycle
+  logic [SpaceW-1:0] cancel_pend_q;  // returned in the previous cycle
+  logic signed [SumW-1:0] free_now;
+  logic [SpaceW-1:0] space_q;
   logic fits;
 
-  assign fits = (free_q >= hold_lines_q);
+  // Every term is below 2^SpaceW, so a zero-extended SumW-bit sum never wraps.
+  function automatic logic signed [SumW-1:0] ext(input logic [SpaceW-1:0] value);
+    return $signed({2'b00, value});
+  endfunction
+
+  assign free_now = ext(free_q) - ext(resv_pend_q);
+  assign fits = (free_now >= ext(hold_lines_q));
 
   // ---------------------------------------------------------------------------
   // START GRANT
@@ -171,16 +183,17 @@ module pna_repl_wr
   // GROUP OF A LOCAL AGGREGATE
   // ---------------------------------------------------------------------------
   // The aggregate takes the live version with its first beat and is counted in flight in it until
-  // its last copy. Its entry is read in that version, so a read delayed past a commit still finds it;
-  // later beats wait until the read has been granted.
+  // its last copy. Its entry is read in that version, so a read delayed past a commit still finds it.
+  // The read is asked from the next cycle, from flops, so the group table address never depends on
+  // the emitter's valid; later beats wait until the read has been granted.
   logic grp_grant;
 
   assign take_valid_o = lagg_start;
   assign take_ver_o = live_ver_i;
 
-  assign grp_rd_valid_o = lagg_start || (busy_q && lagg_owner_q && (grp_st_q == GrpWait));
-  assign grp_rd_gid_o = lagg_start ? lagg_i.gid : gid_q;
-  assign grp_rd_ver_o = lagg_start ? live_ver_i : ver_q;
+  assign grp_rd_valid_o = busy_q && lagg_owner_q && (grp_st_q == GrpWait);
+  assign grp_rd_gid_o = gid_q;
+  assign grp_rd_ver_o = ver_q;
   assign grp_grant = grp_rd_valid_o && grp_rd_ready_i;
 
   // ---------------------------------------------------------------------------
@@ -231,31 +244,48 @@ module pna_repl_wr
   assign hold_d = hold_set || (hold_q && !rpl_start);
   assign hold_lines_d = hold_set ? new_lines : hold_lines_q;
 
-  // Every term is below 2^SpaceW, so a zero-extended SumW-bit sum never wraps.
-  function automatic logic signed [SumW-1:0] ext(input logic [SpaceW-1:0] value);
-    return $signed({2'b00, value});
-  endfunction
-
   logic [SpaceW-1:0] cancel_lines;
   logic [SpaceW-1:0] resv_lines;
+  logic signed [SumW-1:0] free_base;
+  logic signed [SumW-1:0] spare_base;
+  logic signed [SumW-1:0] space_base;
+  logic signed [SumW-1:0] space_sum;
+  logic [SpaceW-1:0] space_d;
 
   assign cancel_lines = lagg_cancel_valid_i ? SpaceW'(lagg_cancel_lines_i) : '0;
   assign resv_lines = lagg_resv_valid_i ? SpaceW'(lagg_resv_lines_i) : '0;
 
-  assign gain = ext(
-      cancel_lines
-  ) + ext(
-      freed_valid_i ? freed_lines_i : '0
-  ) + ext(
-      discard ? rb_lines : '0
-  ) - ext(
-      resv_lines
-  );
-  assign free_sum = ext(free_q) + gain - ext(rpl_start ? hold_lines_q : '0);
-  assign spare_sum = spare_q + gain - ext(hold_set ? new_lines : '0);
-  assign resv_sum = ext(resv_q) + ext(resv_lines) - ext(cancel_lines) - ext(SpaceW'(lagg_fire));
+  // The Replicate terms come last, because they follow the input handshake. A discard ends a frame
+  // and a start or a hold begins one, so at most one of them is present.
+  assign gain = ext(cancel_pend_q) + ext(freed_valid_i ? freed_lines_i : '0) - ext(resv_pend_q);
+  assign free_base = ext(free_q) + gain;
+  assign spare_base = spare_q + gain;
+  assign space_base = spare_base - ext(SpaceW'(lagg_resv_lines_i));
 
-  assign rpl_want = hold_d && (free_q >= hold_lines_d) && rec_ready_i;
+  always_comb begin
+    if (discard) begin
+      free_sum  = free_base + ext(rb_lines);
+      spare_sum = spare_base + ext(rb_lines);
+      space_sum = space_base + ext(rb_lines);
+    end else begin
+      free_sum  = rpl_start ? free_base - ext(hold_lines_q) : free_base;
+      spare_sum = hold_set ? spare_base - ext(new_lines) : spare_base;
+      space_sum = hold_set ? space_base - ext(new_lines) : space_base;
+    end
+  end
+
+  // The reservation's valid comes late from the emitter's claim, so it only picks the result.
+  always_comb begin
+    if (lagg_resv_valid_i) begin
+      space_d = space_sum[SumW-1] ? '0 : SpaceW'(space_sum);
+    end else begin
+      space_d = spare_sum[SumW-1] ? '0 : SpaceW'(spare_sum);
+    end
+  end
+
+  assign resv_sum  = ext(resv_q) + ext(resv_pend_q) - ext(cancel_pend_q) - ext(SpaceW'(lagg_fire));
+
+  assign rpl_want  = hold_d && (free_now >= ext(hold_lines_d)) && rec_ready_i;
   assign lagg_want = lagg_valid_i && !lagg_fire && rec_ready_i;
 
   always_comb begin
@@ -273,31 +303,37 @@ module pna_repl_wr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q       <= 1'b0;
-      lagg_owner_q <= 1'b0;
-      head_q       <= '0;
-      line_q       <= '0;
-      start_q      <= '0;
-      lines_q      <= '0;
-      beats_q      <= '0;
-      gid_q        <= '0;
-      ver_q        <= 1'b0;
-      grp_st_q     <= GrpWait;
-      hold_q       <= 1'b0;
-      hold_lines_q <= '0;
-      free_q       <= SpaceW'(ReplLines);
-      spare_q      <= ext(SpaceW'(ReplLines));
-      resv_q       <= '0;
-      grant_q      <= GrantNone;
-      lagg_turn_q  <= 1'b0;
+      busy_q        <= 1'b0;
+      lagg_owner_q  <= 1'b0;
+      head_q        <= '0;
+      line_q        <= '0;
+      start_q       <= '0;
+      lines_q       <= '0;
+      beats_q       <= '0;
+      gid_q         <= '0;
+      ver_q         <= 1'b0;
+      grp_st_q      <= GrpWait;
+      hold_q        <= 1'b0;
+      hold_lines_q  <= '0;
+      free_q        <= SpaceW'(ReplLines);
+      spare_q       <= ext(SpaceW'(ReplLines));
+      resv_q        <= '0;
+      resv_pend_q   <= '0;
+      cancel_pend_q <= '0;
+      space_q       <= SpaceW'(ReplLines);
+      grant_q       <= GrantNone;
+      lagg_turn_q   <= 1'b0;
     end else begin
-      busy_q       <= busy_d;
-      hold_q       <= hold_d;
-      hold_lines_q <= hold_lines_d;
-      free_q       <= SpaceW'(free_sum);
-      spare_q      <= spare_sum;
-      resv_q       <= SpaceW'(resv_sum);
-      grant_q      <= grant_d;
+      busy_q        <= busy_d;
+      hold_q        <= hold_d;
+      hold_lines_q  <= hold_lines_d;
+      free_q        <= SpaceW'(free_sum);
+      spare_q       <= spare_sum;
+      resv_q        <= SpaceW'(resv_sum);
+      resv_pend_q   <= resv_lines;
+      cancel_pend_q <= cancel_lines;
+      space_q       <= space_d;
+      grant_q       <= grant_d;
 
       // Replicate frame
       if (rpl_start) begin
@@ -343,16 +379,23 @@ module pna_repl_wr
     end
   end
 
-  assign lagg_space_o = spare_q[SumW-1] ? '0 : SpaceW'(spare_q);
+  assign lagg_space_o = space_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  logic signed [SumW-1:0] spare_pend;
+
+  assign spare_pend = spare_q - ext(resv_pend_q);
+
   `PNA_ASSERT(free_in_range, (free_sum >= 0) && (free_sum <= ext(SpaceW'(ReplLines))))
+  `PNA_ASSERT(free_now_in_range, free_now >= 0)
+  `PNA_ASSERT(space_matches, space_q == (spare_pend[SumW-1] ? '0 : SpaceW'(spare_pend)))
   `PNA_ASSERT(spare_in_range, spare_sum <= ext(SpaceW'(ReplLines)))
   `PNA_ASSERT(resv_no_underflow, resv_sum >= 0)
   `PNA_ASSERT(resv_within_space, lagg_resv_valid_i |-> (SpaceW'(lagg_resv_lines_i) <= lagg_space_o))
-  `PNA_ASSERT(lagg_beat_reserved, lagg_fire |-> ((resv_q != '0) || lagg_resv_valid_i))
+  `PNA_ASSERT(lagg_beat_reserved, lagg_fire |-> ((resv_q != '0) || (resv_pend_q != '0)))
+  `PNA_ASSERT(one_space_event, !(discard && (rpl_start || hold_set)))
   `PNA_ASSERT(one_source, !(rpl_fire && lagg_fire))
   `PNA_ASSERT(one_start_pending, (hold_q && rpl_first && rpl_valid_i) |-> !hold_set)
   `PNA_ASSERT(rec_room, rec_valid_o |-> rec_ready_i)
@@ -360,6 +403,7 @@ module pna_repl_wr
               (rpl_valid_i && rpl_first) |-> (32'(rpl_i.frame_bytes) <= MaxFrameBytes))
   `PNA_ASSERT(rpl_two_beats, rpl_start |-> !rpl_i.beat.last)
   `PNA_ASSERT(lagg_two_beats, lagg_start |-> !lagg_i.beat.last)
+  `PNA_ASSERT(lagg_entry_before_last, (lagg_fire && !lagg_first) |-> (grp_st_q != GrpWait))
   `PNA_ASSERT(lagg_fits_buffer, lagg_fire |-> (lagg_first || (beats_q < (SpaceW + 1)'(ReplLines))))
   `PNA_ASSERT(
       rpl_length_checked,

@@ -667,6 +667,7 @@ module tb_repl;
 
   task automatic group_write(int gid, int base, int count);
     @(negedge clk);
+    while (!child_wr_ready) @(negedge clk);
     grp_wr_valid = 1'b1;
     grp_wr.gid = GidW'(gid);
     grp_wr.grp.base = ChildW'(base);
@@ -680,8 +681,11 @@ module tb_repl;
     group_write(gid, base, count);
   endtask
 
+  // pna_tblmgr posts a group_set only after its last child write has left the buffer, so a commit
+  // never comes while child_wr_ready is low.
   task automatic commit_tables();
     @(negedge clk);
+    while (!child_wr_ready) @(negedge clk);
     commit = 1'b1;
     @(negedge clk);
     commit = 1'b0;
@@ -717,6 +721,7 @@ module tb_repl;
     bit old;
     for (int i = 0; i < count; i++) child_write(base + i, random_sid());
     @(negedge clk);
+    while (!child_wr_ready) @(negedge clk);
     grp_wr_valid = 1'b1;
     grp_wr.gid = GidW'(gid);
     grp_wr.grp.base = ChildW'(base);
