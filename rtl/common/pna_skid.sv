@@ -49,6 +49,7 @@ module pna_skid #(
   // ASSERTIONS
   `PNA_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_data_o)))
   `PNA_ASSERT(no_overrun, skid_valid_q |-> !in_ready_o)
+  `PNA_ASSERT(skid_behind_output, skid_valid_q |-> out_valid_q)
   `PNA_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `PNA_ASSERT_KNOWN(out_ready_known, out_ready_i)
 

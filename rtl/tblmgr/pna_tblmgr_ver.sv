@@ -168,6 +168,7 @@ module pna_tblmgr_ver #(
       no_old_take,
       (state_q == StDrain || reclaiming) |-> !(take_lagg_valid_i && (take_lagg_ver_i == old_ver)))
   `PNA_ASSERT(start_when_idle, commit_start_i |-> (state_q == StIdle))
+  `PNA_ASSERT(reclaim_after_drain, (reclaiming || commit_done_o) |-> (inflight_q[old_ver] == '0))
   `PNA_ASSERT(sid_reclaim_done_expected, sid_reclaim_done_i |-> reclaiming && !sid_done_q)
   `PNA_ASSERT(acl_reclaim_done_expected, acl_reclaim_done_i |-> reclaiming && !acl_done_q)
   `PNA_ASSERT_KNOWN(take_lagg_known, take_lagg_valid_i)
