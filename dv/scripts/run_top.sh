@@ -7,6 +7,8 @@ out=${BUILD:-$root/build}/top
 jobs=${JOBS:-2}
 python=${PYTHON:-python3}
 pattern=${1:-.}
+# extra Verilator options, for example the coverage build's
+vflags_extra=${VFLAGS_EXTRA:-}
 cd "$root" || exit 1
 mkdir -p "$out"
 
@@ -17,8 +19,9 @@ for build in $builds; do
   mkdir -p "$out/$build/obj"
   define=PNA_BUILD_$(echo "$build" | tr a-z A-Z)
   echo "build $build"
+  # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j "$jobs" --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style rtl/verilator.vlt -f rtl/pna.f -f dv/top/tb.f --top-module tb_top \
+      -Wno-fatal -Wno-lint -Wno-style rtl/verilator.vlt -f rtl/pna.f -f dv/top/tb.f $vflags_extra --top-module tb_top \
       +define+"$define" -Mdir "$out/$build/obj" -o ../sim >"$out/$build.build.log" 2>&1; then
     tail -30 "$out/$build.build.log"
     echo "FAIL build $build"
@@ -42,7 +45,8 @@ while read -r name build args; do
   pcap=$out/${name}_${build}_s${seed:-1}.pcap
   start=$(date +%s)
   # shellcheck disable=SC2086
-  "$out/$build/sim" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +test="$name" +pcap_out="$pcap" $args \
+  "$out/$build/sim" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +test="$name" +pcap_out="$pcap" \
+    +verilator+coverage+file+"${log%.log}.dat" $args \
     >"$log" 2>&1
   rc=$?
   status=FAIL
@@ -56,7 +60,7 @@ while read -r name build args; do
     fi
   fi
   secs=$(( $(date +%s) - start ))
-  measure=$(grep -E '^(LATENCY|INTAKE|HITLESS|HITLESS_DETAIL|ROOT|GROUP_COMMIT|LOCAL_COMMIT|STAGED_DROPS|REFILL|ACL) ' "$log" | tr '\n' ' ')
+  measure=$(grep -E '^(LATENCY|INTAKE|HITLESS|HITLESS_LOAD|HITLESS_DETAIL|ROOT|GROUP_COMMIT|LOCAL_COMMIT|STAGED_DROPS|REFILL|ACL|ACL_SHAPES) ' "$log" | tr '\n' ' ')
   if [ $status = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $name $build (${secs}s) $measure"

@@ -12,8 +12,8 @@ class tb_axis_driver;
   longint unsigned offered = 0;  // cycles with tvalid high
   longint unsigned accepted = 0;
   longint unsigned stalled = 0;
+  longint unsigned frames = 0;  // first beats accepted while stalls are counted
   bit count_stalls = 0;
-  int frames_started = 0;
   int next_index = 0;
 
   function int beats_of(tb_in_frame f);
@@ -41,6 +41,7 @@ class tb_axis_driver;
     end
     if (vif.s_tready !== 1'b1) return;
     if (beat == 0) begin
+      if (count_stalls) frames++;
       cur.first_cycle = cycle;
       env.model.count(CntFramesIn);
     end

@@ -249,14 +249,12 @@ class tb_model;
   bit optional_mode = 0;  // aggregates made now may or may not leave
   bit verbose = 0;
 
-  // ACL: traffic view (live, and the snapshot taken at a commit in flight) and command view (pending, the
-  // version committed last, and the indices deleted since that commit)
+  // ACL: traffic view (live, and the snapshot taken at a commit in flight) and command view (pending, and
+  // the indices deleted since the last commit)
   tb_acl_rule acl_live[256];
   tb_acl_rule acl_pend[256];
   tb_acl_rule acl_next[256];
-  tb_acl_rule acl_cmd_live[256];
   bit acl_dirty[256];
-  localparam int AclMaxPrefixes = 512;
 
   // first matching rule of one version; no match denies
   function bit acl_permit(ref tb_acl_rule rules[256], input bit [63:0] sa, input int qid,
@@ -264,18 +262,6 @@ class tb_model;
     for (int i = 0; i < 256; i++)
     if (rules[i] != null && rules[i].match(sa, qid, pid)) return rules[i].permit;
     return 0;
-  endfunction
-
-  // distinct source prefixes that the live and the pending version refer to
-  function int acl_prefixes(bit [70:0] extra, output bit extra_new);
-    bit seen[bit [70:0]];
-    for (int i = 0; i < 256; i++) begin
-      if (acl_cmd_live[i] != null)
-        seen[tb_sid_table::key(acl_cmd_live[i].prefix, acl_cmd_live[i].plen)] = 1;
-      if (acl_pend[i] != null) seen[tb_sid_table::key(acl_pend[i].prefix, acl_pend[i].plen)] = 1;
-    end
-    extra_new = !seen.exists(extra);
-    return seen.size();
   endfunction
 
   function int acl_rule_count(ref tb_acl_rule rules[256]);
@@ -312,7 +298,6 @@ class tb_model;
       acl_live[i] = null;
       acl_pend[i] = null;
       acl_next[i] = null;
-      acl_cmd_live[i] = null;
       acl_dirty[i] = 0;
     end
     for (int g = 0; g < 256; g++) begin
@@ -406,11 +391,14 @@ class tb_model;
     c.exp_status = StatusOk;
     c.alt_status = -1;
     c.check_data = 0;
+    // opcode and length before any field, fields and ARG layout before the tables
     if (c.opcode_override >= 0 && (c.opcode_override < 1 || c.opcode_override > 10)) begin
       c.exp_status = StatusBadOpcode;
       return;
     end
-    if (c.len_override >= 0 && c.len_override != expected_len(c)) begin
+    if (c.opcode_override >= 0 && c.opcode_override != c.opcode)
+      error($sformatf("TB: '%s' is written with the opcode of another command", c.text));
+    if (sent_len(c) != expected_len(c)) begin
       c.exp_status = StatusBadLength;
       return;
     end
@@ -433,13 +421,10 @@ class tb_model;
         else sid_pend.behav.delete(tb_sid_table::key(pfx, c.plen));
       end
       OpcAclAdd: begin
-        bit [70:0] k = tb_sid_table::key(c.prefix[127:64], c.plen);
-        bit fresh;
         if (c.plen > 64 || ((c.prefix & ~prefix_mask(c.plen)) >> 64) != 0 || c.qid_lo > c.qid_hi ||
             c.pid_lo > c.pid_hi || c.pid_hi > 63)
           c.exp_status = StatusBadParam;
         else if (acl_pend[c.rule] != null || acl_dirty[c.rule]) c.exp_status = StatusIndexBusy;
-        else if (acl_prefixes(k, fresh) >= AclMaxPrefixes && fresh) c.exp_status = StatusTableFull;
         else begin
           tb_acl_rule r = new;
           r.permit = c.permit;
@@ -495,7 +480,7 @@ class tb_model;
         end
       end
       OpcGroupSet: begin
-        int count = (c.count_override >= 0) ? c.count_override : c.children.size();
+        int count = group_count(c);
         if (count > MaxChildren || c.child_base + count > NumChildren || c.gid > 255)
           c.exp_status = StatusBadParam;
         else begin
@@ -515,7 +500,6 @@ class tb_model;
         grp_cnt_next = grp_cnt_pend;
         acl_next = acl_pend;
         // commands behind the commit run after its result, when the deleted indices are free again
-        acl_cmd_live = acl_pend;
         foreach (acl_dirty[i]) acl_dirty[i] = 0;
         commit_window = 1;
         foreach (repl_q[i]) if (repl_q[i].qid >= 0) local_alt(repl_q[i]);
@@ -528,9 +512,21 @@ class tb_model;
       end
       default: c.exp_status = StatusBadOpcode;
     endcase
-    if (c.exp_status != StatusOk && c.opcode == OpcQueueOpen) c.alt_status = -1;
   endfunction
 
+  // count field of a group_set as encoded
+  function int group_count(tb_cmd c);
+    return ((c.count_override >= 0) ? c.count_override : c.children.size()) & 'h7f;
+  endfunction
+
+  // length field as written: the override, or the words the descriptor holds
+  function int sent_len(tb_cmd c);
+    if (c.len_override >= 0) return c.len_override & 'hfff;
+    if (c.opcode == OpcGroupSet) return CmdLenGroupSetBase + 4 * c.children.size();
+    return expected_len(c);
+  endfunction
+
+  // length that the opcode takes; a group_set's follows its count field
   function int expected_len(tb_cmd c);
     case (c.opcode)
       OpcSidAdd: return CmdLenSidAdd;
@@ -540,7 +536,7 @@ class tb_model;
       OpcQueueOpen: return CmdLenQueueOpen;
       OpcQueueClose: return CmdLenQueueClose;
       OpcQueueReplay: return CmdLenQueueReplay;
-      OpcGroupSet: return CmdLenGroupSetBase + 4 * c.children.size();
+      OpcGroupSet: return CmdLenGroupSetBase + 4 * group_count(c);
       OpcCommit: return CmdLenCommit;
       default: return CmdLenStatRead;
     endcase

@@ -1,5 +1,6 @@
 // TESTS
 typedef class hitless_gen;
+typedef class acl_shapes_gen;
 class tb_tests;
 
   static function tb_qcfg qcfg(int qid, int fanin, int slots, int bytes, int op = OpSum,
@@ -789,7 +790,7 @@ class tb_tests;
   endtask
 
   // Hitless update on the storage benchmark's table: 4,096 SID prefixes less the batch's room, 248 live
-  // ACL rules, and a 64-command batch of SID, ACL and group changes under full-rate lookups
+  // ACL rules, and a 64-command batch of SID, ACL and group changes under traffic at the full input rate
   static task automatic hitless(tb_env e);
     hitless_gen g = new;
     bit [127:0] locs[256];
@@ -808,10 +809,20 @@ class tb_tests;
     longint unsigned stalled = 0;
     longint unsigned base_offered = 0;
     longint unsigned base_stalled = 0;
+    longint unsigned base_window = 0;
+    longint unsigned base_frames = 0;
+    longint unsigned base_beats_out = 0;
+    longint unsigned frames = 0;
+    longint unsigned beats_out = 0;
+    longint unsigned out_start;
+    longint unsigned base_out_idle = 0;
+    int base_cycles = 20000;
     real pct;
+    real base_pct;
     int bad;
     void'($value$plusargs("batches=%d", batches));
     void'($value$plusargs("prefixes=%d", total));
+    void'($value$plusargs("base_cycles=%d", base_cycles));
     e.setup_engine();
     // groups of the Replicate traffic and of the two moved SIDs
     for (int gid = 20; gid < 25; gid++)
@@ -867,6 +878,10 @@ class tb_tests;
       p.sid = move_sid[m];
       g.move_qids.push_back(40 + m);
     end
+    // bulk contributions to sixteen fan-in 8 queues, whose aggregates leave at an eighth of their rate
+    for (int k = 0; k < 16; k++)
+      e.open_queue_(qcfg(64 + k, 8, 8, 64, k % 6, TypeU32, 0, DestSink, 4, 64 + k), -1);
+    foreach (e.producers[i]) if (e.producers[i].qid >= 64) g.bulk.push_back(e.producers[i]);
     $display("HITLESS_TABLE prefixes=%0d acl_rules=%0d", e.model.sid_live.behav.size(),
              e.model.acl_rule_count(e.model.acl_live));
     g.repl_gids = '{20, 21, 22, 23, 24};
@@ -934,22 +949,31 @@ class tb_tests;
       end
       batch.push_back("commit");
       if (batch.size() != 64) e.error($sformatf("TB: the batch has %0d commands", batch.size()));
-      // full-rate lookups, then the batch
+      // traffic at the full input rate, then the batch
       e.gen = g;
       e.traffic_on = 1;
-      e.tick(1000);
+      e.tick(2000);
       // the same traffic without a batch, for comparison
       e.ing.offered = 0;
       e.ing.stalled = 0;
+      e.ing.frames = 0;
+      e.stall_out_idle = 0;
+      out_start = e.egr.beats;
       e.ing.count_stalls = 1;
-      e.tick(2000);
+      e.tick(base_cycles);
       e.ing.count_stalls = 0;
+      base_window += base_cycles;
       base_offered += e.ing.offered;
       base_stalled += e.ing.stalled;
+      base_frames += e.ing.frames;
+      base_beats_out += e.egr.beats - out_start;
+      base_out_idle += e.stall_out_idle;
       foreach (e.stall_by_opcode[i]) e.stall_by_opcode[i] = 0;
       e.stall_out_idle = 0;
       e.ing.offered = 0;
       e.ing.stalled = 0;
+      e.ing.frames = 0;
+      out_start = e.egr.beats;
       e.ing.count_stalls = 1;
       start = e.cycle;
       foreach (batch[i]) e.cmd_(batch[i]);
@@ -958,6 +982,8 @@ class tb_tests;
       e.ing.count_stalls = 0;
       offered += e.ing.offered;
       stalled += e.ing.stalled;
+      frames += e.ing.frames;
+      beats_out += e.egr.beats - out_start;
       e.tick(2000);
       e.gen = null;
       e.traffic_on = 0;
@@ -977,12 +1003,21 @@ class tb_tests;
       g.cold = bench;
       g.cold_len = bench_len;
     end
+    // A lost lookup slot is a cycle in which the input offers a beat and is not ready. Every frame here is
+    // looked up, so the loads below say how much of the lookup cadence and of the output the traffic used.
     pct = (offered == 0) ? 100.0 : 100.0 * real'(stalled) / real'(offered);
+    base_pct = (base_offered == 0) ? 100.0 : 100.0 * real'(base_stalled) / real'(base_offered);
     bad = e.model.version_order();
     $display(
+        "HITLESS_LOAD baseline_cycles=%0d baseline_lost_pct=%0.2f baseline_stalls_output_idle=%0d input_valid_pct=%0.1f lookup_slots_used_pct=%0.1f output_busy_pct=%0.1f batch_input_valid_pct=%0.1f batch_lookup_slots_used_pct=%0.1f batch_output_busy_pct=%0.1f",
+        base_window, base_pct, base_out_idle, 100.0 * real'(base_offered) / real'(base_window),
+        200.0 * real'(base_frames) / real'(base_window),
+        100.0 * real'(base_beats_out) / real'(base_window),
+        100.0 * real'(offered) / real'(window), 200.0 * real'(frames) / real'(window),
+        100.0 * real'(beats_out) / real'(window));
+    $display(
         "HITLESS_DETAIL baseline_lost_pct=%0.2f stalls_output_idle=%0d sid_add=%0d sid_del=%0d acl_add=%0d acl_del=%0d group_set=%0d commit=%0d after_results=%0d",
-        (base_offered == 0) ? 0.0 : 100.0 * real'(base_stalled) / real'(base_offered),
-        e.stall_out_idle, e.stall_by_opcode[OpcSidAdd], e.stall_by_opcode[OpcSidDel],
+        base_pct, e.stall_out_idle, e.stall_by_opcode[OpcSidAdd], e.stall_by_opcode[OpcSidDel],
         e.stall_by_opcode[OpcAclAdd], e.stall_by_opcode[OpcAclDel], e.stall_by_opcode[OpcGroupSet],
         e.stall_by_opcode[OpcCommit], e.stall_by_opcode[0]);
     $display(
@@ -1707,6 +1742,187 @@ class tb_tests;
     e.finish();
   endtask
 
+  // ACL SHAPES
+  static function string acl_rule_text(int index, tb_acl_rule r);
+    return acl_text(index, {r.prefix, 64'h0}, r.plen, r.qid_lo, r.qid_hi, r.pid_lo, r.pid_hi,
+                    r.permit);
+  endfunction
+
+  // a rule at a shape's prefix, with a qid range that mostly covers one of the test's queues
+  static function tb_acl_rule acl_shape_rule(tb_env e, bit [63:0] key, int plen, int qids[$]);
+    tb_acl_rule r = new;
+    r.prefix = key & (prefix_mask(plen) >> 64);
+    r.plen = plen;
+    r.permit = e.rng.chance(60);
+    if (e.rng.chance(30)) begin
+      r.qid_lo = 0;
+      r.qid_hi = 255;
+    end else begin
+      int q = qids[e.rng.range(0, qids.size() - 1)];
+      r.qid_lo = q - e.rng.range(0, 8);
+      r.qid_hi = q + e.rng.range(0, 8);
+      if (e.rng.chance(20)) r.qid_hi = q - 1;
+      if (r.qid_lo < 0) r.qid_lo = 0;
+      if (r.qid_hi > 255) r.qid_hi = 255;
+      if (r.qid_hi < r.qid_lo) r.qid_hi = r.qid_lo;
+    end
+    r.pid_lo = e.rng.chance(60) ? 0 : e.rng.range(0, 3);
+    r.pid_hi = e.rng.chance(40) ? 63 : e.rng.range(r.pid_lo, 3);
+    return r;
+  endfunction
+
+  // Writes one batch of ACL commands and its commit under traffic, then settles the contributions that
+  // the two versions decide differently. Every command must be accepted.
+  static task automatic acl_batch(tb_env e, string batch[$], ref int refused);
+    tb_cmd cmds[$];
+    foreach (batch[i]) begin
+      tb_cmd c;
+      e.cmd(batch[i], c);
+      cmds.push_back(c);
+    end
+    e.cmd_("commit");
+    e.sync();
+    foreach (cmds[i])
+    if (cmds[i].got_status != StatusOk) begin
+      refused++;
+      e.error($sformatf("'%s' refused with status %0d", cmds[i].text, cmds[i].got_status));
+    end
+    e.tick(e.rng.range(500, 1500));
+    e.traffic_on = 0;
+    e.drain(1000);
+    e.model.resolve_probes();
+    e.apply_rollbacks();
+    e.traffic_on = 1;
+  endtask
+
+  // 256 rules whose source prefixes no trie node could hold, filled, deleted and added again over
+  // several commits with contributions from inside and around every prefix
+  static task automatic acl_shapes(tb_env e);
+    acl_shapes_gen g = new;
+    int fan1[8] = '{0, 3, 17, 64, 100, 128, 200, 255};
+    int fan4[4] = '{5, 33, 130, 250};
+    int qids[$];
+    tb_acl_rule shapes[$];
+    tb_acl_rule at[256];
+    int deleted[$];
+    int rounds = 4;
+    int per_round = 40;
+    int refused = 0;
+    int commits = 0;
+    bit [63:0] dense = 64'h2001_0db8_0a00_0000;
+    bit [63:0] wide = 64'h2001_0db8_0b00_0000;
+    bit [63:0] chain = {32'h2001_0db8, e.rng.next32()};
+    int picks[$];
+    bit hosts_only = 0;  // every rule a host prefix, which any trie holds, to check the testbench alone
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("hosts_only=%d", hosts_only));
+    e.setup_engine(0);
+    foreach (fan1[k]) qids.push_back(fan1[k]);
+    foreach (fan4[k]) qids.push_back(fan4[k]);
+
+    // ten /56 under one /52
+    shapes.push_back(acl_shape_rule(e, dense, 52, qids));
+    for (int v = 0; v < 16; v++) picks.push_back(v);
+    picks.shuffle();
+    for (int i = 0; i < 10; i++)
+      shapes.push_back(acl_shape_rule(e, dense | 64'(picks[i] << 8), 56, qids));
+
+    // thirty /58 racks under another /52, each with three /64 hosts
+    shapes.push_back(acl_shape_rule(e, wide, 52, qids));
+    picks.delete();
+    for (int v = 0; v < 64; v++) picks.push_back(v);
+    picks.shuffle();
+    for (int i = 0; i < 30; i++) begin
+      bit [63:0] rack = wide | 64'(picks[i] << 6);
+      int hosts[$];
+      shapes.push_back(acl_shape_rule(e, rack, 58, qids));
+      for (int h = 0; h < 64; h++) hosts.push_back(h);
+      hosts.shuffle();
+      for (int h = 0; h < 3; h++)
+        shapes.push_back(acl_shape_rule(e, rack | 64'(hosts[h]), 64, qids));
+    end
+
+    // a chain of every length from /0 to /64 along one address
+    for (int len = 0; len <= 64; len++) shapes.push_back(acl_shape_rule(e, chain, len, qids));
+
+    // hosts anywhere
+    if (hosts_only) shapes.delete();
+    while (shapes.size() < 256) shapes.push_back(acl_shape_rule(e, e.rng.next64(), 64, qids));
+
+    // queues: fan-in 1, whose contributions may be decided by either version during a commit, and
+    // fan-in 4, which get only sources that both versions decide alike
+    foreach (fan1[k])
+      e.open_queue_(qcfg(fan1[k], 1, 8, 64, OpSum, TypeU32, 0, DestSink, 4, k + 1), -1);
+    foreach (fan4[k])
+      e.open_queue_(qcfg(fan4[k], 4, 8, 64, OpXor, TypeU32, 0, DestSink, 4, k + 11), -1);
+    foreach (e.producers[i]) g.producers.push_back(e.producers[i]);
+    g.shapes = shapes;
+    e.ing.idle_pct = 20;
+    e.gen = g;
+    e.traffic_on = 1;
+    e.tick(2000);
+
+    // fill every index in four batches, the shapes in random priority order
+    shapes.shuffle();
+    foreach (shapes[i]) at[i] = shapes[i];
+    for (int b = 0; b < 4; b++) begin
+      string batch[$];
+      for (int i = 64 * b; i < 64 * (b + 1); i++) batch.push_back(acl_rule_text(i, at[i]));
+      g.target = e.model.acl_pend;
+      for (int i = 64 * b; i < 64 * (b + 1); i++) g.target[i] = at[i];
+      acl_batch(e, batch, refused);
+      commits++;
+    end
+    if (e.model.acl_rule_count(e.model.acl_live) != 256)
+      e.error($sformatf("TB: %0d rules live after the fill",
+                        e.model.acl_rule_count(e.model.acl_live)));
+    e.tick(5000);
+
+    // rounds: delete some rules, and add the ones deleted in the round before at the freed indices in
+    // another order, so that a rule comes back at another priority
+    for (int round = 0; round <= rounds; round++) begin
+      string batch[$];
+      int freed[$] = deleted;
+      int dels[$];
+      g.target = e.model.acl_pend;
+      if (round < rounds) begin
+        int live[$];
+        for (int i = 0; i < 256; i++) begin
+          bit was_freed = 0;
+          foreach (freed[k]) if (freed[k] == i) was_freed = 1;
+          if (!was_freed) live.push_back(i);
+        end
+        live.shuffle();
+        for (int k = 0; k < per_round; k++) dels.push_back(live[k]);
+      end
+      begin
+        tb_acl_rule back[$];
+        foreach (freed[k]) back.push_back(at[freed[k]]);
+        back.shuffle();
+        foreach (freed[k]) at[freed[k]] = back[k];
+      end
+      foreach (freed[k]) batch.push_back(acl_rule_text(freed[k], at[freed[k]]));
+      foreach (dels[k]) batch.push_back($sformatf("acl_del prio=%0d", dels[k]));
+      batch.shuffle();
+      foreach (freed[k]) g.target[freed[k]] = at[freed[k]];
+      foreach (dels[k]) g.target[dels[k]] = null;
+      acl_batch(e, batch, refused);
+      commits++;
+      deleted = dels;
+    end
+    if (e.model.acl_rule_count(e.model.acl_live) != 256)
+      e.error($sformatf("TB: %0d rules live at the end", e.model.acl_rule_count(e.model.acl_live)));
+    e.tick(5000);
+    if (g.last != null) g.follow_model(e, g.last);
+    g.last = null;
+    foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
+    $display(
+        "ACL_SHAPES rules=%0d commits=%0d refused=%0d contributions=%0d denied=%0d probes=%0d pid_at_fanin=%0d",
+        e.model.acl_rule_count(e.model.acl_live), commits, refused, e.model.cnt_lo[CntContribOk],
+        e.model.cnt_lo[CntErrAclDeny], e.model.probes_done.size(), g.over_fanin);
+    e.finish();
+  endtask
+
   // waits for a stall that a test armed on the output
   static task automatic wait_stall(tb_env e, string what, int timeout = 20000);
     longint unsigned start = e.cycle;
@@ -1795,6 +2011,109 @@ class tb_tests;
     e.sync();
     set_limit(e, 1, 8);
     set_limit(e, 2, 0);
+    e.queues_used = '{1, 2};
+    e.finish();
+  endtask
+
+  // Commands that fail two checks at once get the earlier status and change nothing, under traffic
+  static task automatic status_order(tb_env e);
+    int nq = e.model.num_queues;
+    string reduce = ip6_str(e.reduce_sid);
+    tb_cmd g;
+    int base7;
+    int ret1;
+    tb_producer p;
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 2, 3), 40);
+    e.open_queue_(qcfg(2, 2, 4, 128, OpXor, TypeU16, 0, DestSink, 1, 5), 30);
+    e.cmd("group_set gid=7 child=fc00:d:7:1:: child=fc00:d:7:2::", g);
+    e.cmd_("acl_add prio=20 src=2001:db8:0:99::/64 qid=0-255 pid=0-63 deny");
+    e.cmd_("acl_add prio=21 src=2001:db8:0:97::/64 qid=0-255 pid=0-63 deny");
+    e.cmd_("commit");
+    e.sync();
+    base7 = g.child_base;
+    ret1  = e.model.queues[1].cfg.ret_base;
+    e.wr(RegIrqStatus, 32'h1f);
+    e.repl_gids = '{7};
+    e.w_repl = 1;
+    e.w_pass = 1;
+    e.traffic_on = 1;
+
+    // ACL: fields before the busy index
+    e.cmd_("acl_add prio=20 src=2001:db8:0:99::/64 qid=5-4 pid=0-63 permit");
+    e.cmd_("acl_add prio=20 src=2001:db8:0:99::/64 qid=0-255 pid=0-64 permit");
+    e.cmd_("acl_add prio=20 src=2001:db8:0:99::/64 qid=0-255 pid=70-200 permit");
+    e.cmd_("acl_add prio=20 src=2001:db8:0:99::/65 qid=0-255 pid=0-63 permit");
+    e.cmd_("acl_add prio=20 src=2001:db8:0:99::/56 qid=0-255 pid=0-63 permit");
+    e.cmd_("acl_add prio=20 src=2001:db8:0:99::/64 qid=5-4 pid=0-63 permit len=4");
+    e.cmd_("acl_add prio=20 src=2001:db8:0:99::/64 qid=5-4 pid=0-63 permit opcode=11");
+    e.cmd_("acl_del prio=21");
+    e.cmd_("acl_add prio=21 src=2001:db8:0:97::/64 qid=0-255 pid=0-64 permit");
+    e.cmd_("acl_add prio=21 src=2001:db8:0:97::/64 qid=0-255 pid=0-63 permit");
+    e.cmd_("acl_add prio=22 src=2001:db8:0:98::/64 qid=9-3 pid=0-63 deny");
+    e.cmd_("acl_add prio=22 src=2001:db8:0:98::/64 qid=0-255 pid=0-63 deny");
+
+    // SID table: fields before the ARG layout, the layout before DUPLICATE
+    e.cmd_($sformatf("sid_add %s/72 behav=REDUCE arg=qid:8", reduce));
+    e.cmd_($sformatf("sid_add %s/15 behav=LOCATOR arg=qid:8,pid:6,seq:16", reduce));
+    e.cmd_($sformatf("sid_add %s/40 behav=REPLICATE arg=qid:8,pid:6,seq:16", reduce));
+    e.cmd_($sformatf("sid_add %s/64 behav=REDUCE arg=qid:8,pid:5,seq:16", reduce));
+    e.cmd_($sformatf("sid_add %s/64 behav=REDUCE arg=gid:8", ip6_str(e.repl_sid)));
+    e.cmd_($sformatf("sid_add %s/64 behav=LOCATOR arg=qid:8", ip6_str(e.credit_sid)));
+    e.cmd_($sformatf("sid_add %s/48 behav=REPLICATE arg=none", ip6_str(e.locator)));
+    e.cmd_($sformatf("sid_add %s/64 behav=REDUCE arg=qid:8 len=4", reduce));
+    e.cmd_("sid_del fc00:dead::/72");
+    e.cmd_($sformatf("sid_del %s/12", reduce));
+    e.cmd_($sformatf("sid_del %s/64 len=5", reduce));
+    e.cmd_($sformatf("sid_del %s/64 opcode=0 len=4", reduce));
+
+    // queues: fields before QUEUE_BUSY and QUEUE_CLOSED
+    e.cmd_("queue_open qid=1 fanin=2 slots=1 bytes=64");
+    e.cmd_($sformatf("queue_open qid=2 fanin=%0d slots=4 bytes=64", e.model.max_fanin + 1));
+    e.cmd_("queue_open qid=2 fanin=2 slots=4 bytes=64 len=9");
+    if (nq < 256) begin
+      e.cmd_($sformatf("queue_replay qid=%0d epoch=3", nq));
+      e.cmd_($sformatf("queue_close qid=%0d", nq));
+    end
+    e.cmd_("queue_replay qid=255 epoch=0");
+    e.cmd_("queue_replay qid=6 epoch=0 len=3");
+    e.cmd_("queue_replay qid=1 epoch=3 len=1");
+    e.cmd_("queue_replay qid=2 epoch=9 len=3");
+    e.cmd_("queue_close qid=2 len=3");
+    e.cmd_("queue_replay qid=6 epoch=0");
+
+    // groups: the length follows the count field, so a count above 64 with the wrong length is BAD_LENGTH
+    e.cmd_($sformatf("group_set gid=7 count=65 base=%0d child=fc00:e:1:: child=fc00:e:2::", base7));
+    e.cmd_($sformatf("group_set gid=7 count=100 base=%0d len=2", base7));
+    e.cmd_($sformatf("group_set gid=7 count=3 base=%0d child=fc00:e:1:: child=fc00:e:2::", base7));
+    e.cmd_("group_set gid=7 count=70 base=2040 len=262");
+    e.cmd_($sformatf("group_set gid=7 count=65 base=%0d len=262", ret1));
+    e.cmd_("group_set gid=7 base=2047 child=fc00:e:1:: child=fc00:e:2::");
+
+    // counters
+    e.cmd_("stat_read global=1 id=31 len=3");
+    e.cmd_($sformatf("stat_read qid=%0d id=8 len=1", nq));
+    e.sync();
+    e.expect_reg(RegIrqStatus, 32'h2, 32'h2);
+    e.wr(RegIrqStatus, 32'h2);
+
+    // good commands behind the rejections
+    e.cmd_("commit");
+    e.cmd_("acl_add prio=21 src=2001:db8:0:97::/64 qid=0-255 pid=0-63 deny");
+    e.cmd_("commit");
+    e.sync();
+    e.expect_reg(RegVersion, e.model.version);
+
+    // contributions from the three denied sources, then the queues run out their limits
+    p = e.producer(1, 0);
+    for (int k = 0; k < 6; k++) begin
+      bytes_t f;
+      e.tick(e.rng.range(100, 400));
+      f = craft(e, p, p.seq, p.epoch, p.cfg.bytes);
+      put128(f, 22, {64'h2001_0db8_0000_0097 + 64'(k % 3), 64'h1});
+      e.send(f);
+    end
+    e.run_traffic(200000);
     e.queues_used = '{1, 2};
     e.finish();
   endtask
@@ -2010,6 +2329,12 @@ class tb_tests;
       count++;
     end
     e.cmd_("sid_add fc00:ab99:9900::/40 behav=LOCATOR arg=none");
+
+    // at a full table the field, layout and DUPLICATE checks still come first
+    e.cmd_($sformatf("sid_add %s/%0d behav=LOCATOR arg=none", ip6_str(added[0]), lens[0]));
+    e.cmd_($sformatf("sid_add %s/64 behav=REDUCE arg=qid:8,pid:6,seq:16", ip6_str(e.reduce_sid)));
+    e.cmd_("sid_add fc00:ab99:9900::/40 behav=LOCATOR arg=qid:8");
+    e.cmd_("sid_add fc00:ab99:9900::/39 behav=LOCATOR arg=none");
     e.cmd_("commit");
     e.sync();
     $display("TABLE prefixes=%0d", e.model.sid_live.behav.size());
@@ -2291,8 +2616,10 @@ class tb_tests;
       "model_check": model_check(e);
       "acl_move": acl_move(e);
       "acl_random": acl_random(e);
+      "acl_shapes": acl_shapes(e);
       "local_group_commit": local_group_commit(e);
       "replay_same_epoch": replay_same_epoch(e);
+      "status_order": status_order(e);
       "replay_early": replay_early(e);
       "local_inbuf": local_inbuf(e);
       "refill_waiting": refill_waiting(e);
@@ -2311,11 +2638,13 @@ class tb_tests;
   endtask
 endclass
 
-// Full-rate lookups during a table batch: two-beat frames at the batch's prefixes, at the rest of the
-// table and at transit addresses, contributions whose ACL result or SID the batch changes, and Replicate
-// frames to the groups it rewrites
+// Traffic at the full input rate during a table batch: bulk contributions at fan-in 8, two-beat frames
+// at the batch's prefixes, at the rest of the table and at transit addresses, contributions whose ACL
+// result or SID the batch changes, and Replicate frames to the groups it rewrites
 class hitless_gen extends tb_gen;
   int n = 0;
+  int bulk_pct = 50;  // share of frames, about three fifths of the input beats
+  tb_producer bulk[$];
   bit [127:0] hot[$];
   int hot_len[$];
   bit [127:0] cold[$];
@@ -2342,13 +2671,25 @@ class hitless_gen extends tb_gen;
     return p.make(env.rng);
   endfunction
 
+  function bytes_t bulk_frame(tb_env env);
+    bytes_t none;
+    for (int t = 0; t < 8 && bulk.size() > 0; t++) begin
+      tb_producer p = bulk[env.rng.range(0, bulk.size() - 1)];
+      if (p.can_send()) return p.make(env.rng);
+    end
+    return none;
+  endfunction
+
   virtual function bytes_t next(tb_env env);
     tb_srv6 s = new;
-    int pick = env.rng.range(0, 99);
+    int pick;
     bit [127:0] d;
     bytes_t f;
     n++;
-    // the output takes about half a beat per cycle, so lost slots are the batch's alone
+    // bulk contributions, then the frames that tell the versions apart
+    if (env.rng.chance(bulk_pct)) f = bulk_frame(env);
+    if (f.size() > 0) return f;
+    pick = env.rng.range(0, 99);
     if (pick < 6) f = producer_frame(env, probe_qids);
     else if (pick < 9) f = producer_frame(env, move_qids);
     if (f.size() > 0) return f;
@@ -2370,5 +2711,87 @@ class hitless_gen extends tb_gen;
     s.segments_left = 1;
     for (int i = 0; i < env.rng.range(1, 64 - 32); i++) s.payload.push_back(env.rng.next8());
     return s.build();
+  endfunction
+endclass
+
+// Contributions from sources inside, beside and just outside the ACL's rule prefixes. A producer whose
+// contribution is denied sends the same seq again. Fan-in 4 queues get only sources that the live rules
+// and the rules after the batch decide alike, because only fan-in 1 contributions are modelled when the
+// two versions of a commit disagree.
+class acl_shapes_gen extends tb_gen;
+  tb_acl_rule shapes[$];
+  tb_acl_rule target[256];
+  tb_producer producers[$];
+  tb_producer last;
+  int over_fanin = 0;
+
+  function bit [63:0] source(tb_env env);
+    tb_acl_rule r = shapes[env.rng.range(0, shapes.size() - 1)];
+    bit [63:0] mask = prefix_mask(r.plen) >> 64;
+    bit [63:0] unit = (r.plen == 0) ? 64'h0 : (64'h1 << (64 - r.plen));
+    bit [63:0] key = r.prefix | (env.rng.next64() & ~mask);
+    case (env.rng.range(0, 9))
+      0, 1, 2, 3: return key;
+      4: return r.prefix;
+      5, 6: return key ^ unit;
+      7: return r.prefix - 1;
+      8: return r.prefix + unit;
+      default: return env.rng.next64();
+    endcase
+  endfunction
+
+  // both versions that a frame sent now can meet decide it alike
+  function bit stable(tb_env env, bit [63:0] sa, int qid, int pid);
+    bit live = env.model.acl_permit(env.model.acl_live, sa, qid, pid);
+    if (env.model.commit_window && env.model.acl_permit(env.model.acl_next, sa, qid, pid) != live)
+      return 0;
+    return env.model.acl_permit(target, sa, qid, pid) == live;
+  endfunction
+
+  // a denied contribution left the model's expected seq where it was
+  function void follow_model(tb_env env, tb_producer p);
+    tb_queue q = env.model.queues[p.qid];
+    if (p.seq == q.exp_seq[p.pid]) return;
+    p.seq  = (p.seq - 1) & 16'hffff;
+    p.used = p.used - 1;
+    p.sent = p.sent - 1;
+    if (p.seq != q.exp_seq[p.pid])
+      env.error($sformatf("TB: q%0d p%0d sends seq %0d, the model expects %0d", p.qid, p.pid, p.seq,
+                          q.exp_seq[p.pid]));
+  endfunction
+
+  virtual function bytes_t next(tb_env env);
+    bytes_t none;
+    tb_producer p;
+    bit [63:0] key;
+    if (last != null) follow_model(env, last);
+    last = null;
+    p = producers[env.rng.range(0, producers.size() - 1)];
+    if (env.model.queues[p.qid].probe_pending) return none;
+    for (int t = 0; t < 4; t++) begin
+      key = source(env);
+      if (p.cfg.fanin == 1 || stable(env, key, p.qid, p.pid)) break;
+      if (t == 3) return none;
+    end
+
+    // a pid at the fan-in, denied whatever the rules say
+    if (env.rng.chance(8) && stable(env, key, p.qid, p.cfg.fanin)) begin
+      tb_producer x = new;
+      x.qid = p.qid;
+      x.pid = p.cfg.fanin;
+      x.sid = p.sid;
+      x.next_sid = p.next_sid;
+      x.sa = {key, env.rng.next64()};
+      x.epoch = p.epoch;
+      x.cfg = p.cfg;
+      over_fanin++;
+      return x.make(env.rng);
+    end
+
+    if (!p.can_send()) return none;
+    p.sa = {key, env.rng.next64()};
+    last = p;
+    env.gen_key = p.qid * 64 + p.pid;
+    return p.make(env.rng);
   endfunction
 endclass
