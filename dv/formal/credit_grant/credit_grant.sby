@@ -1,0 +1,24 @@
+[tasks]
+slots4_batch2
+slots6_batch3
+
+[options]
+mode bmc
+depth 18
+timeout 150
+
+[engines]
+abc bmc3
+
+[script]
+slots4_batch2: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_credit_pkg.sv pna_ram_1r1w.sv pna_credit_grant.sv pna_credit_grant_formal.sv --top pna_credit_grant_formal -G Slots=4 -G Batch=2
+slots6_batch3: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_credit_pkg.sv pna_ram_1r1w.sv pna_credit_grant.sv pna_credit_grant_formal.sv --top pna_credit_grant_formal -G Slots=6 -G Batch=3
+prep -top pna_credit_grant_formal
+
+[files]
+../../../rtl/common/pna_assert.svh
+../../../rtl/pna_pkg.sv
+../../../rtl/common/pna_ram_1r1w.sv
+../../../rtl/credit/pna_credit_pkg.sv
+../../../rtl/credit/pna_credit_grant.sv
+pna_credit_grant_formal.sv

@@ -1,0 +1,23 @@
++incdir+rtl/common
+rtl/pna_pkg.sv
+rtl/common/pna_ram_sp.sv
+rtl/common/pna_ram_1r1w.sv
+rtl/common/pna_fifo.sv
+rtl/common/pna_skid.sv
+rtl/accum/pna_accum_bank.sv
+rtl/tblmgr/pna_tblmgr_ver.sv
+rtl/credit/pna_credit_pkg.sv
+rtl/credit/pna_credit_grant.sv
+rtl/emit/pna_emit_pkg.sv
+rtl/emit/pna_emit_rr.sv
+rtl/emit/pna_emit_sched.sv
+rtl/credit/pna_credit_rr.sv
+dv/formal/fifo/pna_fifo_formal.sv
+dv/formal/skid/pna_skid_formal.sv
+dv/formal/accum_bank/pna_accum_bank_formal.sv
+dv/formal/tblmgr_ver/pna_tblmgr_ver_formal.sv
+dv/formal/credit_grant/pna_credit_grant_formal.sv
+dv/formal/emit_rr/pna_emit_rr_formal.sv
+dv/formal/credit_rr/pna_credit_rr_formal.sv
+dv/formal/emit_sched/pna_emit_sched_formal.sv
+dv/formal/tb_formal.sv

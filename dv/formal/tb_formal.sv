@@ -1,0 +1,409 @@
+// Random legal stimulus for every formal harness, so that their assertions also run in Verilator.
+module tb_formal;
+
+  import pna_pkg::*;
+
+  localparam int unsigned Cycles = 40000;
+
+  logic clk_i;
+  logic rst_ni;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #1 clk_i = !clk_i;
+  end
+
+  // Mostly low rates, with busy and quiet phases so that settled checks and full states both occur
+  logic busy;
+
+  function automatic logic chance(int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FIFO AND SKID BUFFER
+  // ---------------------------------------------------------------------------
+  // Index 0 and 1 drive the FIFOs of depth 3 and 4, index 2 the skid buffer.
+  logic [2:0]      fifo_flush;
+  logic [2:0]      fifo_in_valid;
+  logic [2:0][1:0] fifo_in_data;
+  logic [2:0]      fifo_out_ready;
+  logic [2:0]      fifo_in_ready;
+
+  logic [2:0]      fifo_stalled_q;
+
+  assign fifo_in_ready = {u_skid.in_ready, u_fifo4.in_ready, u_fifo3.in_ready};
+
+  always_ff @(posedge clk_i) begin
+    fifo_stalled_q <= fifo_in_valid & ~fifo_in_ready & ~fifo_flush & {3{rst_ni}};
+  end
+
+  pna_fifo_formal #(
+      .Depth(3)
+  ) u_fifo3 (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (fifo_flush[0]),
+      .in_valid_i (fifo_in_valid[0]),
+      .in_data_i  (fifo_in_data[0]),
+      .out_ready_i(fifo_out_ready[0])
+  );
+
+  pna_fifo_formal #(
+      .Depth(4)
+  ) u_fifo4 (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (fifo_flush[1]),
+      .in_valid_i (fifo_in_valid[1]),
+      .in_data_i  (fifo_in_data[1]),
+      .out_ready_i(fifo_out_ready[1])
+  );
+
+  pna_skid_formal u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fifo_in_valid[2]),
+      .in_data_i  (fifo_in_data[2]),
+      .out_ready_i(fifo_out_ready[2])
+  );
+
+  // ---------------------------------------------------------------------------
+  // ACCUMULATOR BANK
+  // ---------------------------------------------------------------------------
+  logic       bank_rd;
+  logic [1:0] bank_rd_addr;
+  logic       bank_wr;
+  logic [1:0] bank_wr_addr;
+  logic [1:0] bank_wr_data;
+  logic       bank_rb;
+  logic [1:0] bank_rb_addr;
+
+  pna_accum_bank_formal u_bank (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_i     (bank_rd),
+      .rd_addr_i(bank_rd_addr),
+      .wr_i     (bank_wr),
+      .wr_addr_i(bank_wr_addr),
+      .wr_data_i(bank_wr_data),
+      .rb_i     (bank_rb),
+      .rb_addr_i(bank_rb_addr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // VERSION COUNTS
+  // ---------------------------------------------------------------------------
+  logic ver_commit_start;
+  logic ver_issue_valid;
+  logic ver_issue;
+  logic ver_take_valid;
+  logic ver_take;
+  logic ver_retire_parse_valid;
+  logic ver_retire_parse;
+  logic ver_retire_repl_valid;
+  logic ver_retire_repl;
+  logic ver_sid_done;
+  logic ver_acl_done;
+
+  pna_tblmgr_ver_formal u_ver (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .commit_start_i      (ver_commit_start),
+      .issue_valid_i       (ver_issue_valid),
+      .issue_ver_i         (ver_issue),
+      .take_lagg_valid_i   (ver_take_valid),
+      .take_lagg_ver_i     (ver_take),
+      .retire_parse_valid_i(ver_retire_parse_valid),
+      .retire_parse_ver_i  (ver_retire_parse),
+      .retire_repl_valid_i (ver_retire_repl_valid),
+      .retire_repl_ver_i   (ver_retire_repl),
+      .sid_reclaim_done_i  (ver_sid_done),
+      .acl_reclaim_done_i  (ver_acl_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // GRANT COUNTS
+  // ---------------------------------------------------------------------------
+  logic                grant_qev_valid;
+  pna_qev_t            grant_qev;
+  logic                grant_free_valid;
+  logic     [QidW-1:0] grant_free_qid;
+  logic     [QidW-1:0] grant_rd_qid;
+  logic                grant_take_valid;
+  logic                grant_take_qid;
+
+  pna_credit_grant_formal #(
+      .Slots(6),
+      .Batch(3)
+  ) u_grant (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .qev_valid_i      (grant_qev_valid),
+      .qev_i            (grant_qev),
+      .slot_free_valid_i(grant_free_valid),
+      .slot_free_qid_i  (grant_free_qid),
+      .g_rd_qid_i       (grant_rd_qid),
+      .take_valid_i     (grant_take_valid),
+      .take_qid_i       (grant_take_qid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ROUND ROBIN
+  // ---------------------------------------------------------------------------
+  logic [4:0] rr_req;
+  logic       rr_take;
+
+  pna_emit_rr_formal #(
+      .Width(5)
+  ) u_rr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rr_req),
+      .take_i (rr_take),
+      .watch_i(3'd3)
+  );
+
+  logic [4:0] crr_req;
+  logic       crr_take;
+
+  pna_credit_rr_formal #(
+      .Width(5)
+  ) u_crr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (crr_req),
+      .take_i (crr_take),
+      .watch_i(3'd1)
+  );
+
+  // ---------------------------------------------------------------------------
+  // AGGREGATE SCHEDULER
+  // ---------------------------------------------------------------------------
+  logic                        sched_rel_valid;
+  pna_cmpl_rel_t               sched_rel;
+  logic                        sched_len_valid;
+  logic                        sched_len_ok;
+  logic                        sched_cmpl_valid;
+  logic          [   QidW-1:0] sched_cmpl_qid;
+  logic                        sched_cmpl_ok;
+  logic                        sched_cmpl_staged;
+  logic                        sched_qev_valid;
+  pna_qev_t                    sched_qev;
+  logic          [        1:0] sched_active;
+  logic          [        1:0] sched_pcred;
+  logic          [ReplLineW:0] sched_space;
+  logic                        sched_release;
+  logic                        sched_commit_valid;
+  logic                        sched_commit_readback;
+  logic          [   QidW-1:0] sched_commit_qid;
+  logic          [  SlotW-1:0] sched_commit_next;
+
+  pna_emit_sched_formal u_sched (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmpl_rel_valid_i (sched_rel_valid),
+      .cmpl_rel_i       (sched_rel),
+      .cmpl_len_valid_i (sched_len_valid),
+      .cmpl_len_ok_i    (sched_len_ok),
+      .cmpl_valid_i     (sched_cmpl_valid),
+      .cmpl_qid_i       (sched_cmpl_qid),
+      .cmpl_ok_i        (sched_cmpl_ok),
+      .cmpl_staged_i    (sched_cmpl_staged),
+      .qev_valid_i      (sched_qev_valid),
+      .qev_i            (sched_qev),
+      .q_active_i       (sched_active),
+      .pcred_avail_i    (sched_pcred),
+      .lagg_space_i     (sched_space),
+      .release_i        (sched_release),
+      .commit_valid_i   (sched_commit_valid),
+      .commit_readback_i(sched_commit_readback),
+      .commit_qid_i     (sched_commit_qid),
+      .commit_next_i    (sched_commit_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS
+  // ---------------------------------------------------------------------------
+  // Inputs change on the falling edge, from the state the rising edge left. Outputs that follow
+  // an input combinationally are not read here, since they still show the previous inputs.
+  task automatic drive();
+    logic [1:0] held;
+    logic [1:0] used;
+    logic free_ok;
+    logic [QidW-1:0] qid;
+
+    // A stalled beat is held, as the FIFO's rule of use requires
+    for (int i = 0; i < 3; i++) begin
+      if (!fifo_stalled_q[i]) begin
+        fifo_in_valid[i] = chance(busy ? 80 : 30);
+        fifo_in_data[i]  = 2'($urandom);
+      end
+      fifo_flush[i] = (i < 2) && chance(2);
+      fifo_out_ready[i] = chance(busy ? 40 : 90);
+    end
+
+    bank_rd = chance(50);
+    bank_rd_addr = 2'($urandom);
+    bank_wr = chance(50) && !(bank_rd && u_bank.u_bank.pend_valid_q);
+    bank_wr_addr = 2'($urandom);
+    bank_wr_data = 2'($urandom);
+    bank_rb = chance(50);
+    bank_rb_addr = 2'($urandom);
+
+    ver_commit_start = !u_ver.commit_busy && chance(5);
+    ver_issue_valid = chance(busy ? 50 : 10);
+    ver_issue = (u_ver.window_q != '0) ? 1'($urandom) : u_ver.live_ver;
+    ver_take_valid = chance(busy ? 20 : 5);
+    ver_take = (u_ver.window_q != '0) ? 1'($urandom) : u_ver.live_ver;
+    for (int v = 0; v < 2; v++) begin
+      if (u_ver.model_cnt_q[v] > 5'd10) begin
+        if (ver_issue == 1'(v)) ver_issue_valid = 1'b0;
+        if (ver_take == 1'(v)) ver_take_valid = 1'b0;
+      end
+    end
+    ver_retire_parse = 1'($urandom);
+    ver_retire_parse_valid = chance(40) && (u_ver.model_cnt_q[ver_retire_parse] != '0);
+    ver_retire_repl = 1'($urandom);
+    held = (u_ver.model_cnt_q[ver_retire_repl] > 5'd1) ? 2'd2 :
+        2'(u_ver.model_cnt_q[ver_retire_repl]);
+    used = 2'(ver_retire_parse_valid && (ver_retire_parse == ver_retire_repl));
+    ver_retire_repl_valid = chance(40) && (held > used);
+    ver_sid_done = u_ver.sid_open && ((32'(u_ver.sid_age_q) >= 3) || chance(30));
+    ver_acl_done = u_ver.acl_open && ((32'(u_ver.acl_age_q) >= 3) || chance(30));
+
+    grant_qev_valid = chance(2);
+    grant_qev = '0;
+    grant_qev.qid = QidW'($urandom_range(1));
+    grant_qev.kind = chance(20) ? QevClose : (chance(50) ? QevOpen : QevReplay);
+    grant_qev.cfg.slots = 9'd6;
+    grant_qev.cfg.credit_batch = 8'd3;
+    grant_qev.cfg.epoch = 16'($urandom);
+    qid = QidW'($urandom_range(1));
+    free_ok = u_grant.m_open_q[qid[0]] && (u_grant.m_owed_q[qid[0]] < u_grant.m_slots_q[qid[0]]);
+    grant_free_valid = busy && chance(60) && free_ok;
+    grant_free_qid = qid;
+    grant_rd_qid = QidW'($urandom_range(1));
+    grant_take_qid = 1'($urandom);
+    grant_take_valid = chance(busy ? 50 : 80) && u_grant.take_ready && u_grant.job_pending[
+        grant_take_qid] && !(u_grant.take_prev_q && (u_grant.take_prev_qid_q == grant_take_qid)) &&
+        !(grant_qev_valid && (grant_qev.qid[0] == grant_take_qid));
+
+    for (int i = 0; i < 5; i++) begin
+      if (chance(20)) rr_req[i] = !rr_req[i];
+    end
+    rr_take = u_rr.valid && !u_rr.take_prev_q && chance(60);
+
+    for (int i = 0; i < 5; i++) begin
+      if (chance(20)) crr_req[i] = !crr_req[i];
+    end
+
+    // Spacing, verdicts and the emit buffer as the harness assumes them
+    sched_rel_valid = (u_sched.rel_prev_q == '0) && (32'(u_sched.verdicts_owed) < 3) && chance(30);
+    sched_rel.qid = QidW'($urandom_range(1));
+    sched_rel.slot = SlotW'($urandom_range(3));
+    sched_len_valid = (u_sched.verdicts_owed != '0) && chance(40);
+    sched_len_ok = chance(90);
+    sched_qev_valid = chance(1);
+    sched_qev = '0;
+    sched_qev.qid = QidW'($urandom_range(1));
+    sched_qev.kind = chance(20) ? QevClose : (chance(50) ? QevOpen : QevReplay);
+    sched_qev.cfg.dest = pna_dest_e'($urandom_range(2));
+    sched_qev.cfg.lines = LinesW'($urandom_range(1, 4));
+    sched_qev.cfg.slots = SlotsW'(4);
+    sched_cmpl_qid = QidW'($urandom_range(1));
+    sched_cmpl_ok = chance(95);
+    sched_cmpl_staged = chance(20);
+    sched_cmpl_valid = (u_sched.cmpl_prev_q == '0) && chance(40) &&
+        !(sched_cmpl_ok && !sched_cmpl_staged && (u_sched.m_ready_q[sched_cmpl_qid[0]] >= 2));
+    if (chance(5)) sched_active = 2'($urandom);
+    // A parent credit taken after a claim is still there, and no queue event meets the take
+    sched_pcred = 2'($urandom);
+    if (u_sched.pcred_take_valid) begin
+      sched_pcred[u_sched.pcred_take_qid[0]] = 1'b1;
+      if (sched_qev.qid == u_sched.pcred_take_qid) sched_qev_valid = 1'b0;
+    end
+    sched_space = (ReplLineW + 1)'($urandom_range(512));
+    sched_commit_qid = u_sched.alloc_qid_q;
+    sched_commit_readback = !u_sched.alloc_cut_q;
+    sched_commit_next = SlotW'($urandom_range(3));
+    sched_commit_valid = u_sched.alloc_q && !u_sched.buf_started_q && !u_sched.dropped_q &&
+        (u_sched.start_prev_q == '0) &&
+        !(sched_qev_valid && (sched_qev.qid == u_sched.alloc_qid_q)) && chance(40);
+    sched_release = u_sched.alloc_held_q && (u_sched.dropped_q ||
+        (u_sched.buf_started_q ? (u_sched.run_q != '0) : (!sched_commit_valid && chance(10)))) &&
+        chance(50);
+    crr_take = u_crr.sel_valid_q && crr_req[u_crr.sel_idx_q] && chance(60);
+  endtask
+
+  // ACTIVITY
+  // Each run must reach the states the properties are about, or it proves little.
+  int unsigned fifo_full;
+  int unsigned bank_deferred;
+  int unsigned commits;
+  int unsigned grant_settled_jobs;
+  int unsigned rr_waits;
+  int unsigned crr_waits;
+  int unsigned back_claims;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      fifo_full <= fifo_full + 32'(!u_fifo3.in_ready && !u_fifo4.in_ready);
+      bank_deferred <= bank_deferred + 32'(u_bank.u_bank.pend_valid_q && bank_rd);
+      commits <= commits + 32'(u_ver.commit_done);
+      grant_settled_jobs <= grant_settled_jobs +
+          32'(u_grant.settled && (u_grant.job_pending != '0));
+      rr_waits <= rr_waits + 32'(u_rr.served && (u_rr.passed_q != '0));
+      crr_waits <= crr_waits + 32'(u_crr.served && (u_crr.passed_q != '0));
+      back_claims <= back_claims +
+          32'(u_sched.settled && u_sched.claim_valid && !u_sched.claim.cut);
+    end
+  end
+
+  initial begin
+    fifo_full = 0;
+    bank_deferred = 0;
+    commits = 0;
+    grant_settled_jobs = 0;
+    rr_waits = 0;
+    crr_waits = 0;
+    back_claims = 0;
+    rst_ni = 1'b0;
+    busy = 1'b0;
+    rr_req = '0;
+    crr_req = '0;
+    sched_active = '1;
+    fifo_in_valid = '0;
+    fifo_flush = '0;
+    drive();
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
+      if (chance(3)) busy = !busy;
+      drive();
+      @(negedge clk_i);
+    end
+
+    // Reset in mid-traffic, then run again
+    rst_ni = 1'b0;
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
+      if (chance(3)) busy = !busy;
+      drive();
+      @(negedge clk_i);
+    end
+    $display("activity: fifo full %0d, deferred bank writes held %0d, commits %0d,", fifo_full,
+             bank_deferred, commits, " settled grant checks with jobs %0d,", grant_settled_jobs,
+             " round-robin serves after a wait %0d (emit) and %0d (credit)", rr_waits, crr_waits,
+             ", settled claims read back %0d", back_claims);
+    if (fifo_full == 0 || bank_deferred == 0 || commits == 0 || grant_settled_jobs == 0 ||
+        rr_waits == 0 || crr_waits == 0 || back_claims == 0) begin
+      $display("FAIL formal_sim: a harness was never exercised");
+      $fatal(1);
+    end
+    $display("PASS formal_sim");
+    $finish;
+  end
+
+endmodule
