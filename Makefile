@@ -23,8 +23,9 @@ params = -GNumQueues=$(word 1,$(CFG_$(1))) -GPoolLines=$(word 2,$(CFG_$(1))) -GM
 VFLAGS_SIM := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style $(VLT) \
               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VFLAGS_EXTRA ?=
 
-.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model synth clean
+.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model synth formal coverage clean
 
 all: lint elab test
 
@@ -35,6 +36,7 @@ ci: lint elab
 	@$(MAKE) --no-print-directory -j $(PAR) test-units
 	@$(MAKE) --no-print-directory test-top
 	@$(MAKE) --no-print-directory mutants
+	@$(MAKE) --no-print-directory formal
 
 # ---------------------------------------------------------------------------
 # LINT
@@ -63,14 +65,15 @@ elab:
 unit:
 	@test -n "$(UNIT)" || (echo "UNIT is not set"; exit 1)
 	@mkdir -p $(BUILD)/unit/$(UNIT)
-	$(VERILATOR) $(VFLAGS_SIM) -f rtl/common.f -f rtl/pna_$(UNIT).f -f dv/unit/$(UNIT)/tb.f --top-module tb_$(UNIT) \
+	$(VERILATOR) $(VFLAGS_SIM) $(VFLAGS_EXTRA) -f rtl/common.f -f rtl/pna_$(UNIT).f -f dv/unit/$(UNIT)/tb.f --top-module tb_$(UNIT) \
 	  -Mdir $(BUILD)/unit/$(UNIT)/obj -o ../sim >$(BUILD)/unit/$(UNIT)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit/$(UNIT)/build.log; exit 1)
 	@known=dv/unit/known_failures.txt; while read -r name args; do \
 	  case "$$name" in ''|'#'*) continue;; esac; \
 	  log=$(BUILD)/unit/$(UNIT)/$$name.log; \
 	  listed=0; grep -q -E "^$(UNIT) $$name( |$$)" $$known && listed=1; \
-	  if $(BUILD)/unit/$(UNIT)/sim +verilator+rand+reset+2 $$args >$$log 2>&1 && grep -q "^PASS" $$log; then \
+	  if $(BUILD)/unit/$(UNIT)/sim +verilator+rand+reset+2 +verilator+coverage+file+$(BUILD)/unit/$(UNIT)/$$name.dat \
+	      $$args >$$log 2>&1 && grep -q "^PASS" $$log; then \
 	    if [ $$listed = 1 ]; then echo "NOTE unit $(UNIT) $$name passes but is listed in $$known"; \
 	    else echo "PASS unit $(UNIT) $$name"; fi; \
 	  elif [ $$listed = 1 ]; then echo "KNOWN-FAIL unit $(UNIT) $$name"; \
@@ -115,6 +118,43 @@ model:
 # Full build in the OpenROAD flow at $$FLOW_HOME: every unit, then the whole engine, timed before placement
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# ---------------------------------------------------------------------------
+# FORMAL PROOFS
+# ---------------------------------------------------------------------------
+# SymbiYosys proofs at small sizes, one harness per folder in dv/formal; any result but PASS fails.
+formal:
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_formal.sh
+
+# ---------------------------------------------------------------------------
+# COVERAGE (outside CI)
+# ---------------------------------------------------------------------------
+# Line and branch coverage of the RTL and the cover points of dv/coverage, over every unit test line and
+# every top-level line, merged and checked against 90 % per unit and overall. The builds skip C++
+# optimization, because the instrumented models take far longer to optimize than the tests take to run.
+# The unit and top-level halves run side by side, because most of each is a single-threaded simulation.
+COV_BUILD  := $(BUILD)/coverage
+COV_VFLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt \
+              -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+coverage:
+	@rm -rf $(COV_BUILD)
+	@mkdir -p $(COV_BUILD)
+	@status=0; \
+	( failed=0; for u in $(UNITS); do \
+	    $(MAKE) --no-print-directory unit UNIT=$$u BUILD=$(COV_BUILD) VFLAGS_EXTRA="$(COV_VFLAGS)" || failed=1; \
+	  done; exit $$failed ) >$(COV_BUILD)/units.log 2>&1 & units=$$!; \
+	BUILD=$(COV_BUILD) JOBS=$(JOBS) VFLAGS_EXTRA="$(COV_VFLAGS) dv/coverage/pna_cov_top.sv" \
+	  dv/scripts/run_top.sh >$(COV_BUILD)/top.log 2>&1 || status=1; \
+	wait $$units || status=1; \
+	grep -v '^verilator\|^  ' $(COV_BUILD)/units.log; cat $(COV_BUILD)/top.log; \
+	python3 dv/coverage/cov_report.py --build $(COV_BUILD) --check-inputs || status=1; \
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/unit/*/*.dat $(COV_BUILD)/top/*.dat || status=1; \
+	verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat >/dev/null || status=1; \
+	python3 dv/coverage/cov_report.py --build $(COV_BUILD) --merged $(COV_BUILD)/merged.dat \
+	  --exclusions dv/coverage/exclusions.txt || status=1; \
+	if [ $$status -ne 0 ]; then echo "FAIL coverage"; fi; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
