@@ -41,13 +41,12 @@ endif
 # against 4 minutes this way, and the kept module names show where a path runs. The black boxes of
 # pna_top have no size, which hierarchical synthesis needs, so pna_top is flat.
 export SYNTH_HDL_FRONTEND = slang
-# The trie's bitmap functions unroll past the frontend's default limit of 4,000 in the ACL source trie.
-export SYNTH_SLANG_ARGS   = --unroll-limit=65536
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = $(if $(filter top,$(PNA_UNIT)),0,1)
 export ADDER_MAP_FILE    :=
 
 # MACROS
+# Every macro that the RAM wrappers can map an array onto, whichever unit uses it.
 PNA_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x34 fakeram7_256x32 \
              fakeram7_128x64 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
              fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46

@@ -5,8 +5,7 @@ set failed 0
 foreach {name queues lines fanin} {small 16 256 2 medium 64 1024 16 full 256 4096 64} {
   yosys design -reset
   yosys log -header "elab $name"
-  # The trie's bitmap functions unroll past the frontend's default limit of 4,000 in the ACL source trie.
-  yosys read_slang -D SYNTHESIS --unroll-limit=65536 -f rtl/pna.f --top pna_top -G NumQueues=$queues \
+  yosys read_slang -D SYNTHESIS -f rtl/pna.f --top pna_top -G NumQueues=$queues \
     -G PoolLines=$lines -G MaxFanin=$fanin
   yosys hierarchy -check -top pna_top
   yosys proc

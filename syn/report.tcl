@@ -6,10 +6,47 @@ set reports $::env(REPORTS_DIR)
 set scene WC
 set path_count 20
 
+# PATH GROUPS
+set data_inputs [all_inputs -no_clocks]
+group_path -name in2out -from $data_inputs -to [all_outputs]
+group_path -name in2reg -from $data_inputs -to [all_registers]
+group_path -name reg2out -from [all_registers] -to [all_outputs]
+group_path -name reg2reg -from [all_registers] -to [all_registers]
+
+proc report_paths {file} {
+  report_checks -path_delay max -scene $::scene -group_path_count $::path_count -endpoint_path_count 1 \
+    -sort_by_slack -fields {fanout cap slew} -digits 1 > $file
+}
+
+# SYNTHESIZED NETLIST
+# Synthesis leaves the reset nets, the ports and the memory pins unbuffered. Recovery and removal checks
+# stay off in every figure below, because the reset tree is only built at placement, so data pins alone
+# are timed.
+check_setup -verbose > $reports/pna_check_setup.txt
+set setup_problems [exec wc -l < $reports/pna_check_setup.txt]
+sta::set_recovery_removal_checks_enabled 0
+set wns_unbuffered [worst_slack -max -scene $scene]
+
+# FAN-OUT BUFFERING
+# Synthesis buffers large fan-outs as long chains. In a unit they are removed, and the resizer's
+# pre-placement mode rebuilds every large fan-out as a buffer tree. The figures have no wire load, so the
+# slack is an upper bound. The repaired netlist is kept for the whole engine.
+# The whole engine is joined from those repaired netlists and is not repaired again, because its own
+# repair took most of 40 minutes. This assumes that every net of pna_top itself runs from a unit's port buffer (or a top
+# port) to the port buffers of the units that read it, so its load is a few input pins. The largest
+# fan-out of such a net is reported to show that this holds.
+if {$unit ne "pna_top"} {
+  remove_buffers
+  buffer_ports
+  repair_design -pre_placement
+  write_verilog $::env(RESULTS_DIR)/pna_repaired.v
+}
+
 # NETLIST CONTENTS
-# Macros are the platform memories. Flops are the library's sequential cells. In the whole engine every
-# instance is counted against the unit whose instance (u_<unit>) holds it, and the rest against pna_top.
-# A unit run counts its sub-module instances instead.
+# The netlist is counted as it is timed, after the fan-out repair. Macros are the platform memories.
+# Flops are the library's sequential cells. In the whole engine every instance is counted against the
+# unit whose instance (u_<unit>) holds it, and the rest against pna_top. A unit run counts its
+# sub-module instances instead.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set units [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : {}}]
@@ -72,39 +109,6 @@ dict for {name count} $macros {
   lappend macro_kinds "$count $name"
 }
 
-# PATH GROUPS
-set data_inputs [all_inputs -no_clocks]
-group_path -name in2out -from $data_inputs -to [all_outputs]
-group_path -name in2reg -from $data_inputs -to [all_registers]
-group_path -name reg2out -from [all_registers] -to [all_outputs]
-group_path -name reg2reg -from [all_registers] -to [all_registers]
-
-proc report_paths {file} {
-  report_checks -path_delay max -scene $::scene -group_path_count $::path_count -endpoint_path_count 1 \
-    -sort_by_slack -fields {fanout cap slew} -digits 1 > $file
-}
-
-# SYNTHESIZED NETLIST
-# Synthesis leaves the reset nets, the ports and the memory pins unbuffered. Recovery and removal checks
-# stay off in every figure below, because the reset tree is only built at placement, so data pins alone
-# are timed.
-check_setup -verbose > $reports/pna_check_setup.txt
-set setup_problems [exec wc -l < $reports/pna_check_setup.txt]
-sta::set_recovery_removal_checks_enabled 0
-set wns_unbuffered [worst_slack -max -scene $scene]
-
-# FAN-OUT BUFFERING
-# Synthesis buffers large fan-outs as long chains. They are removed, and the resizer's pre-placement
-# mode rebuilds every large fan-out as a buffer tree. The figures have no wire load, so the slack is an
-# upper bound.
-# PNA_FANOUT_REPAIR=0 skips this step and times the netlist with the synthesis buffering as it stands.
-# On the whole engine the repair alone took most of 40 minutes.
-set fanout_repair [expr {![info exists ::env(PNA_FANOUT_REPAIR)] || $::env(PNA_FANOUT_REPAIR) != 0}]
-if {$fanout_repair} {
-  remove_buffers
-  buffer_ports
-  repair_design -pre_placement
-}
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $reports/pna_electrical.txt
 report_paths $reports/pna_timing.txt
 
@@ -123,52 +127,111 @@ foreach path [lrange $paths 0 [expr {$path_count - 1}]] {
 }
 set negative [sta::endpoint_violation_count max]
 
+# FAILING ENDPOINTS
+# Every failing endpoint with the start point of its worst path in each path group it belongs to, up to
+# 5,000 in a group, so that the designers can group them by register.
+set fh [open $reports/pna_endpoints.txt w]
+foreach path [find_timing_paths -path_delay max -scene $scene -group_path_count 5000 -endpoint_path_count 1 \
+  -sort_by_slack -slack_max 0] {
+  puts $fh "[format %.0f [get_property $path slack]] [get_full_name [get_property $path startpoint]]\
+    [get_full_name [get_property $path endpoint]]"
+}
+close $fh
+
 # UNIT INTERFACES
-# In the whole engine, the worst paths through the nets of pna_top itself show where the budgets of
-# two units add up. Only the 40 worst nets by the slack at their driver are searched, because every
-# search walks the whole engine, and one path is kept for each pair of units it joins.
+# In the whole engine every net of pna_top itself joins a driving unit (or a top port) to the units that
+# read it. Each pair of units is given the worst slack at its reading pins, with a count of its nets and
+# of the failing ones, and the worst path through its worst net is reported in full.
+# An unconstrained pin reads as no slack or as a huge one.
+proc timed {slack} {
+  return [expr {[string is double -strict $slack] && abs($slack) < 1e6}]
+}
+
 set interfaces {}
+set glue_fanout 0
+set glue_net none
 if {$unit == "pna_top"} {
   set clock_ports [lmap port [all_inputs] {get_full_name $port}]
   foreach port $data_inputs {
     set clock_ports [lsearch -all -inline -not -exact $clock_ports [get_full_name $port]]
   }
-  set nets {}
+  set pairs [dict create]
   foreach net [get_nets *] {
     set name [get_full_name $net]
     if {[string first / $name] >= 0 || [lsearch -exact $clock_ports $name] >= 0} {
       continue
     }
-    foreach pin [sta::net_driver_pins $net] {
-      set slack [get_property $pin slack_max]
-      if {[string is double -strict $slack]} {
-        lappend nets [list $slack $net $name]
+    set drivers [sta::net_driver_pins $net]
+    if {[llength $drivers] != 1} {
+      continue
+    }
+    set driver [lindex $drivers 0]
+    if {![timed [get_property $driver slack_max]]} {
+      continue
+    }
+    set driver_name [get_full_name $driver]
+    set from [expr {[string first / $driver_name] < 0 ? "port" : [owner_of $driver_name]}]
+
+    # Reading pins
+    set loads {}
+    foreach pin [get_pins -quiet -of_objects $net -filter "direction == input"] {
+      lappend loads $pin [owner_of [get_full_name $pin]]
+    }
+    foreach port [get_ports -quiet -of_objects $net -filter "direction == output"] {
+      lappend loads $port port
+    }
+    if {[llength $loads] / 2 > $glue_fanout} {
+      set glue_fanout [expr {[llength $loads] / 2}]
+      set glue_net $name
+    }
+
+    # Worst slack per reading unit
+    set worst [dict create]
+    foreach {load to} $loads {
+      set slack [get_property $load slack_max]
+      if {![timed $slack]} {
+        continue
+      }
+      if {![dict exists $worst $to] || $slack < [lindex [dict get $worst $to] 0]} {
+        dict set worst $to [list $slack $load]
       }
     }
+    dict for {to worst_load} $worst {
+      lassign $worst_load slack load
+      set pair "$from->$to"
+      if {![dict exists $pairs $pair]} {
+        dict set pairs $pair [list $slack $load $name 0 0]
+      }
+      lassign [dict get $pairs $pair] pair_slack pair_load pair_name nets failing
+      incr nets
+      if {$slack < 0} {
+        incr failing
+      }
+      if {$slack < $pair_slack} {
+        set pair_slack $slack
+        set pair_load $load
+        set pair_name $name
+      }
+      dict set pairs $pair [list $pair_slack $pair_load $pair_name $nets $failing]
+    }
   }
-  set pairs [dict create]
+
+  set rows {}
+  dict for {pair row} $pairs {
+    lappend rows [list $pair {*}$row]
+  }
   close [open $reports/pna_interfaces.txt w]
-  foreach row [lrange [lsort -real -index 0 $nets] 0 39] {
-    lassign $row slack net name
-    set path [lindex [find_timing_paths -path_delay max -scene $scene -through $net] 0]
+  foreach row [lsort -real -index 1 $rows] {
+    lassign $row pair slack load name nets failing
+    set path [lindex [find_timing_paths -path_delay max -scene $scene -through $load] 0]
     if {$path == ""} {
-      continue
+      error "$unit: no path through $name"
     }
     set start [get_full_name [get_property $path startpoint]]
     set end [get_full_name [get_property $path endpoint]]
-    set pair [lmap point [list $start $end] {
-      expr {[string first / $point] < 0 ? "port" : [lindex [split $point /] 0]}
-    }]
-    if {[dict exists $pairs $pair]} {
-      continue
-    }
-    dict set pairs $pair 1
-    lappend interfaces "[format %.0f $slack] [join $pair ->] $name $start $end"
-    report_checks -path_delay max -scene $scene -through $net -fields {fanout cap slew} -digits 1 \
+    lappend interfaces "[format %.0f $slack] $pair $failing $nets $name $start $end"
+    report_checks -path_delay max -scene $scene -through $load -fields {fanout cap slew} -digits 1 \
       >> $reports/pna_interfaces.txt
-    if {[llength $interfaces] == $path_count} {
-      break
-    }
   }
 }
 
@@ -186,8 +249,8 @@ puts $fh "wns_unbuffered_ps [format %.0f $wns_unbuffered]"
 puts $fh "wns_ps [format %.0f $wns]"
 puts $fh "tns_ps [format %.0f $tns]"
 puts $fh "negative_endpoints $negative"
-if {!$fanout_repair} {
-  puts $fh "fanout_repair no"
+if {$unit == "pna_top"} {
+  puts $fh "glue_fanout $glue_fanout $glue_net"
 }
 foreach owner [lsort [dict keys $per_unit]] {
   lassign [dict get $per_unit $owner] unit_cells unit_flops unit_area unit_macros

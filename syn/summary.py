@@ -59,10 +59,11 @@ def parse_summary(text, unit):
             if key in fields:
                 raise ReportError(f"summary line {number}: {key} given twice")
             fields[key] = rest
-        elif key == "fanout_repair":
-            if rest != "no" or "fanout_repair" in fields:
+        elif key == "glue_fanout":
+            words = rest.split()
+            if len(words) != 2 or "glue_fanout" in fields:
                 raise ReportError(f"summary line {number} does not parse: {line!r}")
-            fields["fanout_repair"] = rest
+            fields["glue_fanout"] = [to_number("glue fan-out", words[0]), words[1]]
         elif key == "part":
             words = rest.split()
             if len(words) != 5:
@@ -75,9 +76,12 @@ def parse_summary(text, unit):
             paths.append([to_number("path slack", words[0])] + words[1:])
         elif key == "interface":
             words = rest.split()
-            if len(words) != 5:
-                raise ReportError(f"summary line {number}: interface needs five fields")
-            interfaces.append([to_number("interface slack", words[0])] + words[1:])
+            if len(words) != 7:
+                raise ReportError(f"summary line {number}: interface needs seven fields")
+            counts = [to_number("interface net count", w) for w in words[2:4]]
+            if counts[0] > counts[1]:
+                raise ReportError(f"summary line {number}: more failing nets than nets")
+            interfaces.append([to_number("interface slack", words[0]), words[1]] + counts + words[4:])
         else:
             raise ReportError(f"summary line {number} does not parse: {line!r}")
 
@@ -155,8 +159,11 @@ def load(work, unit):
         raise ReportError("missing report pna_check_setup.txt")
     if not (directory / "pna_electrical.txt").is_file():
         raise ReportError("missing report pna_electrical.txt")
-    fields.setdefault("fanout_repair", "yes")
+    if unit != "pna_top" and not (work / "results" / "asap7" / unit / "base" / "pna_repaired.v").is_file():
+        raise ReportError("missing repaired netlist pna_repaired.v")
     if unit == "pna_top":
+        if "glue_fanout" not in fields:
+            raise ReportError("whole engine gives no fan-out of its own nets")
         names = {p[0] for p in fields["parts"]}
         rtl = Path(__file__).resolve().parent.parent / "rtl"
         every = sorted(f.stem for f in rtl.glob("pna_*.f"))
@@ -234,10 +241,12 @@ def main():
         "run", "cells", "flops", "cell area (um2)", "macro area (um2)", "macros", "WNS (ps)", "TNS (ps)",
         "failing endpoints", "result"
     ], rows)
-    for unit in units:
-        if results[unit] and results[unit]["fanout_repair"] == "no":
-            print(f"{unit} is timed without fan-out repair, with the synthesis buffering as it stands.")
-            print()
+    top = results.get("pna_top")
+    if top:
+        fanout, net = top["glue_fanout"]
+        print(f"pna_top joins the units' netlists after their own fan-out repair. Its own nets are not "
+              f"repaired, and the largest timed one ({net}) has {fanout} loads.")
+        print()
 
     # FLOW EFFORT
     # The timing report step records no time, so only synthesis is counted.
@@ -252,13 +261,13 @@ def main():
     table(["run", "macro", "count"], rows)
 
     # WHOLE ENGINE
-    top = results.get("pna_top")
     if top:
         table(["unit", "cells", "flops", "cell area (um2)", "macros"],
               [p for p in sorted(top["parts"])])
         table(["slack (ps)", "start unit", "end unit", "start point", "end point"],
               [[p[0], p[1], p[2], p[3], p[4]] for p in top["paths"]])
-        table(["slack (ps)", "units", "net", "start point", "end point"], top["interfaces"])
+        table(["slack (ps)", "units", "failing nets", "nets", "worst net", "start point", "end point"],
+              top["interfaces"])
 
     # UNIT PATHS
     rows = []

@@ -27,8 +27,8 @@ orfs() {
 }
 
 # SYNTHESIS AND TIMING
-# pna_top is joined from its own netlist, with the units as black boxes, and the units' netlists
-# of this folder, so the units must have been synthesized first.
+# pna_top is joined from its own netlist, with the units as black boxes, and the units' netlists after
+# their own fan-out repair, so the units must have been run first in the same folder.
 synth_unit() {
   if [ "$unit" != top ]; then
     orfs synth >"$log" 2>&1 || return 1
@@ -38,22 +38,16 @@ synth_unit() {
   glue="$work/results/asap7/pna_top/base/1_2_yosys.v"
   netlists=$glue
   for part in $parts; do
-    netlist="$work/results/asap7/pna_$part/base/1_2_yosys.v"
+    netlist="$work/results/asap7/pna_$part/base/pna_repaired.v"
     if [ ! -s "$netlist" ]; then
-      echo "no netlist of pna_$part" >"$log"
+      echo "no repaired netlist of pna_$part" >"$log"
       return 1
     fi
     netlists="$netlists $netlist"
   done
   orfs "$glue" >"$log" 2>&1 || return 1
   orfs PNA_UNIT_NETLISTS="$netlists" synth >>"$log" 2>&1 || return 1
-  # The fan-out repair of the whole engine does not finish in the time limit, so by default the joined
-  # netlist is timed as synthesized, and the units' own runs give the repaired figures.
-  (
-    PNA_FANOUT_REPAIR=${PNA_FANOUT_REPAIR:-0}
-    export PNA_FANOUT_REPAIR
-    orfs PNA_UNIT_NETLISTS="$netlists" run RUN_SCRIPT="$root/syn/report.tcl" >>"$log" 2>&1
-  ) || return 2
+  orfs PNA_UNIT_NETLISTS="$netlists" run RUN_SCRIPT="$root/syn/report.tcl" >>"$log" 2>&1 || return 2
 }
 
 failed=""
