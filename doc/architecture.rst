@@ -55,7 +55,7 @@ The block is built from ten units. Every unit is a module ``pna_<unit>`` with it
      - Local-SID table, a pipelined multibit trie over DA bits 127:64 with copy-on-write updates into the
        pending version and one lookup every two cycles.
    * - ``pna_acl``
-     - Producer ACL of 256 rules, a source-prefix trie on the same trie engine and qid and pid vector tables,
+     - Producer ACL of 256 rules, bit-vector tables for eleven source chunks, the qid and the pid,
        looked up beside the SID table from the same request and versioned with it.
    * - ``pna_ctx``
      - Queue descriptors, producer contexts and slot counts. Makes one decision per lookup, in lookup order,
@@ -260,8 +260,10 @@ A completing contribution is announced at its release from the FIFO (cycle t). T
 queue's descriptor and next slot at t and decides at t+1 whether to stage the aggregate for cut-through.
 It stages when the emit buffer is idle, the released slot is the queue's next slot to send, the queue is
 active and not failed, and the credit is there (a parent credit for ``up``, lines + 3 lines of replica
-space for ``local``, nothing for a sink). The parent credit is taken, or the replica space reserved, in that
-same cycle.
+space for ``local``, nothing for a sink). The replica space is reserved in that same cycle. The parent
+credit is taken one cycle later from a register (``pcred_take_valid_o``), so that the 256-way selects of
+the queue flags do not run on into the credit unit's counters. The next claim comes three cycles later at
+the earliest, and ``pcred_avail`` shows the take by then.
 
 Forwarded lines are written into the emit buffer after the claim. The first arrives at least three cycles
 after it, because forwarding takes four cycles from the first accumulator beat. Header line 0 is kept in
@@ -413,31 +415,64 @@ passes to the local aggregate after every Replicate frame start, so at most one 
 ahead of a waiting aggregate. At a frame's last beat a record (beats, last-beat length, group entry,
 version tag) goes into a 32-entry record FIFO.
 
-The copy engine loads a record, then reads the frame line by line once per child. On beat 0 of every copy it
-reads the child SID in the same cycle, replaces bytes 38 to 53, and pushes the beat into a three-entry
-output FIFO. It issues a read only when that FIFO has room, and a copy stream waits on nothing but the
-output. The next record is loaded in the cycle the last read of a frame issues, which leaves no bubble
-between copies or frames. A Replicate frame waits at the FIFO head until its lines fit. From an idle engine
-the first replica beat leaves 4 cycles after the frame's last beat went in.
+The copy engine loads a record, then reads the frame line by line once per child. The child SID of a copy
+is read one cycle ahead of its beat 0 at the earliest: at the load for the first child, and with beat 1 of
+a copy for the next child, which is always in time because every frame has two beats at least. The SID is
+held until the cycle after beat 0 is read, when it replaces bytes 38 to 53, and the beat goes into a
+three-entry output FIFO. The engine issues a read only when that FIFO has room, and a copy stream waits on
+nothing but the output. The next record is loaded in the cycle the last read of a frame issues, which leaves
+no bubble between copies or frames. A Replicate frame waits at the FIFO head until its lines fit. From an
+idle engine the first replica beat leaves 4 cycles after the frame's last beat went in.
 
-The group table is one single-port RAM of 512 x 18 bits, two entries per group, with three flags per group
-in flops (live entry, written since the last commit, switched by the last commit). After reset a walk writes
-every entry empty in 512 cycles and holds ``init_busy_o`` high, so no valid flag per entry is needed. The
-engine's initialization walk waits for it. Three requests share the port after the walk:
+Every request into the group and child tables comes from registers, in ``pna_repl`` or in the unit that
+sends it (the decision read from the head of the record queue of ``pna_ctx``), so no table address is a
+long function of another unit's outputs.
 
-- a decision read from ``pna_ctx`` (``grp_rd_valid_i``) always has the port, because its timing is fixed.
-  The answer is on ``grp_rd_o`` from the next cycle and is held until the next decision read;
-- a group write from ``pna_tblmgr`` has no ready. One that meets a decision read waits a cycle in a
-  one-entry write buffer, which always drains next, because decision reads are at least two cycles apart;
+The group table holds two entries per group in two single-port RAMs of 256 x 18 bits, one per entry, with
+three flags per group in flops (live entry, written since the last commit, switched by the last commit).
+A read takes both RAMs at the group's address, and the entry of the read's version is chosen from the flags
+in the same cycle and applied to the RAM outputs in the next. After reset a walk writes every entry empty in
+256 cycles and holds ``init_busy_o`` high, so no valid flag per entry is needed. The engine's
+initialization walk waits for it. Three requests share the address after the walk:
+
+- a decision read from ``pna_ctx`` (``grp_rd_valid_i``, driven from its record queue) always has the
+  port, because its timing is fixed. The answer is on ``grp_rd_o`` from the next cycle and is held until
+  the next decision read;
+- a group write from ``pna_tblmgr`` has no ready. It is held for at least one cycle in a one-entry write
+  buffer with its entry already chosen, and it is written in the next cycle without a decision read. It
+  therefore lands within two cycles, because decision reads are at least two cycles apart, and group
+  writes come further apart than that;
 - the group read of a local aggregate takes the cycles left, and waits a few cycles at most.
+
+The group's pending flag and the entry the write goes to (the one not live) are both set in the cycle
+the write enters the buffer, not when it reaches the RAM. A ``commit`` that meets the write in the buffer
+therefore switches the group to that entry, and the write lands in it one cycle later at most. No read of
+the new version comes that early, because a local aggregate read is not granted while the buffer holds a
+write, and the first decision read of the new version comes many cycles after the commit. The assertion
+``buffered_write_pending`` checks that a write still in the buffer at a commit holds the group's pending
+entry.
+
+The child table has one single-port RAM of 2,048 x 128 bits. The copy engine's request always has it,
+and it comes at most every other cycle. A child write from ``pna_tblmgr`` is taken into a one-entry
+buffer and written from there. Out of reset, ``child_wr_ready_o`` is high exactly while the buffer is
+empty. The buffered write and the return SID reads of ``pna_credit`` take the other cycles in turns, and a
+read is answered two cycles after its grant. A buffered write can land a few cycles after its handshake. The fabric manager writes only
+entries that no live group version and no open queue refers to, but a commit makes the new children live,
+so the last child write of a batch must land before its commit. ``pna_tblmgr`` therefore posts a
+``group_set`` only once ``child_wr_ready_o`` is high again after its last child write, and a ``commit``
+starts only after the previous command has posted. A commit thus never meets a child write in the buffer,
+whatever the wait of the write or the path from the post to the commit pulse. The assertion
+``no_commit_with_buffered_write`` checks this. The wait costs nothing when the buffered write gets the
+cycle after its handshake, and a few cycles while copy reads and return SID reads take the port.
 
 A local aggregate takes the live version in the cycle its first beat is written, and reports it on
 ``lagg_take_valid_o`` and ``lagg_take_ver_o`` in that cycle so that ``pna_tblmgr`` counts it in flight. It
-then reads its group in that version, even if the read is granted after the commit that replaced it, and
-keeps the entry in its record. Later beats wait until that read has been granted. Every frame of the ring
-retires through ``retire_valid_o`` when the last beat of its last copy is handed to the emitter, or at once
-if its group is empty, and a Replicate frame also when it is discarded at ``tlast``. These retirements can
-meet in one cycle, so they are counted per version and sent one a cycle.
+then reads its group in that version from the next cycle, with the request held in flops, even if the read
+is granted after the commit that replaced it, and keeps the entry in its record. Later beats wait until that
+read has been granted, which costs at least one cycle after the first beat. Every frame of the ring retires
+through ``retire_valid_o`` when the last beat of its last copy is handed to the emitter, or at once if its
+group is empty, and a Replicate frame also when it is discarded at ``tlast``. These retirements can meet in
+one cycle, so they are counted per version and sent one a cycle.
 
 Nothing in ``pna_repl`` sees the state of a queue. An aggregate whose first beat has been written is
 therefore written whole and copied to every child of its version, whatever happens to its queue meanwhile.
@@ -496,32 +531,49 @@ replaced is noted in a journal. Replaced blocks that were written in the same ba
 the others wait in a deferred list until the reclaim that follows the old version's drain. The reclaim then
 copies the live root table into the pending one (512 entries, about 2,000 cycles at full lookup rate). With
 the deferred frees of a 64-command batch the longest reclaim in the storage test took 4,052 cycles, and the
-4,096 inserts of that test took about 570 cycles each, commits included. If blocks run out, the taken blocks
+4,096 inserts of that test took about 580 cycles each, commits included. If blocks run out, the taken blocks
 are freed and the command returns TABLE_FULL without any visible change.
 
-The lookup also gives its result one cycle early, from the inputs of the result register. The ACL reads
-its source vector with it (see pna_acl).
+The update engine runs one command at a time, so it spends cycles to keep its paths short:
 
-The engine (``pna_sid_lpm_trie``) is shared with the ACL source trie, which takes its geometry from
-parameters. The root bits plus the levels times the stride must equal the 64 key bits, and each bank must
-be a multiple of the largest block (the fan-out for node banks, twice the fan-out for the leaf banks).
+- the walk keeps a copy of the node it read last, steps from it, and registers the address of its
+  internal word before reading it;
+- the command engine registers the bottom node of the walk, with its leaf, child and internal-prefix
+  counts, in a cycle before the decision, and registers each node of the path copy before rebuilding it;
+- the block rebuild counts the old and the new block sizes in a cycle after its start;
+- the subtree builder keeps the bank of its writes in a register of its own instead of deriving it from its
+  level register.
+
+Every bank request of a sub-engine then comes from flops. The requests are merged with an AND-OR, because
+at most one sub-engine requests at a time, so the grant, which every sequencer and the allocator's free-list
+heads depend on, stays a short path.
+
+The engine (``pna_sid_lpm_trie``) takes its geometry from parameters. The root bits plus the levels times
+the stride must equal the 64 key bits, the shortest prefix (``MinLen``, 16 for the SID table) must reach
+below the root index, and each bank must be a multiple of the largest block (the fan-out for node banks,
+twice the fan-out for the leaf banks). An internal word is stored whole, in (2^stride - 1) x (data bits
++ 1) + 1 bits. At stride 5 that is the 94 bits of a node word, and above stride 5 it would set the bank
+width.
 
 pna_acl
 ~~~~~~~
 
-The ACL classifies a contribution by ANDing three 256-bit rule vectors, one per field, with the rule-live
-mask of the contribution's version. Bit r of the result is set when rule r matches, and the lowest set bit
-is the first match. The vectors are:
+The ACL applies the bit-vector scheme to every field, the source included. SA bits 127:64 are cut into
+eleven chunks, ten of six bits from bit 127 down and one of four bits (67:64), and each chunk has a table of
+64 rows of 256 bits. Bit r of row v is set when v agrees with the source prefix of rule r in every chunk bit
+that the prefix covers. The qid table (256 rows) and the pid table (64 rows) have bit r set in the rows
+that the rule's ranges hold. A lookup reads one row of each of the thirteen tables, ANDs them with the
+rule-live mask of its version tag, and the lowest set bit is the first match. The four-bit chunk uses rows
+0 to 15 of its table, so that every table is one fakeram7_64x256 or fakeram7_256x256 macro behind
+``pna_ram_sp``.
 
-- the source vector, from a table of 256 entries, one per distinct source prefix held. A source trie finds
-  the longest held prefix of SA bits 127:64 and returns its entry. The entry's vector has the bit of every
-  rule whose prefix covers the entry's prefix, because the trie returns only the longest match;
-- the qid vector, row qid of a 256-row table, with the bit of every rule whose qid range holds it;
-- the pid vector, row pid of a 64-row table, likewise.
+A rule owns one bit column in every table whatever its prefix, so any 256 rules fit and the ACL never
+returns TABLE_FULL.
 
-A miss in the source trie gives an empty source vector, so the contribution is denied. The two live masks
-(one per version tag) and the 256 actions are flops, because the encoder sees them all at once. Everything
-else is in single-port SRAM behind ``pna_ram_sp``.
+The two live masks (one per version tag) and the 256 actions are flops, because the encoder needs all of
+them at once. Only the mask of the pending tag changes, and the reclaim copies the live mask into it only
+after every frame of the old version has left, so the mask of a lookup's tag holds still while the lookup
+is in flight (assertion ``tag_mask_stable``).
 
 .. list-table::
    :header-rows: 1
@@ -529,62 +581,71 @@ else is in single-port SRAM behind ``pna_ram_sp``.
 
    * - Cycle
      - Work (cycle 0 is the lookup request)
-   * - 0 to 12
-     - Source trie lookup. The qid, pid and version tag wait in a 12-stage delay line.
-   * - 12
-     - The trie's early result addresses the source vector table. The qid and pid tables are read in the
-       same cycle.
-   * - 13
-     - The three vectors, the hit flag and the live mask are ANDed. Each group of 16 rules gives its any
-       flag, its first index and that rule's action (``pna_acl_match`` stage 1).
-   * - 14
-     - The first group with a hit gives the rule, its action and the match flag (stage 2).
+   * - 0
+     - Request registered: eleven chunk rows, qid, pid and version tag
+   * - 1
+     - All thirteen tables read. The update engine keeps off the tables in this cycle.
+   * - 2
+     - The thirteen rows and the tag's live mask ANDed (``pna_acl_match`` stage 1)
+   * - 3
+     - Each group of 16 rules gives its any flag, its first index and that rule's action (stage 2)
+   * - 4
+     - The first group with a hit gives the rule, its action and the match flag (stage 3)
+   * - 5 to 14
+     - The 10-bit result waits in a delay line
    * - 15
      - Result out, in the same cycle as the SID result
 
-The SID geometry (15 cycles) leaves no room for the vector read and two encoder stages, so the source trie
-uses a 10-bit root index and nine levels of stride 6, which gives the result in 13 cycles and the early one
-in 12. Every lookup uses the three vector tables in exactly one cycle, 12 cycles after issue, and the
-update engine uses them only in the other cycles. The prediction is the last flop of the delay line.
+The result is ready after five cycles and is delayed to match the SID table, because the decision joins the
+two in one cycle (assertion ``result_latency``). We delay the 10-bit result rather than the 81-bit request.
 
-Updates run one command at a time in ``pna_acl_upd``. An entry table (256 words of prefix, length, rule
-count and two flags) and a rule table (256 words of entry index and a dirty flag) are private to it.
+Updates
+^^^^^^^
 
-- ``acl_add`` of rule r is rejected with INDEX_BUSY when r is live, pending, or dirty (deleted since the
-  last reclaim). Otherwise a walk reads every entry up to the highest allocated one. Bit r is set in the
-  vector of every held prefix that the new prefix covers, the vectors of the held prefixes that cover it
-  are ORed into a register, and an entry with the same prefix, or else the lowest free entry, is noted. A
-  new prefix is inserted into the pending trie with its entry, and its vector is the ORed register plus
-  bit r. Bit r is then set in qid rows lo to hi and pid rows lo to hi (each row is written back in the
-  cycle after its read unless a lookup takes that cycle), and finally in the pending mask, with the
-  action.
-- ``acl_del`` of rule r is rejected with NOT_FOUND unless r is pending. It lowers the entry's rule count,
-  and the last rule of a prefix deletes the prefix from the pending trie. The rule becomes dirty and leaves
-  the pending mask. No vector is touched.
-- When no entry is free, or the trie finds no free node, a second walk clears bit r again and the command
-  returns TABLE_FULL. Before the add no vector holds bit r, because r was not dirty.
+``pna_acl_upd`` runs one command at a time.
 
-Vector entries are shared by both versions and need no copy-on-write. A bit set for a pending rule is
-hidden by the live mask until the commit, and a bit of a deleted rule is hidden by the new mask after it.
-An entry whose prefix left the pending trie keeps its vector for the live version and stays allocated with
-a rule count of 0. It is revived if its prefix is added again in the same batch. An entry allocated in the
-batch and emptied in it is freed at once, because the live trie never refers to it.
+- ``acl_add`` of rule r is rejected with INDEX_BUSY when r is live, pending or waiting for the reclaim.
+  Otherwise a row counter steps through rows 0 to 255. In each step the row of the qid table and the rows
+  of three of the twelve 64-row tables are read, bit r is set inside the rule's prefix or range and cleared
+  elsewhere, and the rows are written back. Counter bits 7:6 pick the group of three tables and bits 5:0
+  their row, so every table sees each of its rows once. The last write puts r into the pending mask with
+  its action.
+- ``acl_del`` of rule r is rejected with NOT_FOUND unless r is pending. It clears r in the pending mask and
+  marks r waiting. No table is touched.
+- ``reclaim_i`` clears every waiting flag and copies the live mask into the pending one in one cycle, and
+  ``reclaim_done_o`` follows in the next.
 
-The plan asked for 512 entries so that the old and the new prefixes of a batch both fit. Because the entries
-are shared, 256 always suffice. An entry is held either by a pending rule or by a live rule deleted in the
-batch, and a deleted index stays busy until the reclaim, so every held entry has a rule index of its own.
+The bits of a rule that is in neither mask are never seen by a lookup. An add can therefore rewrite its
+column under traffic, a delete leaves the tables alone, and the reclaim needs no table walk. A deleted
+rule's bits stay in the rows until its index is added again, and that add rewrites every row.
 
-The commit needs nothing from the ACL beyond the version flip, since each version has its own mask. The
-reclaim that follows the old version's drain walks the three vector tables and ANDs every word with the
-live mask, which removes the bits of every rule deleted, or added and deleted, in the batch. It frees the
-entries with no rules, clears the born and dirty flags, recomputes the highest allocated entry, and copies
-the live mask into the pending one. The
-trie's own reclaim runs in parallel, and ``reclaim_done_o`` waits for both.
+The tables are single-port and have no write mask, so a bit is changed by writing the whole row. A read
+takes a cycle that no lookup uses. If the next cycle is free as well, the row goes back straight from the
+table output, or else it waits in a row register for the next free cycle. The qid table alone needs 256
+steps, so the 64-row tables follow it three at a time and four row registers of 256 bits suffice instead of
+thirteen. A step takes two cycles without lookups and four at one lookup every two cycles. The unit
+testbench (test ``add_time``, 12 commands of each kind) measured these times from the accepted command to
+its result:
 
-After reset the initialization walk clears the entry, rule, qid and pid tables (256 cycles), while the
-source trie clears its own tables (2,069 cycles in all, set by the short-prefix table). The source vectors
-need no clearing, because an entry's vector is written whole when the entry is allocated and only
-allocated entries are reachable.
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Without lookups
+     - Lookups in half the cycles at random
+     - One lookup every two cycles
+   * - ``acl_add``
+     - 514 cycles
+     - 752 to 780 cycles
+     - 1,026 cycles
+   * - ``acl_del``
+     - at most 2 cycles
+     - at most 2 cycles
+     - at most 2 cycles
+
+After reset the same row counter writes zeros into every row of the thirteen tables in 257 cycles, with
+``init_busy_o`` high. The masks alone would hide the unwritten rows, but the clear keeps unknown values out
+of the AND in the gate-level run from X.
 
 .. list-table:: ACL storage at full size
    :header-rows: 1
@@ -592,70 +653,41 @@ allocated entries are reachable.
    * - Memory
      - Organization (words x bits)
      - Bits
-   * - Source vectors
-     - 256 x 256
-     - 65,536
-   * - qid and pid vectors
+   * - Source chunk tables
+     - 11 x 64 x 256
+     - 180,224
+   * - qid and pid tables
      - 256 x 256 and 64 x 256
      - 81,920
-   * - Entry and rule tables
-     - 256 x 82 and 256 x 10
-     - 23,552
-   * - Source trie node banks
-     - 10 x 64 x 158
-     - 101,120
-   * - Source trie leaf banks
-     - 512 x 70
-     - 35,840
-   * - Source trie root and short-prefix tables
-     - 2,048 x 13, 2,048 x 14 and 1,024 x 10
-     - 65,536
+   * - Live masks, actions and waiting flags (flops)
+     - 2 x 256, 256 and 256
+     - 1,024
 
-The ACL comes to about 405,000 bits, against the plan's estimate of about 240,000. The difference is the
-source trie (about 200,000 bits), which the estimate did not count in full. The trie rows are the widths of
-the 512-entry build, in which the data field was one bit wider.
+The tables come to 262,144 bits in 13 macros, against the plan's estimate of about 240,000 bits for the
+vectors and the source trie.
 
-With stride 6 a full internal word (63 prefix positions of 9 data bits) would be 631 bits, four times a
-node word, and would set the width of every node bank. The engine therefore stores the internal words of
-strides above 5 as slots of position and data, as many as fit in a node word (9 for the ACL). An insert
-that would put a tenth prefix into one node returns TABLE_FULL. The SID trie (stride 5) keeps the full
-internal word.
+The 18 tests of the unit testbench (``make unit UNIT=acl``) pass, among them ``every_shape`` (all 256
+rules live, then replaced in batches of 64) and ``chunk_edges`` (prefixes ending on every chunk boundary
+and one bit either side).
 
-Each node bank has 64 words, the smallest depth the buddy allocator takes at stride 6 (one block of the
-largest class). A version holds at most 256 source prefixes, one per rule, and a node exists only where
-three or more of them share its subtree, so a level of one version needs at most 85 nodes. While a batch
-is open the live and the pending version share every block the batch has not changed. A prefix set that
-needs more than 64 words at one level gets TABLE_FULL before 256 rules, as the interface specification
-allows. We have not measured which rule sets reach that point. The leaf
-banks hold 512 words, twice the 256 prefixes of both versions, because leaf blocks are rounded up to a
-power of two.
-
-The 15 tests of the unit testbench (``make unit UNIT=acl``) pass, and the SID testbench runs the engine in
-the ACL geometry as well (test ``short``, which also fills the slots of one node).
-
-Unit synthesis (``syn/synth.sh``, slow corner, 600 MHz, before placement, data pins only) of the ACL with
-the slot format, but before the walk bound and the direct range write-back, gives these slacks:
+Unit synthesis (``syn/synth.sh``, slow corner, 600 MHz, before placement, data pins only) gives 27,304
+cells, 2,737 flops and 3,168 um2 of cells besides the 13 macros, with no negative slack:
 
 .. list-table::
    :header-rows: 1
 
    * - Path
      - Slack (ps)
-   * - Early trie result to the source-vector macro address
-     - +1,236
-   * - Vector macros through the AND to the encoder's first stage
-     - +1,049
-   * - Source trie lookup pipeline (stride 6)
-     - +177
-   * - ACL update engine (``pna_acl_upd``)
-     - +122
-   * - Source trie update engine (walk to the new-node builder, worst)
-     - -840
-
-The lookup side meets 600 MHz. The trie's update engine does not: 5,080 endpoints fail, all in the shared
-update logic, whose 64-bit branch planes at stride 6 make the node builder and the block rebuild deeper
-than at stride 5. Those paths must be split into more cycles before the ACL can be signed off. The unit
-has 158,979 cells, 14,645 flops and 220 macros.
+   * - ``live_ver_i`` into the mask flops, with the 500 ps port budget (worst)
+     - +375
+   * - Flop to flop (mask update)
+     - +895
+   * - Any path into a table input
+     - +985
+   * - Table output through the bit update straight back into the table
+     - +1,141
+   * - Table outputs into ``pna_acl_match``
+     - +1,274
 
 pna_tblmgr and pna_csr
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -687,11 +719,9 @@ memory contents after reset. Five units clear what they need by walks that start
 
 - ``pna_ctx`` writes every queue descriptor to zero (256 cycles at full size). A queue that was never
   opened then reads as closed. Producer contexts and slot counts are cleared by queue_open instead.
-- ``pna_acl`` clears its entry, rule, qid and pid tables (256 cycles), because a stale qid or pid bit would
-  match a rule added later, and its source trie sets up its roots and free lists like the SID trie (2,069
-  cycles in all). Source vectors need no clearing, because a vector is written whole when its entry is
-  allocated. The rule-live masks are flops and reset to zero.
-- ``pna_repl`` writes every group entry empty (512 cycles).
+- ``pna_acl`` writes every row of its thirteen tables to zero (257 cycles). The rule-live masks are flops
+  and reset to zero.
+- ``pna_repl`` writes every group entry empty (256 cycles, both entries of a group at once).
 - ``pna_sid_lpm`` clears both root tables and threads each bank's free list through its largest blocks
   (1,196 cycles).
 - ``pna_csr`` writes every counter to zero, one address per cycle in each memory (NumQueues x 8 cycles,
@@ -743,6 +773,16 @@ from flops.
      - SP
      - 64 x 22, 256 x 20
      - 6,528
+   * - ``pna_acl``
+     - source chunk tables, one per chunk of SA bits 127:64
+     - SP
+     - 11 x 64 x 256
+     - 180,224
+   * - ``pna_acl``
+     - qid and pid tables
+     - SP
+     - 256 x 256, 64 x 256
+     - 81,920
    * - ``pna_ctx``
      - queue descriptors
      - SP
@@ -794,9 +834,9 @@ from flops.
      - 2,048 x 128
      - 262,144
    * - ``pna_repl``
-     - group table, two entries per group
+     - group table, one memory per entry
      - SP
-     - 512 x 18
+     - 2 x 256 x 18
      - 9,216
    * - ``pna_emit``
      - queue descriptors, ready counts and next slots to send
@@ -819,7 +859,7 @@ from flops.
      - 18 x 48, 2,048 x 48, 1,024 x 48
      - 148,320
 
-Together these hold 3,912,864 bits, of which the slot pool is 54 %. The larger flop structures are:
+Together these hold 4,168,096 bits, of which the slot pool is 50 %. The larger flop structures are:
 
 - The parse queues (frame queue 32 x 32, decision queue 32 x 81, verdict queue 34 x 1).
 - The ``pna_ctx`` record, header and SID-result queues of 12 entries and its 12-entry forwarding history.
@@ -902,15 +942,14 @@ half and the group entries switch with it. ``pna_tblmgr`` keeps a 16-bit in-flig
 issue, +1 per local aggregate that ``pna_repl`` takes in, -1 per retire from ``pna_parse`` and from
 ``pna_repl``, all four possibly in one cycle). After the flip it waits two cycles for a lookup or local
 aggregate stamped before the flip, then until the old count is zero. It then starts the reclaim of
-``pna_sid_lpm`` (replaced blocks) and of ``pna_acl`` (old source-trie nodes and vectors, bits of deleted
-rules) in the same cycle, and posts the result once both have reported done, in either order.
+``pna_sid_lpm`` (replaced blocks) and of ``pna_acl`` (indices of deleted rules) in the same cycle, and posts the result once both have reported done, in either order.
 
 A frame retires when its last beat leaves the FIFO, or, for a Replicate frame or a local aggregate, when the
 last beat of its last replica is handed to the emitter, when it is discarded at ``tlast``, or when its empty
 group frees it.
 
-The group table keeps two entries per group and per-group flags (live selector, pending, switched by the
-last commit, live valid, old valid). A read with the live tag, or of a group that the last commit did not
+The group table keeps two entries per group and three flags per group (live entry, written since the last
+commit, switched by the last commit). A read with the live tag, or of a group that the last commit did not
 switch, sees the live entry. Otherwise it sees the entry that was live before the commit. A Replicate
 frame keeps the entry it read until its last copy (second review, case 5).
 
@@ -965,7 +1004,11 @@ Other cases
 - **Replica space.** A Replicate frame waiting at its first beat takes its lines out of the space offered to
   local aggregates before it may start. A reservation and a frame never take the same lines, and there is
   no combinational path from the reservation to ``rpl_ready``. This costs one idle input cycle between
-  back-to-back Replicate frames.
+  back-to-back Replicate frames. A reservation is registered at the port of ``pna_repl`` and taken out
+  of its space counts one cycle later, and until then the space that the Replicate start and
+  ``lagg_space_o`` see is less the pending lines, so the claim in the emitter never runs on into those
+  counts. Returned lines (``lagg_cancel``) are registered too and counted one cycle late, which can only
+  understate the space for that cycle.
 - **Credit cancel.** A queue event stops the job in service and marks the queue's entries in the packet ring
   dead. A packet already presented to the emitter is still sent, because the interface holds valid until
   ready. It carries the old epoch, and the producer discards it.
@@ -1084,12 +1127,12 @@ The units at the full build:
      - +356
      - 0
    * - ``pna_acl``
-     - 173,974
-     - 14,645
-     - 21,018
-     - 1 fakeram7_64x256, 3 fakeram7_256x256, 84 fakeram7_64x21, 48 fakeram7_64x25, 84 fakeram7_64x28
-     - -830
-     - -4,488,482
+     - 27,304
+     - 2,737
+     - 3,168
+     - 12 fakeram7_64x256, 1 fakeram7_256x256
+     - +375
+     - 0
    * - ``pna_credit``
      - 97,591
      - 13,540
@@ -1133,12 +1176,12 @@ The units at the full build:
      - +67
      - 0
    * - ``pna_sid_lpm``
-     - 156,417
-     - 23,376
-     - 20,866
+     - 153,949
+     - 23,622
+     - 20,735
      - 46 fakeram7_128x64, 136 fakeram7_64x25, 3 fakeram7_256x32, 20 fakeram7_64x21
-     - -688
-     - -11,653,161
+     - +28
+     - 0
    * - ``pna_tblmgr``
      - 4,618
      - 681
@@ -1147,12 +1190,14 @@ The units at the full build:
      - +525
      - 0
 
-The failing paths are in three units:
+One unit fails: ``pna_emit``, whose one failing endpoint misses by 107 ps, from the read-back response
+valid to ``lagg_valid_o``.
 
-- ``pna_sid_lpm``: 20,558 endpoints fail, by up to 688 ps. They run from the update engine's walk result
-  (``u_walk/bottom_o``) into the allocator's free-list heads (``u_alloc/head_q``, ``head_v_q``).
-- ``pna_acl``: 8,002 endpoints fail, by up to 830 ps, on the same path in its own trie instance.
-- ``pna_emit``: one endpoint fails by 107 ps, from the read-back response valid to ``lagg_valid_o``.
+``pna_sid_lpm`` used to fail on 20,558 endpoints, by up to 688 ps, from the walk result through the update
+engine's bank request and the grant into the allocator's free-list heads. With the update engine's steps
+registered (see pna_sid_lpm) it meets 600 MHz alone. Its worst path (+28 ps) is now in the lookup, from
+the level-11 node bank through the child address into the read port of the bank of level-11 internal words,
+which is built from flops.
 
 The whole engine, with ``pna_acl``, comes to 667,053 cells, 83,697 flops, 85,461 um2 of cells and 742
 macros (202,798 um2). Its fan-out repair alone took most of 40 minutes on an earlier revision, so ``make
@@ -1226,6 +1271,11 @@ The plan that went through the design review was changed in these places, each f
 - **Counters.** Three counter memories instead of two. Global counters are collected in 8-bit pending
   counts per id and folded into their memory round robin. The per-queue counters are split into an ingress
   memory (8 ids) and an egress memory (4 ids), with a four-entry event FIFO per source.
+- **ACL source in chunk tables.** The plan found the source in a trie that selected one of 512 source
+  vectors. A trie node holds a bounded number of prefixes and each level has a fixed bank, so some sets of
+  256 rules did not fit, and a delete could be refused for good (review of the ACL, R1). Eleven chunk
+  tables hold any 256 rules in 262,144 bits, and an ``acl_add`` rewrites its bit column in every row
+  instead.
 
 Not yet done
 ------------

@@ -112,8 +112,9 @@ First review
      - The ACL source vectors had no copy-on-write reserve.
      - minor
      - 512 vector entries.
-     - Superseded by review R2 below: the vectors are shared between the versions, so 256 entries always
-       suffice. ``unit:acl/full_table`` (a shrunk table)
+     - No longer applies. The chunk vector tables that replaced the source trie (R1 below) have no per-prefix
+       entries to reserve, and a new rule's bits stay hidden by the live mask until ``commit``.
+       ``unit:acl/move``, ``unit:acl/churn``
 
 Second review
 -------------
@@ -194,17 +195,20 @@ architecture notes, without the RTL.
        need 33 child nodes under one node, a 64-word block, which is the whole level-9 bank, so adds are
        refused early and a copy-on-write of that block (a delete included) can never find room.
      - serious
-     - Not fixed. A node format that keeps the longest covering prefix per branch, and banks sized for two
-       versions of the worst case, are the candidates. Listed as a known issue.
-     - ``unit:acl/dense_node``, ``unit:acl/wide_node`` (both listed known failures)
+     - Fixed by leaving the trie. A trie that holds every set needs a compacting rebuild and about twice the
+       memory, so the source is matched in eleven chunk vector tables (six bits each, four in the last),
+       ANDed like the qid and pid vectors. Any 256 rules fit, and a delete only clears a mask bit. The
+       requirement names a source-prefix trie, so the README lists the departure.
+     - ``unit:acl/dense_node``, ``unit:acl/wide_node``, ``unit:acl/every_shape``, ``top:acl_shapes``
    * - R2
      - The plan's 512 source-vector entries can never be more than half used. An entry is held by a pending
        rule or by a live rule deleted in the batch, and a rule index cannot be reused inside a batch, so the
        two versions together never refer to more than 256 prefixes.
      - minor
-     - 256 entries, and the vectors are shared between the versions. The live masks hide a new rule's bits
-       from the old version, so a vector never needs a copy.
-     - ``unit:acl/full_table``, ``unit:acl/full_dropped`` (a table shrunk to 16 entries)
+     - 256 entries, shared between the versions. The fix of R1 later removed the source-vector table, and
+       with it this finding.
+     - No longer applies. ``unit:acl/all_rules`` and ``unit:acl/every_shape`` hold 256 rules of distinct
+       prefixes
    * - R3
      - ``queue_close`` followed by ``queue_open`` with the same epoch lets a contribution or a parent credit
        of the closed incarnation pass the epoch check of the new one.
@@ -218,8 +222,9 @@ architecture notes, without the RTL.
        rules if its vector were rewritten, or miss a covering rule added in between if the add walk skipped
        it.
      - minor
-     - The add walk visits every held entry, deleted ones included, and a revival only ORs bits in.
-     - ``unit:acl/revive``
+     - The fix of R1 removed the entries. An ``acl_add`` now rewrites its own rule's bit in every row and
+       touches no other rule's bit, so nothing is shared between rules to lose.
+     - ``unit:acl/revive``, ``unit:acl/churn``
    * - R5
      - A ``pna_emit`` queue-state update of the old epoch could land after the queue event that clears the
        queue's word, and a pick could read a next slot that a write in the same cycle changes.
@@ -242,6 +247,86 @@ architecture notes, without the RTL.
      - The add stage takes over a take of its queue in the same cycle and writes the flags last. The intake
        has priority over a job's read, and only a queue event's write goes before it.
      - ``unit:credit/forward``
+
+Review of the chunk-table ACL and the registered replica tables
+-----------------------------------------------------------------
+
+The chunk vector tables of the ACL, the registered requests into the group and child tables of
+``pna_repl`` and the parent-credit take from a register in ``pna_emit`` were reviewed in the same way, from
+the documents alone. No serious fault was found. The cases tried without a fault include a rule move with
+a lookup issued in the commit cycle, an add and a delete of one index in a batch, an add under every lookup
+rate, a commit, reclaim or reset against an add in progress, a group write against a decision read, a local
+aggregate's group read against a commit one cycle before, in and after its first beat, and a parent credit
+against a drop, a queue event and an add in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The README still described the source trie, its failures and its figures, and did not list the
+       departure from the requirement that R1 refers to.
+     - minor
+     - README updated.
+     - reading
+   * - S2
+     - A ``local`` aggregate offered while a long Replicate frame holds the replica buffer, with a
+       ``commit`` before its first beat is written: the specification gave it the version live at the
+       offer, the design the one live at the write.
+     - minor
+     - The specification now states the design's rule, the version live when the first beat is written.
+       Holding and dropping still turn on the offer.
+     - ``top:local_group_commit`` (the model accepts either version until the first beat is written, so
+       the exact cycle is not checked)
+   * - S3
+     - A child write still in ``pna_repl``'s one-entry buffer when a ``commit`` makes its group live was
+       safe only by a few cycles of margin between the last child write and the commit, which nothing
+       stated or checked.
+     - minor
+     - ``pna_tblmgr`` posts a ``group_set`` result only after its last child write has left the buffer, and
+       a ``commit`` starts only after the previous command has posted, so a commit never meets a buffered
+       child write.
+     - assertion ``no_commit_with_buffered_write`` in every test, ``unit:repl``, ``top:hitless`` and the
+       group tests
+   * - S4
+     - A group write waiting in its buffer when a ``commit`` pulses lands in the new version only if the
+       group's pending flag is set when the write enters the buffer. The notes did not say so, and listed
+       the per-group flags differently in two places.
+     - minor
+     - The flag and the entry were already set when the write enters the buffer. The notes now say so and
+       list the same three flags in both places.
+     - assertion ``buffered_write_pending``, reached by ``unit:repl`` (a commit in the cycle after a group
+       write)
+   * - S5
+     - A command that fails two checks (``acl_add`` to a busy index with a reversed qid range) had no stated
+       status.
+     - minor
+     - The specification gives the order: BAD_OPCODE, BAD_LENGTH, BAD_PARAM, BAD_ARG, then the unit's
+       status, DUPLICATE before TABLE_FULL.
+     - ``unit:tblmgr`` decode tests; no test sends two faults in one command
+   * - S6
+     - The chunk width was chosen to fit a macro, without an area comparison.
+     - minor
+     - Compared below. Six-bit chunks take the least area.
+     - reading
+   * - S7
+     - A queue command written after 64 ``acl_add`` commands waits about 66,000 cycles, which the
+       specification did not say.
+     - minor
+     - Stated in the specification, with the advice to write urgent queue commands first.
+     - ``unit:acl/add_time`` (1,026 cycles an add under full lookup load)
+
+For the chunk width we estimated area from the ASAP7 library and the macro outlines: a fakeram7_64x256
+covers 1,556 um2, and a 4,096-bit array of flops (the wrapper's limit for flops) about 2,000 um2 (0.29 um2 a flop) with its
+write enables and read multiplexer. Eleven 6-bit chunks in 64 x 256 macros come to 17,116 um2. Sixteen
+4-bit chunks in flops would take about 32,000 um2, thirteen 5-bit chunks would each fill half a 64 x 256
+macro (20,228 um2), and 7-bit chunks need two macros each (31,120 um2). The last chunk has only four bits,
+and its 16 rows in flops would still take more than the macro.
 
 SID trie strides and storage
 ----------------------------

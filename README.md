@@ -26,9 +26,11 @@ configures it over AXI4-Lite through a command FIFO.
 - Local-SID table: a pipelined multibit trie over address bits 127:64 with copy-on-write updates, one lookup
   every two cycles, and table writes in the cycles that lookups leave idle.
 - Producer ACL: 256 rules by priority, each a source prefix, a qid range, a pid range and permit or deny,
-  classified by a source-prefix trie and three ANDed rule vectors beside the SID lookup.
-- Table versions: `commit` flips the SID root, the ACL and the group tables in one cycle, counts frames in
-  flight per version, and reclaims old nodes and deleted rules after the old version drains.
+  classified beside the SID lookup by ANDing rule vectors from eleven source-chunk tables (six bits of the
+  source prefix each) and the qid and pid tables with the version's rule-live mask. Any 256 rules fit.
+- Table versions: `commit` flips the SID root, the ACL's live mask and the group tables in one cycle, counts
+  frames in flight per version, and reclaims old nodes and frees deleted rule indices after the old version
+  drains.
 - Reduction: 256 queues, 4,096 producer contexts, a shared slot pool in two single-port banks, per-producer
   slot pointers, arrival counts, and every check of the specification in order, with forwarding for
   back-to-back contributions.
