@@ -1099,13 +1099,14 @@ To gain that cycle, ``pna_accum`` drives the forwarded line straight from its wr
 register. The path from the ALU's select stage through the forward into the emit buffer's write port is
 therefore one of the paths to watch at synthesis.
 
-Timing at 600 MHz has not been signed off, and no layout has been run. ``make synth`` runs the stock
-OpenROAD flow on ASAP7 at the full build. Every unit is synthesized alone, and ``pna_top`` is then joined from
-its own netlist and the units' netlists. Timing is taken at the slow corner before placement, with no wire
-load, after the resizer has rebuilt the large fan-outs of synthesis as buffer trees. Only data pins are
-timed, because the reset nets are buffered at placement. A unit's ports leave 500 ps (30 % of the period) to
-the logic outside it. Every slack is therefore an upper bound, and a path between two units is only seen in
-the whole engine.
+No layout has been run. ``make synth`` runs the stock OpenROAD flow on ASAP7 at the full build. Every unit
+is synthesized alone and its large fan-outs are rebuilt as buffer trees (fan-out repair), with 500 ps
+(30 % of the period) left to the logic outside each port. ``pna_top`` is then joined from its own netlist and
+the repaired unit netlists, and timed without a second repair. The nets of ``pna_top`` run from one unit's
+port buffer to another's, and the largest has four loads, so the joined timing gives the real paths between
+units. Timing is taken at the slow corner before placement, with no wire load, and only data pins are
+timed, because the reset nets are buffered at placement. Every slack is therefore an upper bound. Cells,
+area and flops are counted after the repair.
 
 The units at the full build:
 
@@ -1118,114 +1119,75 @@ The units at the full build:
      - Cell area (um2)
      - Macros
      - Worst slack (ps)
-     - Total negative slack (ps)
    * - ``pna_accum``
-     - 60,482
+     - 65,697
      - 5,985
-     - 7,292
+     - 8,546
      - 28 fakeram7_256x32, 32 fakeram7_256x256
      - +356
-     - 0
    * - ``pna_acl``
-     - 27,304
+     - 26,216
      - 2,737
-     - 3,168
+     - 3,297
      - 12 fakeram7_64x256, 1 fakeram7_256x256
      - +375
-     - 0
    * - ``pna_credit``
-     - 97,591
+     - 94,875
      - 13,540
-     - 12,668
+     - 12,952
      - 1 fakeram7_256x34, 16 fakeregfile_32x46
      - +314
-     - 0
    * - ``pna_csr``
-     - 34,051
+     - 35,122
      - 5,688
-     - 4,650
+     - 4,882
      - 16 fakeregfile_32x46, 24 fakeregfile_128x64
      - +570
-     - 0
    * - ``pna_ctx``
-     - 33,562
+     - 34,999
      - 4,701
-     - 4,400
+     - 4,779
      - 28 fakeram7_64x28, 64 fakeram7_64x25, 16 fakeram7_64x21
      - +445
-     - 0
    * - ``pna_emit``
-     - 39,327
-     - 4,190
-     - 4,806
+     - 42,837
+     - 4,200
+     - 5,269
      - 16 fakeregfile_32x46, 8 fakeregfile_64x64
-     - -107
-     - -107
+     - +66
    * - ``pna_parse``
-     - 41,193
+     - 43,158
      - 7,033
-     - 5,713
+     - 6,087
      - 24 fakeregfile_32x46
      - +310
-     - 0
    * - ``pna_repl``
-     - 25,833
-     - 3,856
-     - 3,419
+     - 30,108
+     - 4,160
+     - 3,981
      - 4 fakeram7_256x256, 32 fakeram7_256x32, 8 fakeram7_64x21
-     - +67
-     - 0
+     - +265
    * - ``pna_sid_lpm``
-     - 153,949
+     - 153,071
      - 23,622
-     - 20,735
+     - 21,809
      - 46 fakeram7_128x64, 136 fakeram7_64x25, 3 fakeram7_256x32, 20 fakeram7_64x21
      - +28
-     - 0
    * - ``pna_tblmgr``
-     - 4,618
-     - 681
-     - 628
+     - 5,358
+     - 682
+     - 691
      - none
-     - +525
-     - 0
+     - +500
 
-One unit fails: ``pna_emit``, whose one failing endpoint misses by 107 ps, from the read-back response
-valid to ``lagg_valid_o``.
-
-``pna_sid_lpm`` used to fail on 20,558 endpoints, by up to 688 ps, from the walk result through the update
-engine's bank request and the grant into the allocator's free-list heads. With the update engine's steps
-registered (see pna_sid_lpm) it meets 600 MHz alone. Its worst path (+28 ps) is now in the lookup, from
-the level-11 node bank through the child address into the read port of the bank of level-11 internal words,
-which is built from flops.
-
-The whole engine, with ``pna_acl``, comes to 667,053 cells, 83,697 flops, 85,461 um2 of cells and 742
-macros (202,798 um2). Its fan-out repair alone took most of 40 minutes on an earlier revision, so ``make
-synth`` times the joined netlist as synthesized. Its worst slack (-3,546 ps, 36,852 failing endpoints) is
-then set by unbuffered fan-outs inside the trie's update engine and says nothing about real paths. The
-paths through the nets between units do, and four of them fail even before repair, three into the group
-table read address of ``pna_repl`` and one into its child table:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Slack (ps)
-     - From
-     - Net
-   * - -393
-     - ``pna_emit`` (``u_ctl`` line count)
-     - ``lagg_valid``
-   * - -192
-     - ``pna_accum`` (read-back response valid)
-     - ``rb_rsp_valid``
-   * - -109
-     - ``pna_parse`` (completion length verdict)
-     - ``cmpl_len_valid``
-   * - -72
-     - ``pna_repl`` (copy state)
-     - ``child_wr_ready``
-
-Each starts at a flop in its own unit and reaches the table address of ``pna_repl`` combinationally.
+No unit has a failing path. The whole engine comes to 531,446 cells, 72,350 flops, 72,295 um2 of cells and
+535 macros (197,996 um2), with a worst slack of +28 ps and no failing path. The worst path is in the SID
+lookup, from the node bank of level 11 through the child address into the next bank, which is built from
+flops. The worst path between units has +426 ps, from the queue descriptors of ``pna_emit`` through
+``lagg_resv_lines`` into the replica space register of ``pna_repl``. The paths into the group and child
+table addresses of ``pna_repl``, which failed by up to 393 ps before their requests came from flops, pass
+with the rest. ``pna_accum``, ``pna_credit``, ``pna_csr``, ``pna_ctx`` and ``pna_parse`` were
+synthesized on an earlier revision whose RTL differs only in assertions.
 
 Area and power have not been measured beyond the cell and macro counts above.
 

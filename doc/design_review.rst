@@ -321,11 +321,11 @@ against a drop, a queue event and an add in the same cycle.
      - Stated in the specification, with the advice to write urgent queue commands first.
      - ``unit:acl/add_time`` (1,026 cycles an add under full lookup load)
 
-For the chunk width we estimated area from the ASAP7 library and the macro outlines: a fakeram7_64x256
-covers 1,556 um2, and a 4,096-bit array of flops (the wrapper's limit for flops) about 2,000 um2 (0.29 um2 a flop) with its
-write enables and read multiplexer. Eleven 6-bit chunks in 64 x 256 macros come to 17,116 um2. Sixteen
-4-bit chunks in flops would take about 32,000 um2, thirteen 5-bit chunks would each fill half a 64 x 256
-macro (20,228 um2), and 7-bit chunks need two macros each (31,120 um2). The last chunk has only four bits,
+For the chunk width we estimated area from the ASAP7 library and the macro outlines: a fakeram7_64x256 covers
+1,556 um2, and a 4,096-bit array of flops (the wrapper's limit for flops) about 2,000 um2 (0.29 um2 a flop)
+with its write enables and read multiplexer. Eleven 6-bit chunks in 64 x 256 macros come to 17,116 um2.
+Sixteen 4-bit chunks in flops would take about 32,000 um2, thirteen 5-bit chunks would each fill half a 64 x
+256 macro (20,228 um2), and 7-bit chunks need two macros each (31,120 um2). The last chunk has only four bits,
 and its 16 rows in flops would still take more than the macro.
 
 SID trie strides and storage

@@ -1415,8 +1415,10 @@ single-threaded simulation.
 Results
 ~~~~~~~
 
-All 123 unit lines that are not known failures and all 61 top-level lines passed on the instrumented
-builds, and each left its data file.
+The last run was made on the revision with the ACL's chunk tables, before the last changes to
+``pna_repl``, ``pna_tblmgr`` (the ``group_set`` post that waits for the child writes) and the walk of
+``pna_sid_lpm``. All 125 unit lines and all 63 top-level lines passed on the instrumented builds, and each
+left its data file. The figures below are that run's data with the present exclusion file.
 
 .. list-table::
    :header-rows: 1
@@ -1433,8 +1435,8 @@ builds, and each left its data file.
      - 0
      - 0
    * - pna_acl
-     - 438 / 446 (98.2 %)
-     - 128 / 132 (97.0 %)
+     - 218 / 219 (99.5 %)
+     - 68 / 68 (100.0 %)
      - 0
      - 0
    * - common
@@ -1458,8 +1460,8 @@ builds, and each left its data file.
      - 0
      - 0
    * - pna_emit
-     - 499 / 499 (100.0 %)
-     - 161 / 162 (99.4 %)
+     - 506 / 506 (100.0 %)
+     - 163 / 164 (99.4 %)
      - 0
      - 0
    * - pna_parse
@@ -1468,25 +1470,25 @@ builds, and each left its data file.
      - 0
      - 0
    * - pna_repl
-     - 264 / 264 (100.0 %)
-     - 118 / 120 (98.3 %)
+     - 312 / 312 (100.0 %)
+     - 126 / 128 (98.4 %)
      - 0
      - 0
    * - pna_sid_lpm
-     - 1,795 / 1,797 (99.9 %)
-     - 472 / 476 (99.2 %)
-     - 14
-     - 8
+     - 1,589 / 1,592 (99.8 %)
+     - 425 / 428 (99.3 %)
+     - 7
+     - 2
    * - pna_tblmgr
      - 312 / 313 (99.7 %)
      - 123 / 124 (99.2 %)
      - 0
      - 0
    * - whole RTL
-     - 4,914 / 4,925 (99.8 %)
-     - 1,516 / 1,530 (99.1 %)
-     - 30
-     - 10
+     - 4,543 / 4,548 (99.9 %)
+     - 1,419 / 1,428 (99.4 %)
+     - 23
+     - 4
 
 Every unit is above 90 % of its lines and branches. The target still fails, on one RTL cover point that
 no run hits (below).
@@ -1500,9 +1502,7 @@ Exclusions
 - The flush of ``pna_fifo``, which every instance ties low.
 - Arms of functions that end in ``return``. Verilator 5.052 records no hit for such an arm even when it
   runs, which we confirmed on a small example. This covers the case items of ``ingress_slot`` and
-  ``egress_slot`` in ``pna_csr_cnt`` (whose callers run and whose counters read back exactly) and the
-  ``IntSlots == 0`` arms of the node-format functions in ``pna_sid_lpm_types.svh``, which the SID trie
-  (stride 5) takes.
+  ``egress_slot`` in ``pna_csr_cnt``, whose callers run and whose counters read back exactly.
 - ``deepest`` in ``pna_sid_lpm_trie``, a constant function that sizes a localparam and is evaluated only
   at elaboration.
 
@@ -1577,28 +1577,27 @@ top-level lines.
      - open, replay and close events
      - 655, 203, 67
 
-The report also prints the 37 cover points written into the RTL (``PNA_COVER``), which count over the unit
-and top-level runs together. All but one are hit, from 3 (``fifo_backlog`` of ``pna_credit_intake``) to
+The counts above are from the run before the ACL's chunk tables, and the last run hit every one of them
+again. The report also prints the 37 cover points written into the RTL (``PNA_COVER``), which count over
+the unit and top-level runs together. All but one are hit, from 3 (``fifo_backlog`` of ``pna_credit_intake``) to
 over 280,000. ``cover_cut_done_before_cmpl`` of ``pna_emit_ctl`` (a cut-through aggregate whose last beat
 has left before its completion arrives) is never hit, in the unit or the top-level runs.
 
 Gaps
 ~~~~
 
-Every unhit line and branch after the exclusions:
+Every unhit line and branch after the exclusions, with the line numbers of the measured revision:
 
-- ``pna_acl``: a source-trie refusal while an ``acl_add`` waits for the trie (``pna_acl_upd`` lines 358 to
-  367), which the known failures ``dense_node`` and ``wide_node`` are written to reach, and the
-  range-table write waiting for a free table cycle (line 433).
+- ``pna_acl``: the default arm of the update state machine's full case (``pna_acl_upd`` line 223).
 - ``pna_emit``: a read-back aggregate dropped in its address multiply cycle (``pna_emit_ctl`` line 223).
 - ``pna_parse``: the beat index of the intake and the data-line index of the release reaching their
   saturation value (``pna_parse_intake`` line 90, ``pna_parse_release`` line 202).
 - ``pna_repl``: the beat count of the copy writer saturating, and a discard on the first beat of a frame
-  (``pna_repl_wr`` lines 313 and 316).
-- ``pna_sid_lpm``: a leaf-block allocation failing while a node is made (``pna_sid_lpm_mknode`` lines 263
-  to 268), a full short-prefix table at an add (``pna_sid_lpm_short`` line 156), the deferred-release list
-  too full for a command (``pna_sid_lpm_update`` line 508) and a rebuild that ends without a leaf update
-  (line 726).
+  (``pna_repl_wr`` lines 330 and 333).
+- ``pna_sid_lpm``: a leaf-block allocation failing while a node is made (``pna_sid_lpm_mknode`` lines 250
+  to 255), the default arm of the rebuild's state machine (``pna_sid_lpm_rebuild`` line 353), the
+  deferred-release list too full for a command (``pna_sid_lpm_update`` line 497) and a rebuild that ends
+  without a leaf update (line 673).
 - ``pna_tblmgr``: the default arm of the opcode case in the dispatch state (``pna_tblmgr`` line 303) and
   a result waiting for space in the result FIFO (line 378).
 - The cover point ``cover_cut_done_before_cmpl`` above.
@@ -1606,15 +1605,16 @@ Every unhit line and branch after the exclusions:
 Run time
 ~~~~~~~~
 
-We ran ``make coverage`` under ``taskset -c 0,1`` on a shared eight-core machine, but not in one piece.
-The unit half took 57.6 minutes. The top-level half was restarted 17 minutes after the start, after a
-change to the cover points, and ran beside the last 41 minutes of the unit half. It took 67.5 minutes,
-reusing part of the first build's objects, and ``hitless`` (26 minutes), ``table_full`` (10 minutes) and
-``seq_wrap`` (6 minutes) took most of it. Its last 13 lines (about 7 minutes) were run from a second loop
-with the same commands, on the core that the finished unit half had freed. Merging, annotation and the
-report take under a minute. Started together from a clean folder, we therefore expect the target to take
-about 80 minutes on two cores. That is too long to add to the present CI of about 60 minutes within 120,
-and about 40 of its minutes are the three long top-level lines.
+The last run of ``make coverage`` went in one piece, on the shared machine without a core limit, and took
+about 43 minutes, with ``hitless`` alone taking 14 of them. The first run was made under ``taskset -c 0,1``,
+but not in one piece. The unit half took 57.6 minutes. The top-level half was restarted 17 minutes after the
+start, after a change to the cover points, and ran beside the last 41 minutes of the unit half. It took 67.5
+minutes, reusing part of the first build's objects, and ``hitless`` (26 minutes), ``table_full`` (10 minutes)
+and ``seq_wrap`` (6 minutes) took most of it. Its last 13 lines (about 7 minutes) were run from a second loop
+with the same commands, on the core that the finished unit half had freed. Merging, annotation and the report
+take under a minute. Started together from a clean folder, we therefore expect the target to take about 80
+minutes on two cores. That is too long to add to the present CI of about 60 minutes within 120, and about 40
+of its minutes are the three long top-level lines.
 
 Not yet done
 ------------

@@ -49,11 +49,13 @@ configures it over AXI4-Lite through a command FIFO.
 ## Building and testing
 
 ```
-make ci        # lint, elab, unit and top-level tests, and planted faults: what CI runs
+make ci        # lint, elab, unit and top-level tests, planted faults and formal proofs: what CI runs
 make lint      # Verilator -Wall and slang on the small, medium and full builds
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test      # unit testbenches and the top-level suite
 make mutants   # planted faults against the unit testbenches
+make formal    # SymbiYosys proofs at small sizes, and the same properties in Verilator
+make coverage  # line, branch and cover-point coverage of every unit and top-level test (outside CI)
 make model     # rumur protocol models (outside CI)
 make synth     # ASAP7 synthesis and timing of the full build with the OpenROAD flow (outside CI)
 ```
@@ -70,61 +72,56 @@ Figures from the full build (256 queues, 4,096 pool lines, fan-in 64) unless a l
 | Completion: at most 24 cycles, last beat in to first aggregate beat out | 24 cycles at 64-byte contributions, 17 at 512 bytes | `make test-top`, test `latency` |
 | Intake: at least 99% of offered beats accepted over 200,000 cycles, 64 queues, fan-in 8, 512 bytes | 100.00% | `make test-top`, test `intake` |
 | Lookup storage: at most 160 bits per prefix on the benchmark | 155.1 bits per prefix | `make unit UNIT=sid_lpm`, test `storage` |
-| Hitless update: 64-command batch under full-rate traffic, no misroute, at most 2% of lookup slots lost | 0 misrouted, 1.06% lost (0.20% for the same traffic without a batch), with traffic at about half the output's rate, not full rate (known issues) | `make test-top`, test `hitless` |
+| Hitless update: 64-command batch under full-rate traffic, no misroute, at most 2% of lookup slots lost | 0 misrouted, 0.55% lost (1.15% for the same traffic without a batch), input valid in every cycle | `make test-top`, test `hitless` |
 | SID and ACL lookup result at most 15 cycles after issue | 15 cycles | assertions in `pna_sid_lpm` and `pna_acl`, every `sid_lpm` and `acl` unit test |
 | Decision at most 18 cycles after beat 0 | 18 cycles (17 after the lookup issue) | assertion in the `ctx` unit testbench |
-| 600 MHz at the ASAP7 slow corner | not met: see the synthesis table and the known issues | `make synth` |
+| 600 MHz at the ASAP7 slow corner | met before placement: worst slack +28 ps in the whole engine | `make synth` |
 
 The hitless test loads the storage benchmark's table less the room the batch needs (4,077 SID prefixes) and
 248 live ACL rules. Its 64-command batch mixes `sid_add`, `sid_del`, `acl_add`, `acl_del` and `group_set`,
 moves one SID from REDUCE to REPLICATE and one back, and replaces 8 ACL rules at free indices. A frame whose
 lookup falls inside the commit window may take either version, and the scoreboard requires that no frame
-uses the old version after any frame has used the new one.
+uses the old version after any frame has used the new one. The input offers a beat in every cycle, about
+three fifths of them 64-byte contributions, so the lookups use about 78% of their slots and the output is
+about 28% busy. A lost slot is a cycle in which the input offers a beat that is not taken, whatever the
+cause, from the batch's first command word to its commit result.
 
 Synthesis by `make synth` (stock OpenROAD flow, ASAP7, slow corner, before placement, no wire load, data
-pins only, unit ports given 30% of the period outside the unit):
+pins only). Each unit is synthesized and fan-out repaired alone, with 30% of the period given to the outside
+of its ports, and the whole engine is timed on the repaired unit netlists joined by the top level's own nets,
+which are point to point. Cells, area and flops are counted after the repair.
 
 | Unit | Cells | Flops | Worst slack (ps) | Total negative slack (ps) |
 |---|---:|---:|---:|---:|
-| `pna_accum` | 60,482 | 5,985 | +356 | 0 |
-| `pna_acl` | 173,974 | 14,645 | -830 | -4,488,482 |
-| `pna_credit` | 97,591 | 13,540 | +314 | 0 |
-| `pna_csr` | 34,051 | 5,688 | +570 | 0 |
-| `pna_ctx` | 33,562 | 4,701 | +445 | 0 |
-| `pna_emit` | 39,327 | 4,190 | -107 | -107 |
-| `pna_parse` | 41,193 | 7,033 | +310 | 0 |
-| `pna_repl` | 25,833 | 3,856 | +67 | 0 |
-| `pna_sid_lpm` | 156,417 | 23,376 | -688 | -11,653,161 |
-| `pna_tblmgr` | 4,618 | 681 | +525 | 0 |
-| whole engine | 667,053 | 83,697 | see below | |
+| `pna_accum` | 65,697 | 5,985 | +356 | 0 |
+| `pna_acl` | 26,216 | 2,737 | +375 | 0 |
+| `pna_credit` | 94,875 | 13,540 | +314 | 0 |
+| `pna_csr` | 35,122 | 5,688 | +570 | 0 |
+| `pna_ctx` | 34,999 | 4,701 | +445 | 0 |
+| `pna_emit` | 42,837 | 4,200 | +66 | 0 |
+| `pna_parse` | 43,158 | 7,033 | +310 | 0 |
+| `pna_repl` | 30,108 | 4,160 | +265 | 0 |
+| `pna_sid_lpm` | 153,071 | 23,622 | +28 | 0 |
+| `pna_tblmgr` | 5,358 | 682 | +500 | 0 |
+| whole engine | 531,446 | 72,350 | +28 | 0 |
 
-The whole engine has 85,461 um2 of cells and 742 macros (202,798 um2). Its fan-out repair does not finish
-in reasonable time, so `make synth` times the joined netlist without it, and its worst slack (about
--3.5 ns, inside the trie banks' unbuffered fan-outs) is not a real figure. Paths between units are listed in
-the architecture notes. The per-queue state of `pna_credit` moved into memories took its flops from 16,942 to
-13,540.
+The whole engine has 72,295 um2 of cells and 535 macros (197,996 um2). Its worst path is inside
+`pna_sid_lpm`, from one level's node bank through the child address into the next level's bank, and the
+worst path between units (`pna_emit` to `pna_repl`) has +426 ps. `pna_accum`, `pna_credit`, `pna_csr`,
+`pna_ctx` and `pna_parse` were synthesized on an earlier revision whose RTL differs from this one only in
+assertions, which synthesis ignores.
 
 ## Known issues
 
 Each line is a missing feature, a failing test or a weakness, with its reason.
 
-- Timing at 600 MHz is not met (`make synth`, the first attempt at fixing it). The trie update engine shared
-  by `pna_sid_lpm` and `pna_acl` misses by up to 840 ps (walk result into the allocator's free-list heads),
-  and `pna_emit` alone by 107 ps (read-back response valid to `lagg_valid_o`; a later revision of the unit
-  closes at +85 ps alone but has not been through the whole-engine run). Between units, four paths into the
-  group and child table addresses of `pna_repl` fail by up to 393 ps (from `pna_emit`, `pna_accum`,
-  `pna_parse` and `pna_repl` itself), and two more from `pna_emit` and `pna_ctx` into the group table were
-  seen without fan-out repair. The whole engine is not timed with fan-out repair, and `make pnr` does not
-  exist.
-- The ACL source trie cannot hold every set of 256 rules. A node holds at most nine prefixes that end inside
-  it, and a node with many child nodes runs out of room in its 64-word level bank. An `acl_del` in such a
-  subtree can be refused for good. The unit tests `acl/dense_node` and `acl/wide_node` fail for this reason
-  and are listed in `dv/unit/known_failures.txt`.
-- The ACL takes about 405,000 bits of memory (source trie about 200,000), well above the plan's figure of
-  about 240,000.
-- The hitless test offers traffic at about half the output's rate. At the full input rate the output is
-  saturated and the same traffic loses 9.2% of lookup slots without any batch, which hides the batch's own
-  loss.
+- The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
+  requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
+  rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
+  (design review R1). The chunk tables hold any 256 rules in 262,144 bits.
+- Timing is met only before placement, with +28 ps in `pna_sid_lpm` and +66 ps in `pna_emit` as the thinnest
+  margins, which placement and wires will reduce. The whole engine is timed without a second fan-out repair
+  of its own nets, and `make pnr` does not exist.
 - `pna_credit` keeps its 256 parent-credit counters and a copy of G and the slot counts for the decision's
   read in flop arrays (the wrappers build arrays of 4,096 bits or less from flops). A take and a
   parent-credit add of two queues can meet in one cycle, which no single-port or 1R1W memory can serve.
@@ -133,7 +130,16 @@ Each line is a missing feature, a failing test or a weakness, with its reason.
   (`make unit UNIT=sid_lpm`, test `capacity`).
 - Planted fault M03 survives and is listed as open in `dv/mutants/survivors.txt`: eqy cannot decide it on the
   guard memory, and no test can show a difference.
-- Coverage and formal targets are not in CI yet.
+- `make coverage` is outside CI, because it takes about 80 minutes on two cores. It fails today on one cover
+  point that no test reaches (`cover_cut_done_before_cmpl` in `pna_emit_ctl`), with 99.9% of lines and
+  99.4% of branches covered, measured before the last changes to `pna_repl`, `pna_tblmgr` and the walk of
+  `pna_sid_lpm`. The unhit lines are listed in the verification notes.
+- The formal proof of `pna_credit`'s grant counts is bounded (18 steps), and the replica buffer's space,
+  the slot order of a queue's aggregates and the credit invariant across `pna_ctx` and `pna_credit` are not
+  proved formally.
+- With no table update at all, the hitless test's traffic (input valid in every cycle, mostly 64-byte
+  contributions, output about 28% busy) sees the input stalled in 0.4% to 1.2% of cycles, depending on the
+  seed. The intake target, at 512-byte contributions, is met at 100%.
 - The engine rejects a replay to the queue's current epoch, but a reopen after a close, or a later reuse of an
   epoch, is checked by nobody but the fabric manager (a rule of the specification).
 
