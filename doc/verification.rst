@@ -72,9 +72,8 @@ Unit testbenches
 ----------------
 
 Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
-knobs. In the last run of all unit test lists 123 lines passed, and the two listed known failures of
-``pna_acl`` (``dense_node`` and ``wide_node``) failed. The ``pna_acl`` list was run again after the chunk
-vector tables replaced its source trie, and all 18 of its lines passed.
+knobs. In the last CI run all 125 lines of the unit test lists passed, and no unit test is a listed known
+failure.
 
 pna_parse
 ~~~~~~~~~
@@ -1115,9 +1114,9 @@ two), as ``proved`` (the runner then checks the mutated module against the origi
 ``open`` (a known issue that still needs a test or a proof). The target fails on any survivor that is not
 listed and on any row that did not run.
 
-The table has its 30 rows: four each for ``pna_accum``, ``pna_ctx``, ``pna_parse`` and ``pna_emit``,
-three each for ``pna_tblmgr``, ``pna_csr``, ``pna_repl`` and ``pna_sid_lpm``, and two for ``pna_credit``.
-In the last run of all rows, 25 were killed and 5 survived:
+The table has 34 rows: four each for ``pna_accum``, ``pna_acl``, ``pna_ctx``, ``pna_parse`` and
+``pna_emit``, three each for ``pna_tblmgr``, ``pna_csr``, ``pna_repl`` and ``pna_sid_lpm``, and two for
+``pna_credit``. In the last run of all rows, in CI, 30 were killed and 4 survived:
 
 - M08 (``pna_ctx``, a loop bound one past the forwarding history) and M12 (``pna_parse``, the reset value of
   a flag that is written before it is read) are waived as equivalent;
@@ -1619,13 +1618,11 @@ of its minutes are the three long top-level lines.
 Not yet done
 ------------
 
-- In the last run of every top-level line, through ``run_top.sh`` on one core after the three builds and
-  on the design with the ACL's chunk tables, all 62 lines passed, with the capture checks of the Scapy
-  lines, in 349 seconds of simulation. It measured 24 cycles of completion latency at 64 bytes and 17 at
-  512 bytes, and 100.00 % intake.
-- ``status_order`` and the status checks of ``table_full`` at a full table came after that run. Both
-  passed, run with regs, close_reopen, acl_move, acl_random and replay_same_epoch (all passed) but not
-  with the rest of the suite. ``status_order`` takes about 18,000 cycles, or 1 second.
+- In the last run of ``.ci/run``, on a clean clone with an empty HOME and two cores (``taskset -c 0,1``),
+  lint, elab, all 125 unit lines, all 63 top-level lines with the capture checks of the Scapy lines, the 34
+  planted-fault rows (30 killed, M03 open, M08 and M12 waived, M30 proved by eqy) and the 12 formal proofs
+  with their Verilator run passed, in 54 minutes. It measured 24 cycles of completion latency at 64 bytes
+  and 17 at 512 bytes, 100.00 % intake, and 0.55 % of lookup slots lost in ``hitless``.
 - The hitless batch on the benchmark table (4,077 SID prefixes, 248 live ACL rules), under the traffic
   at the full input rate, lost 0.55 % of lookup slots on seed 23 (186 stalled cycles in the 33,552 cycles
   from the first command to the commit result, 56 of them with the output idle), with no misroute among
@@ -1635,20 +1632,16 @@ Not yet done
   28 % busy. The earlier traffic, two-beat frames only with most of them dropped, lost 1.06 % with the
   batch and 0.20 % without it, on the design with the ACL source trie.
 - ``hitless`` takes about 2.6 million cycles, most of them loading the SID table (about 500 cycles per
-  ``sid_add``), or 129 seconds of one core at the full build, as before the full-rate traffic.
-  ``acl_shapes`` takes 586,000 cycles, or 38 seconds of one core at the full build, most of them in its
-  456 ``acl_add`` commands.
+  ``sid_add``), or about 2 minutes of one core at the full build, as before the full-rate traffic.
+  ``acl_shapes`` takes 586,000 cycles, or about 35 seconds, most of them in its 456 ``acl_add`` commands.
+  ``status_order`` takes about 18,000 cycles, or 1 second.
 - Besides the listed seeds, ``hitless`` ran on seed 71, ``acl_random`` on seeds 62 and 63 and
   ``local_group_commit`` on seed 67, once by hand, and passed. With the full-rate traffic, ``hitless`` on
   seed 71 lost 0.62 % with the batch and 0.37 % without it. ``acl_shapes`` ran on seed 71 and, with
   ``+hosts_only=1``, on seed 72, and passed. On the design with the ACL source trie, ``acl_shapes`` failed
   with TABLE_FULL on the first /64 hosts of the /58 racks.
 - Planted fault M03 survives and is listed as open.
-- Coverage (lines, branches and the test plan's cover points) is not collected.
-- ``make formal`` is not in CI. The one-deferred-write bound of the accumulator is not proved.
-
-- ``make coverage`` fails on one RTL cover point that no run hits (see Coverage). It is not part of CI,
-  and it has not been run in one piece.
-- No formal proof has been set up. The one-deferred-write bound of the accumulator is a candidate.
-- Synthesis of ``pna_top`` at full size, timing closure, layout, and the gate-level test of the synthesized
-  netlist started from X.
+- ``make coverage`` fails on one RTL cover point that no run hits (see Coverage), and it is not part of CI.
+- The one-deferred-write bound of the accumulator is not proved, and the grant-count proof of
+  ``pna_credit`` is bounded at 18 steps.
+- Layout, and a gate-level test of the synthesized netlist started from X, have not been run.
