@@ -25,7 +25,7 @@ VFLAGS_SIM := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initia
               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VFLAGS_EXTRA ?=
 
-.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model synth formal coverage clean
+.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model synth pnr formal coverage clean
 
 all: lint elab test
 
@@ -118,6 +118,18 @@ model:
 # Full build in the OpenROAD flow at $$FLOW_HOME: every unit, then the whole engine, timed before placement
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# ---------------------------------------------------------------------------
+# LAYOUT (outside CI)
+# ---------------------------------------------------------------------------
+# Each unit through detailed route at 600 MHz, at the size named after it (UNIT:SIZE[:BLOCK]). A unit
+# past about 40,000 cells at the full size runs at the small build, and pna_sid_lpm, which has no size
+# parameter, runs block by block. PNR_RUNS picks other runs.
+PNR_RUNS ?= tblmgr:full acl:full repl:full credit:small emit:small ctx:full csr:full parse:full \
+            accum:small sid_lpm:full:sid_lpm_lookup sid_lpm:full:sid_lpm_mem
+
+pnr:
+	syn/pnr.sh $(BUILD)/pnr $(PNR_RUNS)
 
 # ---------------------------------------------------------------------------
 # FORMAL PROOFS

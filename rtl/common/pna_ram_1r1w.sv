@@ -18,9 +18,12 @@ module pna_ram_1r1w #(
 
 `ifdef PNA_ASAP7
   // ASAP7 MACROS
-  // Arrays above the flow's 4,096-bit limit are tiled onto the platform's two-port register files.
+  // The register file that wastes the fewest bits is chosen at elaboration. An array is built from
+  // flops only when that takes less area than its register files.
   localparam int unsigned NumKinds = 3;
   localparam int unsigned KindDepth[NumKinds] = '{128, 64, 32};
+  localparam int unsigned KindArea[NumKinds] = '{28090, 23408, 10214};  // 0.01 um2
+  localparam int unsigned FlopBitArea = 55;  // 0.01 um2, flop and read mux per bit
   localparam int unsigned KindWidth[NumKinds] = '{64, 64, 46};
 
   function automatic int unsigned pick_kind();
@@ -45,8 +48,10 @@ module pna_ram_1r1w #(
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam bit UseFlops = (Depth * Width <= 4096) &&
+      (longint'(Depth) * Width * FlopBitArea <= longint'(Rows) * Cols * KindArea[Kind]);
 
-  if (Depth * Width <= 4096) begin : g_flops
+  if (UseFlops) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin

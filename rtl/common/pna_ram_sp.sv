@@ -17,10 +17,24 @@ module pna_ram_sp #(
 
 `ifdef PNA_ASAP7
   // ASAP7 MACROS
-  // Arrays above the flow's 4,096-bit limit are tiled onto the platform's single-port macros; the
-  // macro that wastes the fewest bits is chosen at elaboration.
+  // The macro that wastes the fewest bits is chosen at elaboration. An array is built from flops
+  // only when that takes less area than its macros, which holds for about a hundred bits or fewer,
+  // and the flow refuses flop arrays above 4,096 bits in any case.
   localparam int unsigned NumKinds = 9;
   localparam int unsigned KindDepth[NumKinds] = '{256, 64, 2048, 256, 256, 128, 64, 64, 64};
+  // Macro areas, 0.01 um2
+  localparam int unsigned KindArea[NumKinds] = '{
+      279300,
+      155610,
+      338698,
+      37506,
+      35112,
+      36115,
+      8778,
+      7866,
+      6171
+  };
+  localparam int unsigned FlopBitArea = 55;  // 0.01 um2, flop and read mux per bit
   localparam int unsigned KindWidth[NumKinds] = '{256, 256, 39, 34, 32, 64, 28, 25, 21};
 
   function automatic int unsigned pick_kind();
@@ -45,8 +59,10 @@ module pna_ram_sp #(
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam bit UseFlops = (Depth * Width <= 4096) &&
+      (longint'(Depth) * Width * FlopBitArea <= longint'(Rows) * Cols * KindArea[Kind]);
 
-  if (Depth * Width <= 4096) begin : g_flops
+  if (UseFlops) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin
