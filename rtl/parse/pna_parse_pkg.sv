@@ -8,12 +8,16 @@ package pna_parse_pkg;
   // ---------------------------------------------------------------------------
   // SIZES
   // ---------------------------------------------------------------------------
-  // Raw beats in the ingress FIFO. At full rate with the output draining, the head waits at
-  // most for its decision (18 cycles after its first beat), so about 22 beats are held; the
-  // rest absorbs output stalls.
-  localparam int unsigned FifoDepth = 64;
-  localparam int unsigned FifoPtrW = 6;
-  localparam int unsigned FifoCountW = 7;
+  // Raw beats in the ingress FIFO. The head waits only for its decision (18 cycles after its
+  // first beat), so at full rate about 22 beats are held. Output stalls are absorbed behind the
+  // release, in the output buffer, because at full input rate the ingress FIFO never drains
+  // again once a wait has filled it.
+  localparam int unsigned FifoDepth = 32;
+  localparam int unsigned FifoPtrW = 5;
+  localparam int unsigned FifoCountW = 6;
+  localparam int unsigned OutDepth = 32;  // pass-through and Replicate beats in the output buffer RAM
+  localparam int unsigned OutPtrW = 5;
+  localparam int unsigned OutCountW = 6;
   localparam int unsigned FrameDepth = 32;  // frames in the frame and decision queues
   localparam int unsigned FrameCountW = 6;
   localparam int unsigned VerdictDepth = FrameDepth + 2;

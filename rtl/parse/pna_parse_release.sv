@@ -353,7 +353,8 @@ module pna_parse_release
   // ---------------------------------------------------------------------------
   // PASS-THROUGH AND REPLICA OUTPUT
   // ---------------------------------------------------------------------------
-  // One skid buffer serves both, because only the FIFO head frame is ever released.
+  // One output buffer serves both, in release order. It lets the frames behind a pass-through or
+  // Replicate frame leave the ingress FIFO while that frame waits for its target.
   pna_parse_out_t out_in;
   pna_parse_out_t out_head;
   logic           out_valid;
@@ -369,17 +370,15 @@ module pna_parse_release
     out_in.len_err     = last && head_i.len_err;
   end
 
-  pna_skid #(
-      .Width($bits(pna_parse_out_t))
-  ) u_out (
+  pna_parse_outbuf u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (fire && to_out),
       .in_ready_o (out_in_ready),
-      .in_data_i  (out_in),
+      .in_i       (out_in),
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
-      .out_data_o (out_head)
+      .out_o      (out_head)
   );
 
   assign out_ready    = out_head.repl ? rpl_ready_i : pass_ready_i;

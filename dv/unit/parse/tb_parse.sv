@@ -4,6 +4,9 @@ module tb_parse;
   import pna_pkg::*;
   import parse_tb_pkg::*;
 
+  // A stall comes at most this many cycles after the output buffer was last full
+  localparam int StallLag = 2;
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -148,6 +151,10 @@ module tb_parse;
   int    release_delay_min;  // decision to first accumulator beat
   int    hdr_delay_max;  // header's last beat accepted to header report
   int    fifo_max;  // ingress FIFO occupancy
+  int    outbuf_max;  // output buffer RAM occupancy
+  int    outbuf_full_cycle;  // last cycle in which the output buffer had no room
+  int    stall_lag_max;  // cycles from a full output buffer to a stall
+  bit    check_stall_cause;
 
   function automatic void fail(string msg);
     $display("FAIL %s: cycle %0d: %s", test_name, cycle, msg);
@@ -270,7 +277,12 @@ module tb_parse;
   // ---------------------------------------------------------------------------
   task automatic check_input();
     if (!init_done && s_tready) fail("tready high before init_done");
-    if (s_tvalid && !s_tready && init_done && cycle > init_cycle + 1) stall_cycles++;
+    if (s_tvalid && !s_tready && init_done && cycle > init_cycle + 1) begin
+      stall_cycles++;
+      if (cycle - outbuf_full_cycle > stall_lag_max) stall_lag_max = cycle - outbuf_full_cycle;
+      if (check_stall_cause && cycle - outbuf_full_cycle > StallLag)
+        fail($sformatf("input held %0d cycles after a full buffer", cycle - outbuf_full_cycle));
+    end
     if (s_tready && first_ready_cycle < 0) first_ready_cycle = cycle;
     if (s_tvalid && s_tready) begin
       accepted_beats++;
@@ -577,8 +589,11 @@ module tb_parse;
         fail("output active in reset");
       end
     end
-    // Occupancy probe for the sizing report only
+    // Occupancy probes for the sizing report and the stall cause
     if (int'(dut.count_q) > fifo_max) fifo_max = int'(dut.count_q);
+    if (int'(dut.u_release.u_out.count_q) > outbuf_max)
+      outbuf_max = int'(dut.u_release.u_out.count_q);
+    if (!dut.u_release.u_out.in_ready_o) outbuf_full_cycle = cycle;
     cycle++;
     if (cycle > max_cycles) fail("watchdog expired");
   end
@@ -931,7 +946,10 @@ module tb_parse;
     end
     run_cycles(400);
     if (stall_cycles == 0) fail("input never back-pressured with the output blocked");
-    if (fifo_max < 60) fail($sformatf("ingress FIFO filled to %0d beats only", fifo_max));
+    if (fifo_max < int'(pna_parse_pkg::FifoDepth) - 2)
+      fail($sformatf("ingress FIFO filled to %0d beats only", fifo_max));
+    if (outbuf_max != int'(pna_parse_pkg::OutDepth))
+      fail($sformatf("output buffer filled to %0d beats only", outbuf_max));
     stalls_before  = stall_cycles;
     pass_ready_pct = 100;
     wait_done(20);
@@ -949,6 +967,53 @@ module tb_parse;
     rpl_ready_pct  = 30;
     repeat (150) send(random_frame());
     wait_done(50);
+  endtask
+
+  // Pass-through and Replicate frames wait in the output buffer, and the frames behind them leave
+  task automatic test_outbuf();
+    int held;
+    gap_pct           = 0;
+    dec_min           = 17;
+    dec_max           = 17;
+    check_stall_cause = 1'b1;
+
+    // Both targets blocked, and fewer waiting beats than the buffer holds: no stall
+    pass_ready_pct    = 0;
+    rpl_ready_pct     = 0;
+    held              = 0;
+    for (int i = 0; i < 80; i++) begin
+      Frame f;
+      if (i % 3 == 0 && held + 3 <= int'(pna_parse_pkg::OutDepth)) begin
+        f = contribution(1, 0, 1, (i % 2 == 0) ? SteerPass : SteerRepl);
+        held += f.beats();
+      end else begin
+        f = contribution($urandom_range(4, 1), 0, $urandom_range(4, 1),
+                         (i % 4 == 1) ? SteerDrop : SteerAccum);
+      end
+      send(f);
+    end
+    for (int c = 0; c < 2000 && (tx_q.size() != 0 || cur != null); c++) run_cycles(1);
+    run_cycles(40);
+    if (stall_cycles != 0)
+      fail($sformatf("input held %0d cycles with %0d beats waiting", stall_cycles, held));
+    if (acc_q.size() != 0) fail("contributions held behind waiting frames");
+
+    // More waiting beats than the buffer holds: the input is held
+    repeat (20) send(contribution(1, 0, 1, SteerPass));
+    repeat (20) send(contribution(2, 0, 2, SteerAccum));
+    run_cycles(300);
+    if (stall_cycles == 0) fail("input never held with the output buffer full");
+    pass_ready_pct = 100;
+    rpl_ready_pct  = 100;
+    wait_done(50);
+
+    // Random traffic at full rate with slow targets: every stall follows a full output buffer
+    pass_ready_pct = 40;
+    rpl_ready_pct  = 40;
+    repeat (frame_count) send(random_frame());
+    wait_done(50);
+    $display("OUTBUF stall_cycles=%0d stall_lag_max=%0d outbuf_max=%0d fifo_max=%0d", stall_cycles,
+             stall_lag_max, outbuf_max, fifo_max);
   endtask
 
   task automatic test_spacing();
@@ -1037,6 +1102,10 @@ module tb_parse;
     release_delay_min = -1;
     hdr_delay_max     = 0;
     fifo_max          = 0;
+    outbuf_max        = 0;
+    outbuf_full_cycle = -1000;
+    stall_lag_max     = 0;
+    check_stall_cause = 1'b0;
     frames_started    = 0;
     stat_in_count     = 0;
     cut_through       = 0;
@@ -1088,6 +1157,7 @@ module tb_parse;
         test_steer(frame_count, 1'b0);
       end
       "intake":       test_intake();
+      "outbuf":       test_outbuf();
       default:        fail("unknown test");
     endcase
 

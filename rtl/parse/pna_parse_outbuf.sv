@@ -1,0 +1,111 @@
+// Output buffer of pass-through and Replicate beats between the release and their targets.
+module pna_parse_outbuf
+  import pna_pkg::*;
+  import pna_parse_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Release
+    input  logic           in_valid_i,
+    output logic           in_ready_o,
+    input  pna_parse_out_t in_i,
+
+    // Pass-through and replica targets
+    output logic           out_valid_o,
+    input  logic           out_ready_i,
+    output pna_parse_out_t out_o
+);
+
+  `include "pna_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // BEAT RAM
+  // ---------------------------------------------------------------------------
+  // The RAM output register is the head stage, as in the ingress FIFO. Its read enable and
+  // every select below come from flops, because out_ready_i arrives late from pna_emit and
+  // pna_repl and only reaches the output skid.
+  logic           [  OutPtrW-1:0] wr_ptr_q;
+  logic           [  OutPtrW-1:0] rd_ptr_q;
+  logic           [OutCountW-1:0] count_q;
+  logic                           head_valid_q;
+  pna_parse_out_t                 head;
+  logic                           skid_ready;
+  logic                           head_take;
+  logic                           read;
+  logic                           write;
+  logic                           empty;
+
+  // An empty buffer hands the beat straight to the skid, so a free path adds no cycle.
+  assign empty      = (count_q == '0) && !head_valid_q;
+  assign write      = in_valid_i && !(empty && skid_ready);
+  assign head_take  = head_valid_q && skid_ready;
+  assign read       = (count_q != '0) && (!head_valid_q || head_take);
+  assign in_ready_o = (count_q != OutCountW'(OutDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      count_q      <= '0;
+      head_valid_q <= 1'b0;
+    end else begin
+      if (write) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (read) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      count_q      <= count_q + OutCountW'(write) - OutCountW'(read);
+      head_valid_q <= read || (head_valid_q && !head_take);
+    end
+  end
+
+  pna_ram_1r1w #(
+      .Depth(OutDepth),
+      .Width($bits(pna_parse_out_t))
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (write),
+      .waddr_i(wr_ptr_q),
+      .wdata_i(in_i),
+      .re_i   (read),
+      .raddr_i(rd_ptr_q),
+      .rdata_o(head)
+  );
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT SKID
+  // ---------------------------------------------------------------------------
+  logic           skid_in_valid;
+  pna_parse_out_t skid_in;
+
+  assign skid_in_valid = empty ? in_valid_i : head_valid_q;
+  assign skid_in       = empty ? in_i : head;
+
+  pna_skid #(
+      .Width($bits(pna_parse_out_t))
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (skid_in_valid),
+      .in_ready_o (skid_ready),
+      .in_data_i  (skid_in),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `PNA_ASSERT(in_has_room, in_valid_i |-> in_ready_o)
+  `PNA_ASSERT(count_in_range, 32'(count_q) <= OutDepth)
+  `PNA_ASSERT(count_matches_pointers, wr_ptr_q == rd_ptr_q + OutPtrW'(count_q))
+  `PNA_ASSERT(head_waits_for_skid, (head_valid_q && !skid_ready) |=> head_valid_q)
+  `PNA_ASSERT_KNOWN(in_valid_known, in_valid_i)
+  `PNA_COVER(cover_outbuf_full, !in_ready_o)
+  `PNA_COVER(cover_outbuf_bypass, in_valid_i && empty && skid_ready)
+
+endmodule
