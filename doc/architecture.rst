@@ -48,9 +48,9 @@ The block is built from ten units. Every unit is a module ``pna_<unit>`` with it
    * - Unit
      - Job
    * - ``pna_parse``
-     - Input register, frame classification, lookup issue, SRH checks, the ingress FIFO of raw beats, and
+     - Input register, frame classification, lookup issue, SRH checks, the ingress FIFO of raw beats,
        release of the head frame to its target once its decision is known, with the payload realigned for
-       the accumulator.
+       the accumulator, and the output buffer of pass-through and Replicate beats.
    * - ``pna_sid_lpm``
      - Local-SID table, a pipelined multibit trie over DA bits 127:64 with copy-on-write updates into the
        pending version and one lookup every two cycles.
@@ -98,10 +98,17 @@ looked up:
 
 - A contribution goes to ``pna_accum`` as header beats followed by realigned data beats, one beat per
   cycle, and never waits.
-- A Replicate frame goes to ``pna_repl`` as raw beats, and waits if the replica buffer has no room.
+- A Replicate frame goes as raw beats into the output buffer, and from there to ``pna_repl``.
 - A CREDIT frame is reduced to its 16-byte record, which goes to ``pna_credit`` at the frame's last beat.
-- A pass-through frame (not looked up, or no SID match) goes raw to ``pna_emit``.
+- A pass-through frame (not looked up, or no SID match) goes raw into the output buffer, and from there to
+  ``pna_emit``.
 - A dropped frame is discarded.
+
+The output buffer (32 beats in a 1R1W RAM, then a two-entry skid) keeps pass-through and Replicate frames in
+release order. A frame that waits there for the output arbiter or for replica space does not hold the frames
+behind it in the ingress FIFO. This matters at full input rate: the input then never leaves a gap in which
+the ingress FIFO could drain, so without the buffer every cycle that its head waits for a target becomes an
+input stall sooner or later.
 
 The length of the frame against its IPv6 header is known only at ``tlast``. Because the verdict travels
 with the last beat, a contribution can be released before its tail has arrived (cut-through) and still have
@@ -148,7 +155,8 @@ pna_parse
        target can take it.
    * - 4
      - Registered outputs to the accumulator, the credit unit, the emitter and the statistics. Pass-through
-       and replica beats leave through a shared two-entry skid buffer.
+       and replica beats leave through the output buffer. An empty buffer passes a beat straight to its
+       skid, which adds no cycle. Behind a waiting beat the RAM adds two cycles.
 
 The segment list is never searched. Segment j of beats 1 and 2 starts at byte 16 j - 2 of its beat. The last
 two bytes of the previous beat and the current beat therefore hold four whole segments, and four comparators
@@ -161,9 +169,18 @@ so a data beat always spans two raw beats. A frame whose length differs from the
 accumulator beat per raw beat, and the final one carries ``last`` and the length error.
 
 The input ready is registered. It is high when initialization has ended, the FIFO (with the write in progress
-and one more possible beat) is below 64 words, and the frame queue holds at most 28 entries. Backpressure
-arises only behind a pass-through or Replicate frame that its target does not take, because the accumulator,
-credit and drop paths never wait.
+and one more possible beat) is below 32 words, and the frame queue holds at most 28 entries. The head waits
+for its decision at most 18 cycles after its beat 0, so at full rate the FIFO holds about 20 beats. It
+fills beyond that only while the release waits for room in the output buffer, because the accumulator,
+credit and drop paths never wait. The input is therefore held only when the output buffer has been full,
+and at most two cycles after it was last full (measured in the ``pna_parse`` ``outbuf`` test).
+
+Before the output buffer, pass-through and Replicate beats left through a two-entry skid, and the hitless
+traffic (input valid in every cycle, output 28 % busy) lost 0.4 % to 1.2 % of its input cycles. Every lost
+cycle came from the FIFO head waiting for a target: a pass-through frame behind a credit packet, an
+aggregate or a replica on the output, or a Replicate frame in the cycle in which ``pna_repl`` sets its
+space aside or meets a copy read in the same bank. With the buffer the same traffic loses none, and the
+buffer holds at most 4 beats.
 
 pna_ctx
 ~~~~~~~
@@ -421,7 +438,9 @@ a copy for the next child, which is always in time because every frame has two b
 held until the cycle after beat 0 is read, when it replaces bytes 38 to 53, and the beat goes into a
 three-entry output FIFO. The engine issues a read only when that FIFO has room, and a copy stream waits on
 nothing but the output. The next record is loaded in the cycle the last read of a frame issues, which leaves
-no bubble between copies or frames. A Replicate frame waits at the FIFO head until its lines fit. From an
+no bubble between copies or frames. A Replicate frame waits at the head of the ``pna_parse`` output buffer
+until its lines fit. Its first beat is taken one cycle after it is offered, once its lines are set aside, and
+a beat waits one cycle when the copy engine reads the same bank. From an
 idle engine the first replica beat leaves 4 cycles after the frame's last beat went in.
 
 Every request into the group and child tables comes from registers, in ``pna_repl`` or in the unit that
@@ -751,8 +770,13 @@ from flops.
    * - ``pna_parse``
      - ingress FIFO (beat, length, last, length error)
      - 1R1W
-     - 64 x 520
-     - 33,280
+     - 32 x 520
+     - 16,640
+   * - ``pna_parse``
+     - output buffer (pass-through and Replicate beats with their frame fields)
+     - 1R1W
+     - 32 x 564
+     - 18,048
    * - ``pna_sid_lpm``
      - root table, one half per version
      - SP
@@ -859,7 +883,7 @@ from flops.
      - 18 x 48, 2,048 x 48, 1,024 x 48
      - 148,320
 
-Together these hold 4,168,096 bits, of which the slot pool is 50 %. The larger flop structures are:
+Together these hold 4,169,504 bits, of which the slot pool is 50 %. The larger flop structures are:
 
 - The parse queues (frame queue 32 x 32, decision queue 32 x 81, verdict queue 34 x 1).
 - The ``pna_ctx`` record, header and SID-result queues of 12 entries and its 12-entry forwarding history.

@@ -396,8 +396,8 @@ keeps that entry until its last copy. It is copied once per child, for i = 0 to 
 copy is the input frame with DA set to child ``base + i``. SL is not changed, because the branch continues at
 the child SID.
 
-A Replicate frame that does not fit in the 32 KB replica buffer waits at the head of the ingress FIFO, which
-back-pressures the input until space frees.
+A Replicate frame that does not fit in the 32 KB replica buffer waits at the head of the output buffer (see
+Input backpressure) until space frees, and the input is back-pressured once that buffer is full.
 
 ``group_set`` writes its children in place and writes the group entry into the pending version. ``commit``
 makes the entry live. The fabric manager must write new children only into entries that no live group
@@ -427,6 +427,37 @@ pass-through frames.
 - Replicas of one frame leave in child order.
 
 Order across these classes, and across queues, is free.
+
+Input backpressure
+------------------
+
+After the initialization walk the input takes one beat per cycle. Neither a table update nor the state of a
+queue holds it:
+
+- A looked-up frame has at least two beats, so lookups come at most every other cycle, which is the lookup
+  cadence. A frame that is not looked up takes no lookup slot.
+- Table updates use only the lookup slots that frames leave idle.
+- Every frame waits in the 32-beat ingress FIFO, in arrival order, until its decision. The decision is due
+  at most 18 cycles after the frame's beat 0 is accepted, and the FIFO covers this at full rate.
+- Contributions, CREDIT frames and dropped frames then leave the FIFO at one beat per cycle and never wait.
+
+Pass-through and Replicate frames leave the ingress FIFO, in arrival order, into an output buffer of 32
+beats. There each waits for its target, and the frames behind it keep moving:
+
+- A pass-through frame waits for the output arbiter, which starts it only when no credit packet, aggregate
+  or replica is due (see Output ordering) and sends it as ``m_axis_tready_i`` allows.
+- A Replicate frame waits for the replica buffer, which takes it once it has room for the whole frame and
+  is not writing a ``local`` aggregate. Its first beat is taken one cycle after it is offered, and its other
+  beats at one per cycle, each delayed by one cycle when a copy is read from the same bank of the replica
+  buffer in that cycle.
+
+The input is held only when the output buffer is full. After the walk, ``s_axis_tready_o`` is low only in
+a cycle in which, or within two cycles after which, 32 beats of pass-through and Replicate frames wait in
+the output buffer. At the ports this means that at least 32 beats of pass-through and Replicate frames have
+been accepted and have not yet left. A pass-through beat leaves by appearing on ``m_axis``, and a Replicate
+frame by its first copy or by its discard at a failed length check. The input therefore stalls only when
+the output, or the replica buffer, cannot keep up with the pass-through and Replicate frames together with
+the credit packets, aggregates and replicas that go ahead of them.
 
 Commands
 --------
@@ -591,7 +622,8 @@ lookup is issued, and its SID result, ACL result and group entry come from that 
 ``commit`` makes the pending version live in one cycle for every lookup issued after it. It then waits until
 every frame looked up under the previous version, and every ``local`` aggregate that took the previous
 version's group entry, has left the engine (dropped, consumed into a slot, passed through, taken in as a
-credit, or its last replica sent). It then reclaims the old version's nodes and source prefixes, frees the
+credit, or its last replica sent). A pass-through frame counts as passed through once its last beat has
+entered the output buffer. It then reclaims the old version's nodes and source prefixes, frees the
 indices of the rules deleted in the batch, and posts its result with the new version number. The version number is 0 after reset, and each commit returns the
 previous number plus one. Commands after a commit wait until its result is posted, so at most two versions
 are live.
