@@ -1102,8 +1102,9 @@ Budgets
      - ``pna_sid_lpm`` ``storage`` test
    * - hitless update
      - 64-command batch, no misroute, at most 2 % of lookup slots lost
-     - no misroute, 0.00 % of input cycles stalled during a batch window of 33,960 cycles. Updates use
-       only bank cycles that lookups leave free.
+     - no misroute, and no input cycle stalled during the batch window (33,868 cycles at seed 23, 34,300
+       at seed 71) or over as many cycles of the same traffic without a batch. Updates use only bank
+       cycles that lookups leave free.
      - top-level ``hitless`` test
    * - pool bank use
      - about 15.4 of 20 bank accesses per 10 cycles at 512 bytes and fan-in 8 (reviewed plan), with no
