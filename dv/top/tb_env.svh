@@ -65,6 +65,16 @@ class tb_env;
   bit egress_off = 0;  // output frames come from elsewhere (environment self-test)
   bit check_counts = 1;
 
+  // port record, one entry per cycle while on
+  bit port_log_on = 0;
+  bit log_offer[$];  // the input offered a beat
+  bit log_stall[$];  // the input offered a beat that was not taken
+  int log_out[$];  // number of the output frame whose beat was taken, or -1
+  bit log_pass[$];  // a pass-through frame has beats in the engine and has not left
+  int log_repl[$];  // replica buffer lines that Replicate frames in the engine could hold
+  bit record_kinds = 0;
+  string out_kind[int];  // class of each output frame by number, from the scoreboard
+
   // parent reducer model
   tb_parent_job parent_jobs[$];
   int parent_delay_lo = 20;
@@ -151,6 +161,7 @@ class tb_env;
     end
     if (ing.count_stalls && vif.s_tvalid === 1'b1 && vif.s_tready !== 1'b1 && vif.m_tvalid !== 1'b1)
       stall_out_idle++;
+    if (port_log_on) log_ports();
     // stalls charged to the oldest command without a result, which is the one executing or just done
     if (ing.count_stalls && vif.s_tvalid === 1'b1 && vif.s_tready !== 1'b1)
       stall_by_opcode[(outstanding.size() > 0) ? outstanding[0].opcode : 0]++;
@@ -179,6 +190,28 @@ class tb_env;
     ing.drive(rng);
     egr.drive(rng);
     axil.drive(rng, cycle);
+  endfunction
+
+  // One entry of the port record. Frames are charged to the pass-through path or the replica buffer by
+  // the reference model's tables. A frame owed copies is charged one line per started 64 bytes and one
+  // more, which is at least what it can take in the replica buffer.
+  function void log_ports();
+    bit pass = model.pass_q.size() > 0;
+    int lines = 0;
+    foreach (model.repl_q[i])
+      if (model.repl_q[i].copies.size() > 0)
+        lines += model.repl_q[i].copies[0].frame.size() / BeatBytes + 2;
+    if (ing.cur != null) begin
+      tb_hdr h = new(ing.cur.frame);
+      int behav = h.looked_up() ? model.sid_live.lookup(h.da[127:64]) : -1;
+      if (behav == -1 && ing.beat > 0) pass = 1;
+      if (behav == BehavReplicate) lines += h.size / BeatBytes + 2;
+    end
+    log_offer.push_back(vif.s_tvalid === 1'b1);
+    log_stall.push_back(vif.s_tvalid === 1'b1 && vif.s_tready !== 1'b1);
+    log_out.push_back((vif.m_tvalid === 1'b1 && vif.m_tready === 1'b1) ? egr.frames : -1);
+    log_pass.push_back(pass);
+    log_repl.push_back(lines);
   endfunction
 
   function void check_reset_outputs();
@@ -338,6 +371,7 @@ class tb_env;
     string kind;
     if (pcap != null) pcap.write(f, first);
     kind = model.observe(f, gap, first);
+    if (record_kinds) out_kind[egr.frames - 1] = kind;
     if (kind == "credit") begin
       tb_hdr h = new(f);
       if (prod_by_ret.exists(h.da)) begin

@@ -1,6 +1,7 @@
 // TESTS
 typedef class hitless_gen;
 typedef class acl_shapes_gen;
+typedef class input_stall_gen;
 class tb_tests;
 
   static function tb_qcfg qcfg(int qid, int fanin, int slots, int bytes, int op = OpSum,
@@ -2584,6 +2585,136 @@ class tb_tests;
     e.finish();
   endtask
 
+  // Input stalls at the full input rate with the output never stalled and no table update. The input may
+  // be held only behind a pass-through frame that the output does not take, or behind a Replicate frame
+  // that does not fit in the replica buffer, because the accumulator, credit and drop paths never wait.
+  // With the output always ready, a pass-through frame waits only while the output sends a frame that the
+  // engine made (aggregate, credit packet or replica), and each such beat can hold the input for at most
+  // one cycle. So a stall is allowed for each cycle in which the output sends a made beat while a
+  // pass-through frame is in the engine, and for each cycle in which the Replicate frames in the engine
+  // could fill the buffer. A stall is charged to the output or to the replica buffer when that happened
+  // in the cycles just before it, and otherwise to no visible cause, which is never allowed.
+  static task automatic input_stall(tb_env e);
+    input_stall_gen g = new;
+    string phases[$] = '{"a", "b", "c", "d", "e"};
+    string only = "";
+    int window = 15000;
+    int warm = 1000;
+    int fanin = (e.model.max_fanin < 8) ? e.model.max_fanin : 8;
+    int long_queues = (e.model.num_queues >= 256) ? 8 : 4;
+    int short_queues;
+    int from[$];
+    int to[$];
+    void'($value$plusargs("window=%d", window));
+    if ($value$plusargs("phases=%s", only)) begin
+      phases.delete();
+      for (int i = 0; i < only.len(); i++) phases.push_back(only.substr(i, i));
+    end
+    short_queues = (e.model.pool_lines - long_queues * 56) / 32;
+    if (short_queues > 64) short_queues = 64;
+    if (short_queues > e.model.num_queues - long_queues)
+      short_queues = e.model.num_queues - long_queues;
+    e.setup_engine();
+    group(e, 20, 1, 128'hfc00_000d_0020_0000_0000_0000_0000_0000);
+    group(e, 21, 2, 128'hfc00_000d_0021_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    // 64-byte queues with a parent credit always held, and 512-byte sink queues
+    for (int q = 0; q < short_queues; q++) begin
+      int op = q % 6;
+      tb_qcfg c = qcfg(q, fanin, 8, 64, op, q % 4, op == OpSum && q % 3 == 0, DestUp, 4, q + 1);
+      c.up_credits = 1000;
+      e.open_queue_(c, -1);
+    end
+    for (int q = short_queues; q < short_queues + long_queues; q++)
+      e.open_queue_(qcfg(q, fanin, 5, 512, OpSum, TypeS32, q % 2, DestSink, 2, q + 1), -1);
+    foreach (e.producers[i])
+      if (e.producers[i].cfg.bytes == 64) g.short_producers.push_back(e.producers[i]);
+      else g.long_producers.push_back(e.producers[i]);
+    e.queues_used = '{0, short_queues};
+    e.parent_on = 0;
+    e.w_reduce = 0;
+    e.record_kinds = 1;
+    e.gen = g;
+    e.traffic_on = 1;
+    e.port_log_on = 1;
+    foreach (phases[k]) begin
+      g.phase = phases[k];
+      e.tick(warm);
+      from.push_back(e.log_stall.size());
+      e.tick(window);
+      to.push_back(e.log_stall.size());
+    end
+    e.port_log_on = 0;
+    e.traffic_on = 0;
+    e.gen = null;
+    foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
+    e.drain(1000);
+    foreach (phases[k]) stall_figures(e, phases[k], from[k], to[k]);
+    e.finish();
+  endtask
+
+  // Figures of one window of the port record, checked against the rule above
+  static function void stall_figures(tb_env e, string phase, int from, int to);
+    int lead = 8;  // cycles from an output beat or a full buffer to the input ready that it holds low
+    int lag = 2;
+    int offered = 0;
+    int stalled = 0;
+    int pass_beats = 0;
+    int made_beats = 0;
+    int by_output = 0;
+    int by_replica = 0;
+    int unexplained = 0;
+    int allowed = 0;
+    int repl_peak = 0;
+    bit made[$];
+    for (int t = 0; t < e.log_out.size(); t++) begin
+      string kind = "";
+      if (e.log_out[t] >= 0 && e.out_kind.exists(e.log_out[t])) kind = e.out_kind[e.log_out[t]];
+      if (e.log_out[t] >= 0 && kind == "")
+        e.error($sformatf("input_stall: output frame %0d has no class", e.log_out[t]));
+      made.push_back(kind == "aggregate" || kind == "credit" || kind == "replica");
+    end
+    for (int t = (from > lead) ? from - lead : 0; t < to; t++)
+      if ((made[t] && e.log_pass[t]) || e.log_repl[t] > ReplLines) allowed++;
+    for (int t = from; t < to; t++) begin
+      bit pass_near = 0;
+      bit made_near = 0;
+      bit full_near = 0;
+      offered += e.log_offer[t];
+      if (made[t]) made_beats++;
+      else if (e.log_out[t] >= 0) pass_beats++;
+      if (e.log_repl[t] > repl_peak) repl_peak = e.log_repl[t];
+      if (!e.log_stall[t]) continue;
+      stalled++;
+      for (int k = t - lead; k <= t + lag; k++) begin
+        if (k < 0 || k >= made.size()) continue;
+        if (made[k]) made_near = 1;
+        if (k <= t && e.log_pass[k]) pass_near = 1;
+        if (k <= t && e.log_repl[k] > ReplLines) full_near = 1;
+      end
+      if (made_near && pass_near) by_output++;
+      else if (full_near) by_replica++;
+      else unexplained++;
+    end
+    $display(
+        "INPUT_STALL phase=%s cycles=%0d input_valid_pct=%0.2f stalled=%0d stalled_pct=%0.3f output_busy_pct=%0.1f pass_beats=%0d made_beats=%0d replica_lines_peak=%0d cause_output=%0d cause_replica=%0d cause_none=%0d allowed=%0d",
+        phase, to - from, 100.0 * real'(offered) / real'(to - from), stalled,
+        100.0 * real'(stalled) / real'(to - from),
+        100.0 * real'(pass_beats + made_beats) / real'(to - from), pass_beats, made_beats,
+        repl_peak, by_output, by_replica, unexplained, allowed);
+    if (offered * 100 < (to - from) * 99)
+      e.error($sformatf("TB: input_stall phase %s offered a beat in only %0d of %0d cycles", phase,
+                        offered, to - from));
+    if (unexplained > 0)
+      e.error($sformatf(
+              "input_stall phase %s: %0d stalled cycles with neither a pass-through frame behind a made output beat nor a full replica buffer",
+              phase, unexplained));
+    if (stalled > allowed)
+      e.error($sformatf("input_stall phase %s: %0d stalled cycles, the rule allows %0d", phase,
+                        stalled, allowed));
+  endfunction
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -2633,6 +2764,7 @@ class tb_tests;
       "reopen_first": reopen_first(e);
       "local_replay": local_replay(e);
       "repl_pressure": repl_pressure(e);
+      "input_stall": input_stall(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
@@ -2793,5 +2925,91 @@ class acl_shapes_gen extends tb_gen;
     last = p;
     env.gen_key = p.qid * 64 + p.pid;
     return p.make(env.rng);
+  endfunction
+endclass
+
+// Traffic of the input_stall test, by phase: (a) frames that are never looked up, one to three beats;
+// (b) 64-byte contributions from producers picked at random; (c) a mix of those with transit SRv6 frames
+// and 512-byte contributions; (d) two-beat transit frames, a lookup every two cycles; (e) 64-byte
+// contributions and two-beat Replicate frames to groups of one and two children
+class input_stall_gen extends tb_gen;
+  string phase = "a";
+  tb_producer short_producers[$];
+  tb_producer long_producers[$];
+  int n = 0;
+
+  function bytes_t plain(tb_env env);
+    bit [15:0] types[3] = '{16'h0800, 16'h0806, 16'h88cc};
+    tb_srv6 s = new;
+    n++;
+    if (env.rng.chance(50))
+      return plain_frame(env.rng, env.rng.range(14, 192), types[env.rng.range(0, 2)], n);
+    // IPv6 without an SRH: another next header, or a routing header of another type
+    case (env.rng.range(0, 2))
+      0: s.ip_next = 8'd17;
+      1: s.ip_next = 8'd59;
+      default: s.routing_type = 8'd3;
+    endcase
+    s.flow_label = 20'(n);
+    for (int i = env.rng.range(0, 130); i > 0; i--) s.payload.push_back(env.rng.next8());
+    return s.build();
+  endfunction
+
+  // SRv6 frame whose DA matches no SID
+  function bytes_t transit(tb_env env, int max_payload);
+    tb_srv6 s = new;
+    n++;
+    s.segs.push_back(128'h2001_0db8_00ff_0000_0000_0000_0000_0001);
+    s.segs.push_back({64'h2001_0db8_0099_0000 | 64'(env.rng.range(0, 255)), 32'(n), 32'h0});
+    s.segments_left = 1;
+    for (int i = env.rng.range(0, max_payload); i > 0; i--) s.payload.push_back(env.rng.next8());
+    return s.build();
+  endfunction
+
+  function bytes_t replicate(tb_env env);
+    tb_srv6 s = new;
+    bit [127:0] d = env.repl_sid;
+    n++;
+    d[63:56] = 8'(env.rng.range(20, 21));
+    d[31:0] = 32'(n);
+    s.segs.push_back(128'h2001_0db8_00ff_0000_0000_0000_0000_0001);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    for (int i = env.rng.range(0, 34); i > 0; i--) s.payload.push_back(env.rng.next8());
+    return s.build();
+  endfunction
+
+  function bytes_t contribution(tb_env env, ref tb_producer list[$]);
+    bytes_t none;
+    tb_producer ready[$];
+    for (int t = 0; t < 8; t++) begin
+      tb_producer p = list[env.rng.range(0, list.size() - 1)];
+      if (p.can_send()) return p.make(env.rng);
+    end
+    foreach (list[i]) if (list[i].can_send()) ready.push_back(list[i]);
+    if (ready.size() == 0) return none;
+    return ready[env.rng.range(0, ready.size() - 1)].make(env.rng);
+  endfunction
+
+  virtual function bytes_t next(tb_env env);
+    bytes_t f;
+    int pick = env.rng.range(0, 99);
+    case (phase)
+      "a": return plain(env);
+      "b": return contribution(env, short_producers);
+      "c": begin
+        if (pick < 35) f = contribution(env, short_producers);
+        else if (pick < 50) f = contribution(env, long_producers);
+        else if (pick < 75) f = transit(env, env.rng.chance(50) ? 34 : 300);
+        if (f.size() == 0) f = plain(env);
+        return f;
+      end
+      "d": return transit(env, 34);
+      default: begin
+        if (pick < 75) f = contribution(env, short_producers);
+        if (f.size() == 0) f = replicate(env);
+        return f;
+      end
+    endcase
   endfunction
 endclass
