@@ -817,7 +817,11 @@ class tb_tests;
     longint unsigned beats_out = 0;
     longint unsigned out_start;
     longint unsigned base_out_idle = 0;
-    int base_cycles = 20000;
+    longint unsigned same_offered = 0;
+    longint unsigned same_stalled = 0;
+    int base_cycles = 40000;
+    real same_pct;
+    real share_pct;
     real pct;
     real base_pct;
     int bad;
@@ -960,9 +964,16 @@ class tb_tests;
       e.ing.frames = 0;
       e.stall_out_idle = 0;
       out_start = e.egr.beats;
+      e.log_offer.delete();
+      e.log_stall.delete();
+      e.log_out.delete();
+      e.log_pass.delete();
+      e.log_repl.delete();
+      e.port_log_on = 1;
       e.ing.count_stalls = 1;
       e.tick(base_cycles);
       e.ing.count_stalls = 0;
+      e.port_log_on = 0;
       base_window += base_cycles;
       base_offered += e.ing.offered;
       base_stalled += e.ing.stalled;
@@ -981,6 +992,14 @@ class tb_tests;
       e.sync();
       window += e.cycle - start;
       e.ing.count_stalls = 0;
+      // the same traffic without a batch, over the batch window's length
+      if (e.cycle - start > e.log_stall.size())
+        e.error($sformatf("TB: the baseline of %0d cycles is shorter than the batch window of %0d",
+                          e.log_stall.size(), e.cycle - start));
+      for (int t = 0; t < e.cycle - start && t < e.log_stall.size(); t++) begin
+        same_offered += e.log_offer[t];
+        same_stalled += e.log_stall[t];
+      end
       offered += e.ing.offered;
       stalled += e.ing.stalled;
       frames += e.ing.frames;
@@ -1008,6 +1027,8 @@ class tb_tests;
     // looked up, so the loads below say how much of the lookup cadence and of the output the traffic used.
     pct = (offered == 0) ? 100.0 : 100.0 * real'(stalled) / real'(offered);
     base_pct = (base_offered == 0) ? 100.0 : 100.0 * real'(base_stalled) / real'(base_offered);
+    same_pct = (same_offered == 0) ? 100.0 : 100.0 * real'(same_stalled) / real'(same_offered);
+    share_pct = pct - same_pct;
     bad = e.model.version_order();
     $display(
         "HITLESS_LOAD baseline_cycles=%0d baseline_lost_pct=%0.2f baseline_stalls_output_idle=%0d input_valid_pct=%0.1f lookup_slots_used_pct=%0.1f output_busy_pct=%0.1f batch_input_valid_pct=%0.1f batch_lookup_slots_used_pct=%0.1f batch_output_busy_pct=%0.1f",
@@ -1026,6 +1047,13 @@ class tb_tests;
         pct, bad, window, e.model.sid_live.behav.size(), e.model.acl_rule_count(e.model.acl_live),
         e.model.amb_q.size() + e.model.repl_amb_q.size() + e.model.probes_done.size(),
         e.model.probes_done.size());
+    // the batch's own share is the stall count of its window less the count without a batch
+    $display("HITLESS_BATCH window_cycles=%0d offered=%0d stalled=%0d lost_pct=%0.2f", window, offered,
+             stalled, pct);
+    $display("HITLESS_BASE window_cycles=%0d offered=%0d stalled=%0d lost_pct=%0.2f", window,
+             same_offered, same_stalled, same_pct);
+    $display("HITLESS_BATCH_SHARE stalled=%0d lost_pct=%0.2f", longint'(stalled) - longint'(same_stalled),
+             share_pct);
     if (bad > 0) begin
       e.model.print_commits();
       e.error($sformatf("%0d packets used the old tables after one used the new", bad));
