@@ -304,7 +304,7 @@ class tb_producer;
   int sent = 0;
   int limit = -1;  // contributions to send, -1 for no limit
   bit enabled = 1;
-  int value_mode = 0;  // 0 random, 1 extremes, 2 all maximum, 3 all minimum, 4 small, 5 ramp
+  int value_mode = 0;  // 0 random, 1 extremes, 2 all maximum, 3 all minimum, 4 small, 5 ramp, 6 by seq
   int credit_packets = 0;
 
   function void restart(int new_epoch);
@@ -354,6 +354,8 @@ class tb_producer;
         3: v = sgn ? smin : 0;
         4: v = rng.range(0, 15);
         5: v = (pid << 8) + l + seq;
+        // all maximum at an even seq, all minimum at an odd one
+        6: v = (seq % 2 == 0) ? (sgn ? smax : maxu) : (sgn ? smin : 0);
         default: v = {rng.next32(), rng.next32()};
       endcase
       v = v & maxu;

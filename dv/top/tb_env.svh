@@ -194,24 +194,32 @@ class tb_env;
 
   // One entry of the port record. Frames are charged to the pass-through path or the replica buffer by
   // the reference model's tables. A frame owed copies is charged one line per started 64 bytes and one
-  // more, which is at least what it can take in the replica buffer.
+  // more, which is at least what it can take in the replica buffer. Only a Replicate frame from the input
+  // can wait for space at the head of the ingress FIFO, so the lines count only while one is in the
+  // engine or on the input.
   function void log_ports();
     bit pass = model.pass_q.size() > 0;
+    bit repl_in = 0;
     int lines = 0;
-    foreach (model.repl_q[i])
+    foreach (model.repl_q[i]) begin
       if (model.repl_q[i].copies.size() > 0)
         lines += model.repl_q[i].copies[0].frame.size() / BeatBytes + 2;
+      if (model.repl_q[i].qid < 0) repl_in = 1;
+    end
     if (ing.cur != null) begin
       tb_hdr h = new(ing.cur.frame);
       int behav = h.looked_up() ? model.sid_live.lookup(h.da[127:64]) : -1;
       if (behav == -1 && ing.beat > 0) pass = 1;
-      if (behav == BehavReplicate) lines += h.size / BeatBytes + 2;
+      if (behav == BehavReplicate) begin
+        lines += h.size / BeatBytes + 2;
+        repl_in = 1;
+      end
     end
     log_offer.push_back(vif.s_tvalid === 1'b1);
     log_stall.push_back(vif.s_tvalid === 1'b1 && vif.s_tready !== 1'b1);
     log_out.push_back((vif.m_tvalid === 1'b1 && vif.m_tready === 1'b1) ? egr.frames : -1);
     log_pass.push_back(pass);
-    log_repl.push_back(lines);
+    log_repl.push_back(repl_in ? lines : 0);
   endfunction
 
   function void check_reset_outputs();
@@ -708,6 +716,11 @@ class tb_env;
             ));
       return;
     end
+    add_producers(c.cfg, limit);
+  endtask
+
+  // the producers of a queue that has just opened
+  function void add_producers(tb_qcfg cfg, int limit);
     queues_used.push_back(cfg.qid);
     for (int p = 0; p < cfg.fanin; p++) begin
       tb_producer pr = null;
@@ -719,7 +732,7 @@ class tb_env;
       end
       pr.qid = cfg.qid;
       pr.pid = p;
-      pr.cfg = c.cfg;
+      pr.cfg = cfg;
       pr.sid = reduce_sid;
       pr.next_sid = next_sid_of(cfg);
       pr.sa = {64'h2001_0db8_0000_0040, 32'(cfg.qid), 32'(p)};
@@ -729,7 +742,7 @@ class tb_env;
       pr.restart(cfg.epoch);
       prod_by_ret[pr.ret_sid] = pr;
     end
-  endtask
+  endfunction
 
   task automatic open_queue_(tb_qcfg cfg, int limit = -1);
     tb_cmd c;

@@ -1141,8 +1141,19 @@ class tb_model;
         c.in_last_cycle = in.last_cycle;
         r.copies.push_back(c);
       end
-      if (r.copies.size() == 0)
-        error($sformatf("TB: local queue %0d has an empty group", q.cfg.qid));
+      // an empty group: the aggregate counts in LocalAgg, sends no copy and frees its slot
+      if (r.copies.size() == 0) begin
+        int gid = q.cfg.local_gid;
+        if (optional_mode || (commit_window && grp_cnt_next[gid] != 0))
+          error($sformatf(
+                "TB: local queue %0d with an empty group in a queue event or a commit, not modelled",
+                q.cfg.qid));
+        void'(q.agg_q.pop_back());
+        count(CntLocalAgg, q.cfg.qid);
+        q.agg_seen++;
+        slot_freed(q);
+        return;
+      end
       r.optional   = optional_mode;
       r.generation = q.generation;
       local_alt(r);

@@ -417,12 +417,13 @@ class tb_tests;
           qid++;
         end
     vary_headers(e, 1);
-    // lanes at one limit for every producer: carries of +fanin and -fanin
+    // every lane of a slot at one limit for every producer, the maximum and the minimum in turn: carries
+    // of +fanin and -fanin in the signed saturating queues 1 and 5
     if (fanin_fixed > 0) begin
-      value_mode(e, 1, 2);
-      value_mode(e, 3, 3);
-      value_mode(e, 5, 2);
-      value_mode(e, 7, 3);
+      value_mode(e, 1, 6);
+      value_mode(e, 3, 6);
+      value_mode(e, 5, 6);
+      value_mode(e, 7, 6);
     end
     e.run_traffic(600000);
     e.finish();
@@ -1064,19 +1065,28 @@ class tb_tests;
     e.finish();
   endtask
 
-  // Reduce then replicate at the root: the aggregate goes to the replica buffer
+  // Reduce then replicate at the root: the aggregate goes to the replica buffer. The copies take about
+  // as many output beats as the contributions bring in.
   static task automatic root_local(tb_env e);
     tb_qcfg c = qcfg(1, 8, 8, 256, OpSum, TypeU32, 1, DestLocal, 2);
+    int contribs = 200;
     real pct;
     e.setup_engine();
     group(e, 7, 8, 128'hfc00_000d_0007_0000_0000_0000_0000_0000);
     e.cmd_("commit");
     e.sync();
     c.local_gid = 7;
-    e.open_queue_(c, 40);
+    void'($value$plusargs("contribs=%d", contribs));
+    e.open_queue_(c, contribs);
     e.ing.count_stalls = 1;
+    e.record_kinds = 1;
+    e.port_log_on = 1;
     e.run_traffic(300000);
+    e.port_log_on = 0;
     e.ing.count_stalls = 0;
+    // only contributions come in, so no stall is allowed
+    e.drain(1000);
+    stall_figures(e, "root_local", 0, e.log_stall.size(), 0);
     pct = (e.ing.offered == 0) ? 0.0 : 100.0 * real'(e.stall_out_idle) / real'(e.ing.offered);
     $display("ROOT stall_out_idle=%0d offered=%0d accepted=%0d", e.stall_out_idle, e.ing.offered,
              e.ing.accepted);
@@ -1178,10 +1188,13 @@ class tb_tests;
     e.open_queue_(qcfg(2, 2, 2, 64), 10);
     e.parent_hold[1] = 1;
     e.w_pass = 20;
+    e.record_kinds = 1;
     e.traffic_on = 1;
     wait_producers_done(e, 1);
     e.ing.count_stalls = 1;
+    e.port_log_on = 1;
     e.tick(3000);
+    e.port_log_on = 0;
     e.ing.count_stalls = 0;
     if (e.model.queues[1].completed != 4 || e.model.queues[1].agg_seen != 0)
       e.error($sformatf(
@@ -1196,6 +1209,7 @@ class tb_tests;
     e.prio_q.push_back(e.wrap(e.credit_frame(1, 1, 4, a.up_prefix)));
     e.run_traffic(100000);
     e.w_pass = 0;
+    stall_figures(e, "parent_zero", 0, e.log_stall.size(), 0);
     e.finish();
   endtask
 
@@ -1856,12 +1870,12 @@ class tb_tests;
     for (int i = 0; i < 10; i++)
       shapes.push_back(acl_shape_rule(e, dense | 64'(picks[i] << 8), 56, qids));
 
-    // thirty /58 racks under another /52, each with three /64 hosts
+    // thirty-three /58 racks under another /52, each with three /64 hosts
     shapes.push_back(acl_shape_rule(e, wide, 52, qids));
     picks.delete();
     for (int v = 0; v < 64; v++) picks.push_back(v);
     picks.shuffle();
-    for (int i = 0; i < 30; i++) begin
+    for (int i = 0; i < 33; i++) begin
       bit [63:0] rack = wide | 64'(picks[i] << 6);
       int hosts[$];
       shapes.push_back(acl_shape_rule(e, rack, 58, qids));
@@ -2682,8 +2696,9 @@ class tb_tests;
     e.finish();
   endtask
 
-  // Figures of one window of the port record, checked against the rule above
-  static function void stall_figures(tb_env e, string phase, int from, int to);
+  // Figures of one window of the port record, checked against the rule above; full_rate also requires a
+  // beat offered in nearly every cycle
+  static function void stall_figures(tb_env e, string phase, int from, int to, bit full_rate = 1);
     int lead = 8;  // cycles from an output beat or a full buffer to the input ready that it holds low
     int lag = 2;
     int offered = 0;
@@ -2731,7 +2746,7 @@ class tb_tests;
         100.0 * real'(stalled) / real'(to - from),
         100.0 * real'(pass_beats + made_beats) / real'(to - from), pass_beats, made_beats,
         repl_peak, by_output, by_replica, unexplained, allowed);
-    if (offered * 100 < (to - from) * 99)
+    if (full_rate && offered * 100 < (to - from) * 99)
       e.error($sformatf("TB: input_stall phase %s offered a beat in only %0d of %0d cycles", phase,
                         offered, to - from));
     if (unexplained > 0)
@@ -2742,6 +2757,139 @@ class tb_tests;
       e.error($sformatf("input_stall phase %s: %0d stalled cycles, the rule allows %0d", phase,
                         stalled, allowed));
   endfunction
+
+  // Arms a command to be written from the first cycle after the reset in progress
+  static function void arm_cmd(tb_env e, tb_cmd c);
+    if (c.error != "") e.error({"TB: command text: ", c.error, " in '", c.text, "'"});
+    e.fill_defaults(c);
+    c.tag = e.cmd_tag;
+    e.cmd_tag = (e.cmd_tag + 1) & 16'hffff;
+    e.model.issue_cmd(c);
+    c.encode();
+    foreach (c.words[i]) begin
+      tb_axil_req w = new;
+      w.write = 1;
+      w.addr  = RegCmdFifo;
+      w.data  = c.words[i];
+      e.armed_w.push_back(w);
+    end
+    e.outstanding.push_back(c);
+  endfunction
+
+  // Commands written from the first cycle after reset, while the initialization walk runs, take effect
+  // after it: the local SIDs, the only rule that permits the producers, its commit and a queue. The
+  // contributions that follow are combined only if none of them was wiped by the walk.
+  static task automatic init_cmds(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 128, OpMax, TypeS16, 0, DestSink, 2);
+    string texts[$];
+    tb_cmd ret = new;
+    tb_cmd open = new;
+    tb_axil_req first;
+    tb_axil_req last;
+    bit [31:0] status;
+    e.wait_init();
+    @(negedge e.vif.clk);
+    e.vif.rst_n = 1'b0;
+    e.tick(8);
+    texts.push_back($sformatf("sid_add %s/64 behav=REDUCE arg=qid:8,pid:6,seq:16", ip6_str(e.reduce_sid)));
+    texts.push_back($sformatf("sid_add %s/64 behav=CREDIT arg=qid:8", ip6_str(e.credit_sid)));
+    texts.push_back($sformatf("sid_add %s/48 behav=LOCATOR arg=none", ip6_str(e.locator)));
+    texts.push_back("acl_add prio=40 src=2001:db8:0:40::/64 qid=1 pid=0-1 permit");
+    texts.push_back("commit");
+    foreach (texts[i]) begin
+      tb_cmd c = new;
+      c.parse(texts[i]);
+      arm_cmd(e, c);
+    end
+    // return SIDs, then the queue, as open_queue writes them
+    a.ret_base = 0;
+    ret.opcode = OpcGroupSet;
+    ret.text = "group_set (return SIDs)";
+    ret.gid = 255;
+    ret.child_base = a.ret_base;
+    for (int p = 0; p < a.fanin; p++) ret.children.push_back(e.ret_sid_of(a.qid, p));
+    arm_cmd(e, ret);
+    open.opcode = OpcQueueOpen;
+    open.cfg = a.copy();
+    open.text = "queue_open qid=1 (during the walk)";
+    arm_cmd(e, open);
+    first = e.armed_w[0];
+    last = e.armed_w[$];
+    @(negedge e.vif.clk);
+    e.vif.rst_n = 1'b1;
+    while (!last.done) e.tick();
+    if (first.start_cycle != e.reset_end_cycle)
+      e.error("TB: the first command word did not start in the first cycle after reset");
+    e.rd(RegStatus, status);
+    if (!status[0]) e.error("TB: the walk ended before the last command word was written");
+    e.program_regs();
+    e.wait_init();
+    e.sync();
+    e.add_producers(open.cfg, 24);
+    e.w_pass = 10;
+    e.run_traffic(200000);
+    e.w_pass = 0;
+    e.finish();
+  endtask
+
+  // A local queue whose group is empty: its aggregates count in LocalAgg and send no copy, no error is
+  // counted, and its freed slots grant credits as usual. A local queue with children runs beside it.
+  static task automatic local_empty(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 128, OpSum, TypeU32, 0, DestLocal, 2);
+    tb_qcfg b = qcfg(2, 3, 4, 64, OpXor, TypeU32, 0, DestLocal, 1);
+    e.setup_engine();
+    e.cmd_("group_set gid=8");
+    group(e, 9, 2, 128'hfc00_000d_0009_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    a.local_gid = 8;
+    b.local_gid = 9;
+    e.open_queue_(a, 40);
+    e.open_queue_(b, 40);
+    e.w_pass = 10;
+    e.run_traffic(200000);
+    e.w_pass = 0;
+    if (e.model.queues[1].agg_seen != 40)
+      e.error($sformatf("TB: %0d aggregates of the empty group's queue, expected 40",
+                        e.model.queues[1].agg_seen));
+    e.finish();
+  endtask
+
+  // 2,048-byte signed saturating contributions, 32-bit and packed 16-bit lanes, at the full input rate
+  // with the output never stalled. The accumulator never waits, so no stall is allowed.
+  static task automatic intake_wide(tb_env e);
+    input_stall_gen g = new;
+    int window = 20000;
+    int fanin = (e.model.max_fanin < 8) ? e.model.max_fanin : 8;
+    int queues = e.model.pool_lines / 140;
+    int from;
+    int to;
+    void'($value$plusargs("window=%d", window));
+    if (queues > 8) queues = 8;
+    e.setup_engine();
+    for (int q = 0; q < queues; q++)
+      e.open_queue_(qcfg(q, fanin, 4, 2048, OpSum, (q % 2) ? TypeS16 : TypeS32, 1, DestSink, 2, q + 1),
+                    -1);
+    foreach (e.producers[i]) g.short_producers.push_back(e.producers[i]);
+    g.phase = "b";
+    e.queues_used = '{0, 1};
+    e.w_reduce = 0;
+    e.record_kinds = 1;
+    e.gen = g;
+    e.traffic_on = 1;
+    e.port_log_on = 1;
+    e.tick(2000);
+    from = e.log_stall.size();
+    e.tick(window);
+    to = e.log_stall.size();
+    e.port_log_on = 0;
+    e.traffic_on = 0;
+    e.gen = null;
+    foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
+    e.drain(1000);
+    stall_figures(e, "wide", from, to);
+    e.finish();
+  endtask
 
   static task automatic run(tb_env e, string name);
     case (name)
@@ -2793,6 +2941,9 @@ class tb_tests;
       "local_replay": local_replay(e);
       "repl_pressure": repl_pressure(e);
       "input_stall": input_stall(e);
+      "init_cmds": init_cmds(e);
+      "local_empty": local_empty(e);
+      "intake_wide": intake_wide(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
