@@ -4,6 +4,18 @@ set clk_period 1667
 set clk_port [get_ports clk_i]
 create_clock -name clk -period $clk_period $clk_port
 
+# CLOCK TREE LATENCY
+# The unit's ports are timed against a virtual clock whose source latency is the insertion delay of a clock tree,
+# because the neighbouring unit's flops sit at the leaves of the same tree. Referred to the ideal clock
+# instead, every input that reaches a flop through a short path fails hold by the whole insertion delay
+# once the tree is built, and the hold buffers crowd out placement at the ports. The same latency is
+# given to the real clock while it is ideal, so that timing before the tree is neutral. The figure is
+# about the middle of what clock tree synthesis builds in the unit layouts (140 to 250 ps).
+set tree_latency 200
+set_clock_latency $tree_latency [get_clocks clk]
+create_clock -name clk_ports -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks clk_ports]
+
 # PORT BUDGETS
 # A unit port leaves 30 % of the period to the logic on the other side of it, so every unit is
 # timed alone. The minimum delays are for hold.
@@ -11,10 +23,10 @@ set io_max [expr {0.30 * $clk_period}]
 set io_min [expr {0.05 * $clk_period}]
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+set_input_delay -max $io_max -clock clk_ports $data_inputs
+set_input_delay -min $io_min -clock clk_ports $data_inputs
+set_output_delay -max $io_max -clock clk_ports [all_outputs]
+set_output_delay -min $io_min -clock clk_ports [all_outputs]
 
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -19,7 +19,7 @@ shift
 # The flow's abc hangs with a long TMPDIR, so the system default is used.
 unset TMPDIR
 orfs() {
-  nice -n 10 timeout "${PNR_TIMEOUT:-4h}" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  timeout "${PNR_TIMEOUT:-4h}" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     WORK_HOME="$work" NUM_CORES="${PNR_CORES:-4}" PNA_UNIT="$unit" PNA_SIZE="$size" PNA_BLOCK="$block" "$@"
 }
 
