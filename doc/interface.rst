@@ -724,7 +724,7 @@ Registers
    * - 0x000
      - ``ID``
      - RO
-     - 0x504E4101
+     - [31:8] 0x504E41 ("PNA"), [7:4] release major, [3:0] release minor. Release 1.0 reads 0x504E4110
    * - 0x004
      - ``PARAM``
      - RO

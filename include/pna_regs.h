@@ -27,7 +27,9 @@
 #define PNA_REG_HOP_LIMIT   0x050u
 #define PNA_REG_SCRATCH     0x054u
 
-#define PNA_ID_VALUE        0x504E4101u
+#define PNA_ID_VALUE        0x504E4110u  /* "PNA", release 1.0 */
+#define PNA_ID_MAJOR(id)    (((id) >> 4) & 0xFu)
+#define PNA_ID_MINOR(id)    ((id) & 0xFu)
 #define PNA_CMD_FIFO_WORDS  512u
 #define PNA_RES_FIFO_ENTRIES 32u
 

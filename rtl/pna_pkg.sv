@@ -482,7 +482,11 @@ package pna_pkg;
   localparam logic [AxilAddrW-1:0] RegHopLimit = 12'h050;
   localparam logic [AxilAddrW-1:0] RegScratch = 12'h054;
 
-  localparam logic [31:0] IdValue = 32'h504e_4101;
+  // ID register: "PNA", then the release's major and minor numbers
+  localparam logic [23:0] IdSignature = 24'h504e41;
+  localparam logic [3:0] ReleaseMajor = 4'd1;
+  localparam logic [3:0] ReleaseMinor = 4'd0;
+  localparam logic [31:0] IdValue = {IdSignature, ReleaseMajor, ReleaseMinor};
   localparam int unsigned CmdFifoWords = 512;
   localparam int unsigned ResFifoEntries = 32;
 

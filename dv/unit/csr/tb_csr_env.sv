@@ -17,6 +17,7 @@ module tb_csr_env
   localparam int unsigned RspBound = 12;  // cycles from a counter read to its value
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [31:0] IdRelease = 32'h504e_4110;  // "PNA", release 1.0
   localparam int QueueIds[12] = '{1, 3, 4, 6, 7, 10, 11, 12, 13, 14, 15, 17};
 
   // ---------------------------------------------------------------------------
@@ -750,7 +751,7 @@ module tb_csr_env
   localparam logic [31:0] ParamValue = NumQueues | ($clog2(PoolLines) << 9) | (MaxFanin << 13);
 
   function automatic void queue_reset_values(string when);
-    rd(RegId, IdValue, {"ID ", when});
+    rd(RegId, IdRelease, {"ID ", when});
     rd(RegParam, ParamValue, {"PARAM ", when});
     rd(RegStatus, 32'h0, {"STATUS ", when});
     rd(RegCmdSpace, CmdFifoWords, {"CMD_SPACE ", when});
