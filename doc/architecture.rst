@@ -534,12 +534,43 @@ the deferred frees of a 64-command batch the longest reclaim in the storage test
 4,096 inserts of that test took about 580 cycles each, commits included. If blocks run out, the taken blocks
 are freed and the command returns TABLE_FULL without any visible change.
 
+The update engine is split by the steps of a command. ``pna_sid_lpm_update`` is the sequencer. It
+starts each step with a one-cycle start, waits for the step's done, and starts the next step in the same
+cycle, so the split costs no cycle. It also holds what replaces the changed branch in the node above (empty,
+a bucket of one or two prefixes, or a node) as the steps hand it upwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Step
+   * - ``pna_sid_lpm_update``
+     - Reset walk, command intake, the root entry, the release lists and the reclaim
+   * - ``pna_sid_lpm_walk``
+     - Walk of the pending version along the prefix, one node per level
+   * - ``pna_sid_lpm_decide``
+     - Bottom node registered, then the status and the route of the change
+   * - ``pna_sid_lpm_bottom``
+     - New internal word, new bucket or new child node in the bottom node, through the subtree builder and
+       the block rebuild
+   * - ``pna_sid_lpm_gather``
+     - A bottom node left with two prefixes or fewer: its prefixes gathered into a bucket and its blocks
+       journalled
+   * - ``pna_sid_lpm_pathcopy``
+     - Copy of one node above the change per call, from the bottom up. A node whose only content went
+       away is journalled instead.
+   * - ``pna_sid_lpm_rebuild``, ``pna_sid_lpm_mknode``, ``pna_sid_lpm_root``, ``pna_sid_lpm_release``,
+       ``pna_sid_lpm_alloc``
+     - Block rebuild, subtree builder, root tables, release lists and the buddy allocator, called by the
+       steps
+
 The update engine runs one command at a time, so it spends cycles to keep its paths short:
 
 - the walk keeps a copy of the node it read last, steps from it, and registers the address of its
   internal word before reading it;
-- the command engine registers the bottom node of the walk, with its leaf, child and internal-prefix
-  counts, in a cycle before the decision, and registers each node of the path copy before rebuilding it;
+- the decision registers the bottom node of the walk, with its leaf, child and internal-prefix counts, in
+  a cycle before it decides, and the path copy registers each node before rebuilding it;
 - the block rebuild counts the old and the new block sizes in a cycle after its start;
 - the subtree builder keeps the bank of its writes in a register of its own instead of deriving it from its
   level register.

@@ -163,10 +163,6 @@ module pna_sid_lpm_mknode #(
     end
   end
 
-  function automatic leaf_t leaf_word(input pfx_t p);
-    return leaf_pack(p.key[LowKeyW-1:0], p.len, p.data);
-  endfunction
-
   // SEQUENCER
   always_comb begin
     state_d     = state_q;

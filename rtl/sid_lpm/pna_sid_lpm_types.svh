@@ -69,6 +69,46 @@ typedef struct packed {
   logic [DataW-1:0] data;
 } pfx_t;
 
+// Command result, as the update engine reports it
+typedef enum logic [1:0] {
+  StatOk       = 2'd0,
+  StatDup      = 2'd1,
+  StatNotFound = 2'd2,
+  StatFull     = 2'd3
+} stat_e;
+
+// What replaces the branch of the current node in its parent
+typedef enum logic [1:0] {
+  RepEmpty,
+  RepBucket,
+  RepNode
+} rep_e;
+
+// How a command changes the bottom of its path
+typedef enum logic [2:0] {
+  RouteReject,    // rejected before any write
+  RouteRoot,      // the root entry takes a bucket or becomes empty
+  RouteRootNode,  // a full root bucket and the new prefix move into a new node
+  RouteInt,       // the internal word of the bottom node changes
+  RouteNewNode,   // a full bucket and the new prefix move into a new child node
+  RouteBucket,    // a bucket of the bottom node changes
+  RouteGather     // the bottom node collapses into a bucket of its parent
+} route_e;
+
+// Block rebuild request of a step of the update engine
+typedef struct packed {
+  logic              leaf;   // rebuild the leaf block, else the child block
+  logic [LevelW-1:0] level;  // level of the node that owns the block
+  node_t             cur;
+  logic [Fan-1:0]    old_hi;
+  logic [Fan-1:0]    old_lo;
+  logic [Fan-1:0]    new_hi;
+  logic [Fan-1:0]    new_lo;
+  logic              tgt_v;  // the branch gets new content
+  logic [Stride-1:0] tgt;
+  logic              wmode;  // the internal word changes
+} rb_req_t;
+
 // Bank word widths; sub-modules receive them as parameters and check them against these.
 // Not every module that includes the formats needs every width.
 /* verilator lint_off UNUSEDPARAM */
@@ -181,4 +221,24 @@ function automatic pfx_t leaf_unpack(input logic [LowKeyW-1:0] lkey,
   p.len  = LenW'(llen) + LenW'(RootBits);
   p.data = data;
   return p;
+endfunction
+
+function automatic leaf_t leaf_word(input pfx_t p);
+  return leaf_pack(p.key[LowKeyW-1:0], p.len, p.data);
+endfunction
+
+function automatic logic same_pfx(input logic [KeyW-1:0] key_a, input logic [LenW-1:0] len_a,
+                                  input logic [KeyW-1:0] key_b, input logic [LenW-1:0] len_b);
+  return key_a == key_b && len_a == len_b;
+endfunction
+
+// Node taken from a block of the live version loses its private flags
+function automatic node_t owned(input node_t n, input logic priv);
+  node_t o;
+  o = n;
+  if (!priv) begin
+    o.cpriv = 1'b0;
+    o.lpriv = 1'b0;
+  end
+  return o;
 endfunction
