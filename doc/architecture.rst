@@ -509,16 +509,36 @@ lists inside the free blocks.
      - Root entry gives the level-1 node address or the leaf bucket
    * - 2 to 12
      - Node of level k on its bank's read port in cycle k + 1. The child address is the popcount of the
-       child plane below the branch, ORed into the block base. Otherwise the internal word is addressed.
-       The fallback is taken and the bucket position counted.
+       child plane under the level's mask, ORed into the block base, and goes straight to the next bank.
+       Otherwise the internal word is addressed. The fallback is taken and the bucket's leaf counts are
+       registered.
    * - 12
-     - Both words of a bucket read from the leaf banks in one cycle, and the internal word of a level-11 node
+     - Level-11 node. The address of its internal word is registered.
    * - 13
-     - Leaf words compared with the key, internal word decoded
+     - Internal word of a level-11 node read from bank 12, and both words of a bucket read from the leaf
+       banks, at the position added up from the registered counts
    * - 14
-     - Result selected
+     - Leaf words compared with the key, internal word decoded, result selected and registered
    * - 15
      - Result out, in issue order
+
+Each of the eleven levels gets one cycle, because two cycles a level would need 26 cycles against the
+budget of 15. The one path from a bank to the next bank's address in a single cycle is therefore kept
+short:
+
+- the mask of the key's branch at each level is decoded from the key a stage ahead and registered, so
+  only the node word arrives late;
+- the child rank and the child count are counted side by side, and the internal word takes the count;
+- the bank port is switched between lookup and update by the predicted bank use, a flop, so only the
+  address itself is late;
+- the bucket position (leaves before the branch, two words for a bucket of two) is added up in cycle 13,
+  from counts registered at the level of the bucket, and the leaf and bank-12 reads start from
+  registers. Compare and select share cycle 14 to make room for this.
+
+Banks 2 to 4 have 64 words, not the 32 that the benchmark needs. A bank of 4,096 bits or less is built
+from flops, whose read multiplexer sits between the address and the read register and leaves no room for
+the child address in the same cycle. At 64 words the bank maps onto one row of macros. Bank 1 is addressed
+straight from the root entry and bank 12 from a register, so both stay flops.
 
 The latency is exactly 15 cycles (assertion ``result_latency``). A lookup uses each bank at most once in
 two cycles, which leaves every bank a free cycle in two. The update engine takes a bank only in a cycle in
@@ -567,10 +587,14 @@ a bucket of one or two prefixes, or a node) as the steps hand it upwards.
 
 The update engine runs one command at a time, so it spends cycles to keep its paths short:
 
-- the walk keeps a copy of the node it read last, steps from it, and registers the address of its
-  internal word before reading it;
-- the decision registers the bottom node of the walk, with its leaf, child and internal-prefix counts, in
-  a cycle before it decides, and the path copy registers each node before rebuilding it;
+- the walk keeps a copy of the node it read last, decodes the level's branch and mask while it captures
+  the node, steps from it, and registers the address of its internal word before reading it;
+- the decision keeps its own copy of the bottom level, registers the bottom node of the walk, with its
+  leaf, child and internal-prefix counts, in a cycle before it decides, and works out the change apart
+  from the status, so only the sequencer's state and the steps' starts wait for the status;
+- the steps load their registers while idle, not on their start;
+- the gather registers each leaf word before it compares it, and the path copy registers each node
+  before rebuilding it;
 - the block rebuild counts the old and the new block sizes in a cycle after its start;
 - the subtree builder keeps the bank of its writes in a register of its own instead of deriving it from its
   level register.

@@ -105,9 +105,10 @@ module pna_sid_lpm_bottom #(
     node_o       = cur_q;
 
     unique case (state_q)
+      // The node is loaded while idle, so that the start does not reach its register
       StIdle: begin
+        cur_d = bot;
         if (start_i) begin
-          cur_d = bot;
           if (route == RouteRootNode || route == RouteNewNode) begin
             mk_start_d = 1'b1;
             state_d    = StBuild;
@@ -184,8 +185,8 @@ module pna_sid_lpm_bottom #(
   always_ff @(posedge clk_i) begin
     call_q <= call_d;
     cur_q  <= cur_d;
-    if (state_q == StIdle && start_i) begin
-      root_q <= route == RouteRootNode;
+    if (state_q == StIdle) begin
+      root_q <= level_i == '0;
     end
   end
 

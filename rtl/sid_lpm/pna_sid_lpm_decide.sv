@@ -38,20 +38,22 @@ module pna_sid_lpm_decide #(
     input logic [        1:0]               bucket_n_i,
     input logic [        1:0][   LeafW-1:0] bucket_i,
 
-    // Status and route are valid with done_o; the rest holds until the next start_i
-    output logic [         1:0]           status_o,
-    output logic [         2:0]           route_o,
-    output logic [NodeFmtW-1:0]           bot_o,      // bottom node, owned
-    output logic [  WordsW-1:0]           bot_lw_o,   // its leaf words
-    output logic [  Stride-1:0]           branch_o,   // branch of the prefix in the bottom node
-    output logic [    FanW-1:0]           new_hi_o,   // bottom node planes after the change
-    output logic [    FanW-1:0]           new_lo_o,
-    output logic [ IntFmtW-1:0]           wnew_o,     // bottom internal word after the change
-    output logic                          int_o,      // the prefix ends inside the bottom node
-    output logic [         1:0]           rep_cnt_o,  // bucket that takes the place of the branch
-    output logic [         1:0][PfxW-1:0] rep_pfx_o,
-    output logic [         2:0][PfxW-1:0] mk_pfx_o,   // prefixes of a new node
-    output logic [     DataW:0]           mk_fb_o     // and its fallback
+    // Status and route are valid with done_o; the rest holds until the next start_i and describes the
+    // change as if the command were accepted
+    output logic [1:0] status_o,
+    output logic [2:0] route_o,
+    output logic [LvlW-1:0] level_o,  // level of the bottom node, 0 for the root entry
+    output logic [NodeFmtW-1:0] bot_o,  // bottom node, owned
+    output logic [WordsW-1:0] bot_lw_o,  // its leaf words
+    output logic [Stride-1:0] branch_o,  // branch of the prefix in the bottom node
+    output logic [FanW-1:0] new_hi_o,  // bottom node planes after the change
+    output logic [FanW-1:0] new_lo_o,
+    output logic [IntFmtW-1:0] wnew_o,  // bottom internal word after the change
+    output logic int_o,  // the prefix ends inside the bottom node
+    output logic [1:0] rep_cnt_o,  // bucket that takes the place of the branch
+    output logic [1:0][PfxW-1:0] rep_pfx_o,
+    output logic [2:0][PfxW-1:0] mk_pfx_o,  // prefixes of a new node
+    output logic [DataW:0] mk_fb_o  // and its fallback
 );
 
   `include "pna_assert.svh"
@@ -79,16 +81,17 @@ module pna_sid_lpm_decide #(
 
   state_e state_q, state_d;
 
-  pfx_t                 pfx;
-  logic  [RootBits-1:0] idx;
-  logic  [    LvlW-1:0] kb;
-  intw_t                wbot;
-  logic  [         1:0] qn;
-  leaf_t [         1:0] qraw;
+  pfx_t pfx;
+  logic [RootBits-1:0] idx;
+  logic [LvlW-1:0] kb;
+  logic [LvlW-1:0] kb_q;  // a copy of the walk's bottom level, which keeps its fan-out in the walk
+  intw_t wbot;
+  logic [1:0] qn;
+  leaf_t [1:0] qraw;
 
   assign pfx  = pfx_t'(pfx_i);
   assign idx  = pfx.key[KeyW-1-:RootBits];
-  assign kb   = bottom_i;
+  assign kb   = kb_q;
   assign wbot = intw_t'(intw_i);
   assign qn   = bucket_n_i;
   assign qraw = bucket_i;
@@ -110,6 +113,9 @@ module pna_sid_lpm_decide #(
   assign bot     = bot_q;
 
   always_ff @(posedge clk_i) begin
+    if (state_q == StIdle && start_i) begin
+      kb_q <= bottom_i;
+    end
     if (state_q == StBottom) begin
       bot_q     <= bot_in;
       bot_lw_q  <= leaf_rank(bot_in.hi, bot_in.lo, '1);
@@ -170,13 +176,21 @@ module pna_sid_lpm_decide #(
   end
 
   // DECISION
-  // Every rejection except a lack of blocks is found before the first write.
+  // Every rejection except a lack of blocks is found before the first write. The change itself is
+  // worked out without the status, which keeps the compares off the steps' registers.
   stat_e            status;
   route_e           route;
+  logic             new_node;  // a full bucket and the new prefix move into a new node
+  logic             joins;  // the new prefix joins a bucket
+  logic             gather;  // the bottom node collapses into a bucket of its parent
   logic   [    1:0] rep_cnt;
   pfx_t   [    1:0] rep_pfx;
   logic   [Fan-1:0] new_hi;
   logic   [Fan-1:0] new_lo;
+
+  assign new_node = !del_i && !is_int && qn == 2'd2;
+  assign joins    = !del_i && !is_int && qn != 2'd2;
+  assign gather   = del_i && kb != '0 && collapse;
 
   always_comb begin
     status = StatOk;
@@ -193,33 +207,34 @@ module pna_sid_lpm_decide #(
     if (status != StatOk) begin
       route = RouteReject;
     end else if (kb == '0) begin
-      route = (!del_i && qn == 2'd2) ? RouteRootNode : RouteRoot;
+      route = new_node ? RouteRootNode : RouteRoot;
+    end else if (gather) begin
+      route = RouteGather;
     end else if (is_int) begin
-      route = (del_i && collapse) ? RouteGather : RouteInt;
-    end else if (!del_i && qn == 2'd2) begin
-      route = RouteNewNode;
+      route = RouteInt;
     end else begin
-      route = (del_i && collapse) ? RouteGather : RouteBucket;
+      route = new_node ? RouteNewNode : RouteBucket;
     end
+  end
 
-    // An insert joins the bucket; a collapsing node is gathered from nothing
+  // An insert joins the bucket; a collapsing node is gathered from nothing
+  always_comb begin
     rep_pfx = q_keep;
     rep_cnt = q_keep_cnt;
-    if (!del_i && (route == RouteRoot || route == RouteBucket)) begin
+    if (joins) begin
       rep_pfx[qn[0]] = pfx;
       rep_cnt        = qn + 1'b1;
     end
-    if (route == RouteGather) begin
-      rep_cnt = '0;
-    end
-
     new_hi = bot.hi;
     new_lo = bot.lo;
-    if (route == RouteNewNode) begin
+    if (new_node) begin
       new_hi[bot_branch] = 1'b1;
       new_lo[bot_branch] = 1'b1;
-    end else if (route == RouteBucket) begin
+    end else if (!is_int) begin
       {new_hi[bot_branch], new_lo[bot_branch]} = rep_cnt;
+    end
+    if (gather) begin
+      rep_cnt = '0;
     end
   end
 
@@ -259,6 +274,7 @@ module pna_sid_lpm_decide #(
   // OUTPUTS
   assign status_o  = status;
   assign route_o   = route;
+  assign level_o   = kb_q;
   assign bot_o     = bot;
   assign bot_lw_o  = bot_lw_q;
   assign branch_o  = bot_branch;

@@ -69,6 +69,7 @@ module pna_sid_lpm_gather #(
     StIdle,
     StRead,
     StCapture,
+    StCompare,
     StPick,
     StRecord,
     StFreeInt,
@@ -93,11 +94,10 @@ module pna_sid_lpm_gather #(
   logic [IntW-1:0] wrem_q, wrem_d;  // internal prefixes still to gather
   logic [Stride-1:0] gpos;
   logic [Stride-1:0] gpos_q, gpos_d;
-  leaf_t gather_word;
+  leaf_t word_q;  // leaf word read last
   pfx_t  gather_pfx;
 
-  assign gather_word = leaf_t'(acc_rdata_i[LeafW-1:0]);
-  assign gather_pfx  = leaf_unpack(gather_word.key, gather_word.len, gather_word.data, idx);
+  assign gather_pfx = leaf_unpack(word_q.key, word_q.len, word_q.data, idx);
 
   always_comb begin
     gpos = '0;
@@ -149,10 +149,11 @@ module pna_sid_lpm_gather #(
     done_o      = 1'b0;
 
     unique case (state_q)
+      // Loaded while idle, so that the start does not reach the registers
       StIdle: begin
+        gi_d   = '0;
+        wrem_d = wnew.ibm;
         if (start_i) begin
-          gi_d    = '0;
-          wrem_d  = wnew.ibm;
           state_d = StRead;
         end
       end
@@ -171,7 +172,12 @@ module pna_sid_lpm_gather #(
         end
       end
 
+      // The word is registered before the compare, which keeps the bank read mux off the replacement
       StCapture: begin
+        state_d = StCompare;
+      end
+
+      StCompare: begin
         push_o  = !(!del_int_i && same_pfx(pfx.key, pfx.len, gather_pfx.key, gather_pfx.len));
         gi_d    = gi_q + 1'b1;
         state_d = StRead;
@@ -232,11 +238,14 @@ module pna_sid_lpm_gather #(
   always_ff @(posedge clk_i) begin
     wrem_q <= wrem_d;
     gpos_q <= gpos_d;
+    if (state_q == StCapture) begin
+      word_q <= leaf_t'(acc_rdata_i[LeafW-1:0]);
+    end
   end
 
   // Read data is sampled only in the capture state; the node pointers and flags are used only in part
   logic unused_inputs;
-  assign unused_inputs = ^{acc_rdata_i, gather_word.tag, wnew.tag, pfx.data, bot.hi, bot.lo, bot.fbv, bot.fbd,
+  assign unused_inputs = ^{acc_rdata_i, word_q.tag, wnew.tag, pfx.data, bot.hi, bot.lo, bot.fbv, bot.fbd,
                            bot.tag};
 
   // ASSERTIONS

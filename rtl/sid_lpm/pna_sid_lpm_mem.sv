@@ -89,9 +89,10 @@ module pna_sid_lpm_mem #(
     logic            we;
     logic [RowW-1:0] addr;
 
+    // The port is switched by the predicted bank use, a flop, so that only the lookup's address is late
     assign req  = node_req_i[k] || acc_sel[k];
-    assign we   = !node_req_i[k] && acc_we_i;
-    assign addr = node_req_i[k] ? RowW'(node_addr_i[k]) : RowW'(acc_addr_i);
+    assign we   = !busy_i[k] && acc_we_i;
+    assign addr = busy_i[k] ? RowW'(node_addr_i[k]) : RowW'(acc_addr_i);
 
     pna_ram_sp #(
         .Depth(Depth),

@@ -9,9 +9,9 @@ module pna_sid_lpm_trie #(
     parameter int unsigned MaxPrefixes = 4096,
     parameter int unsigned NodeDepth[Levels+1] = '{
         32,
-        32,
-        32,
-        32,
+        64,
+        64,
+        64,
         128,
         704,
         448,

@@ -189,10 +189,9 @@ module pna_sid_lpm_update #(
 
   // WALK RESULT
   rt_t             rt;
-  logic [LvlW-1:0] kb;
+  logic [LvlW-1:0] kb;  // bottom level, from the decision
 
   assign rt = rt_t'(wk_rt_i);
-  assign kb = wk_bottom_i;
 
   // STEPS
   logic dc_start, dc_done, dc_int;
@@ -242,6 +241,7 @@ module pna_sid_lpm_update #(
       .bucket_i     (wk_bucket_i),
       .status_o     (dc_status_bits),
       .route_o      (dc_route_bits),
+      .level_o      (kb),
       .bot_o        (dc_bot),
       .bot_lw_o     (dc_bot_lw),
       .branch_o     (dc_branch),

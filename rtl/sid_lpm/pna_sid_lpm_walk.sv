@@ -93,14 +93,18 @@ module pna_sid_lpm_walk #(
   logic  [ AddrW-1:0] int_addr_q;  // its internal word, after its children
 
   node_t              walk;
-  logic  [Stride-1:0] branch;
   code_e              code;
   rt_t                rt_in;
 
-  assign walk   = node_q;
-  assign branch = level_bits(key_q, lvl_q);
-  assign code   = code_at(walk.hi, walk.lo, branch);
-  assign rt_in  = rt_t'(acc_rdata_i[RtW-1:0]);
+  // The branch of the level, its mask and whether the prefix ends in the level are decoded while the
+  // node is captured, which keeps the level register off the step.
+  logic  [Stride-1:0] branch_q;
+  logic  [   Fan-1:0] below_q;
+  logic               ends_q;
+
+  assign walk  = node_q;
+  assign code  = code_at(walk.hi, walk.lo, branch_q);
+  assign rt_in = rt_t'(acc_rdata_i[RtW-1:0]);
 
   // SEQUENCER
   always_comb begin
@@ -164,16 +168,16 @@ module pna_sid_lpm_walk #(
 
       // Stop at the node that holds the prefix inside it or in one of its branches
       StNodeStep: begin
-        if (len_q < level_depth(lvl_q) + LenW'(Stride)) begin
+        if (ends_q) begin
           state_d = walk.iv ? StIntRd : StDone;
         end else if (code == CodeChild) begin
           lvl_d   = lvl_q + 1'b1;
-          naddr_d = walk.cptr | NPtrW'(popcount(walk.hi & walk.lo & below(branch)));
+          naddr_d = walk.cptr | NPtrW'(popcount(walk.hi & walk.lo & below_q));
           npriv_d = npriv_q && walk.cpriv;
           state_d = StNodeRd;
         end else begin
           qn_d    = (code == CodeTwo) ? 2'd2 : (code == CodeOne) ? 2'd1 : 2'd0;
-          qaddr_d = AddrW'(walk.lptr) | AddrW'(leaf_rank(walk.hi, walk.lo, below(branch)));
+          qaddr_d = AddrW'(walk.lptr) | AddrW'(leaf_rank(walk.hi, walk.lo, below_q));
           state_d = walk.iv ? StIntRd : (code == CodeEmpty ? StDone : StBucketRd);
         end
       end
@@ -248,6 +252,9 @@ module pna_sid_lpm_walk #(
       rt_q <= rt_in;
     end
     if (state_q == StNodeCap) begin
+      branch_q      <= level_bits(key_q, lvl_q);
+      below_q       <= below(level_bits(key_q, lvl_q));
+      ends_q        <= len_q < level_depth(lvl_q) + LenW'(Stride);
       path_q[lvl_q] <= node_t'(acc_rdata_i[$bits(node_t)-1:0]);
       priv_q[lvl_q] <= npriv_q;
       node_q        <= node_t'(acc_rdata_i[$bits(node_t)-1:0]);
