@@ -259,11 +259,16 @@ pna_emit
 A completing contribution is announced at its release from the FIFO (cycle t). The emitter reads the
 queue's descriptor and next slot at t and decides at t+1 whether to stage the aggregate for cut-through.
 It stages when the emit buffer is idle, the released slot is the queue's next slot to send, the queue is
-active and not failed, and the credit is there (a parent credit for ``up``, lines + 3 lines of replica
-space for ``local``, nothing for a sink). The replica space is reserved in that same cycle. The parent
-credit is taken one cycle later from a register (``pcred_take_valid_o``), so that the 256-way selects of
-the queue flags do not run on into the credit unit's counters. The next claim comes three cycles later at
-the earliest, and ``pcred_avail`` shows the take by then.
+active and not failed, its length verdict was not already bad at t, and the credit is there (a parent
+credit for ``up``, lines + 3 lines of replica space for ``local``, nothing for a sink). The replica space
+is reserved in that same cycle. A bad verdict that comes at t+1 or later drops the staged aggregate.
+
+No 256-way select runs in the claim cycle. At t the emitter loads registers with the queue's own flags as
+they will stand at t+1, and with its activity and parent credit as they stand at t. A queue that falls
+inactive at t+1 can therefore still be staged, and its aggregate is dropped a cycle later, long before
+the queue event that follows the drain. The parent credit is taken one cycle after the claim from a
+register (``pcred_take_valid_o``). The next claim comes three cycles later at the earliest, and
+``pcred_avail`` shows the take from that claim's read cycle on.
 
 Forwarded lines are written into the emit buffer after the claim. The first arrives at least three cycles
 after it, because forwarding takes four cycles from the first accumulator beat. Header line 0 is kept in
@@ -273,6 +278,12 @@ header line is in the carry, and the line of beat 1 is present. For a header of 
 more) data line 0 must also be present. Beat 0 reaches ``m_axis`` one cycle after the last line it needs is
 forwarded.
 
+Only line 0 of the aggregate is matched by queue and slot. The accumulator forwards the lines of one
+contribution in order, with no other contribution's lines between them, so the lines after a matched line 0,
+up to the one marked last, are the aggregate's own (asserted). The offer of beat 0 therefore waits on no queue or slot comparison. The
+completion repeats the length verdict, which comes before it, so its flag is registered before it reaches
+the start and the drop.
+
 The packer has one 64-byte rotator and a carry register. Because H mod 64 is never 0, every aggregate ends
 with a short beat and has floor(H / 64) + lines + 1 beats.
 
@@ -281,7 +292,9 @@ pass-through frames. The aggregate's valid follows the forwarded lines late in t
 pass-through frames yield only to an aggregate that has already waited one cycle, and the aggregate is the
 default input of the output mux. An aggregate first offered in the cycle that a replica or pass-through
 frame starts therefore goes after that frame. The ready outputs then depend only on flops and on the valids
-of the credit, replica and pass-through sources.
+of the credit, replica and pass-through sources. Beat 0 is never the last beat of an aggregate, so the end
+of an aggregate frame is taken with the valid of its later beats, which comes from flops, and the
+statistics event never waits on the forwarded lines.
 
 Beat 0 of a ``local`` aggregate is offered to the replica buffer one cycle after the packer has it ready,
 and only if the queue is still seen active, so ``lagg_valid_o`` comes from flops. The offer starts the
@@ -317,14 +330,14 @@ because the buffer is busy for at least three cycles after a start (asserted). T
 a completion as it arrives and cleared by the update that leaves the ready count at zero, unless a
 completion of the queue is still waiting to be counted.
 
-The round robin registers its pick, so the 256-way search has a cycle of its own and the take only
-compares flops. The activity of the queue in the buffer is registered too (set at the claim, which checked
+The round robin's requests (the eligibility of every queue) and its pick are registered, so the 256-way
+search runs from flops to flops and the take only compares flops. The activity of the queue in the buffer is registered too (set at the claim, which checked
 it), so a start or a drop never waits on a 256-way select of ``q_active``. A queue that falls inactive is
 therefore seen one cycle late, which is long before its queue event, because the drain outlasts it. The
 packer and the start rule see only the forwarded lines of the live aggregate, because a read-back starts
 once every line is in and nothing is live in a claim cycle. This keeps the claim and the read-back
 response off the output handshake. A pick is taken at most every third cycle, so the pick made with the old pointer in the
-cycle of a take is never used. A pick can be one cycle stale, which the claim absorbs, because it checks
+cycle of a take is never used. A pick can be two cycles stale, which the claim absorbs, because it checks
 the waiting flag, activity, the failed flag and the credit again.
 
 pna_credit

@@ -229,6 +229,7 @@ module pna_emit
       .wr_valid_i    (store_wr_valid),
       .wr_idx_i      (store_wr_idx),
       .wr_data_i     (store_wr_data),
+      .wr_live_i     (store_wr_live),
       .rd_en_i       (rd_en),
       .rd_idx_i      (rd_idx),
       .rd_data_o     (rd_data),
@@ -269,9 +270,11 @@ module pna_emit
   // An aggregate of a local queue goes to the replica buffer and never competes for m_axis. Its beat 0
   // is offered one cycle after it is ready, from flops, so the forwarded lines stay off the offer.
   logic agg_valid;
+  logic agg_later_valid;
   logic agg_ready;
 
   assign agg_valid = beat_valid && !agg_local;
+  assign agg_later_valid = beat_later_valid && !agg_local;
   assign lagg_valid_o = agg_local && (beat_first ? lagg_offer : beat_later_valid);
   assign lagg_o = '{beat: beat, gid: agg_gid};
   assign beat_ready = agg_local ? (lagg_ready_i && (!beat_first || lagg_offer)) : agg_ready;
@@ -312,6 +315,7 @@ module pna_emit
       .cred_ready_o   (cred_ready),
       .cred_i         (cred_beat),
       .agg_valid_i    (agg_valid),
+      .agg_later_i    (agg_later_valid),
       .agg_ready_o    (agg_ready),
       .agg_i          (beat),
       .rpl_valid_i    (rpl_valid_i),

@@ -13,6 +13,7 @@ module pna_emit_arb
     output logic      cred_ready_o,
     input  pna_beat_t cred_i,
     input  logic      agg_valid_i,
+    input  logic      agg_later_i,   // a beat after beat 0 is offered, from flops only
     output logic      agg_ready_o,
     input  pna_beat_t agg_i,
     input  logic      rpl_valid_i,
@@ -113,8 +114,11 @@ module pna_emit_arb
     end
   end
 
-  assign end_valid_o = take && skid_beat.last;
-  assign end_src_o   = grant_src;
+  // Beat 0 of an aggregate, whose valid is late, is never its last beat, so the end of an aggregate
+  // is taken with the valid of its later beats. This keeps the statistics off the forwarded lines.
+  assign end_valid_o = (grant[SrcCredit] && cred_i.last) || (grant[SrcRepl] && rpl_i.last) ||
+      (grant[SrcPass] && pass_i.last) || (agg_later_i && agg_ready_o && agg_i.last);
+  assign end_src_o = grant_src;
 
   // ---------------------------------------------------------------------------
   // OUTPUT REGISTER
@@ -147,6 +151,8 @@ module pna_emit_arb
   // ---------------------------------------------------------------------------
   // Generated frames have no gaps; pass-through frames follow their input.
   `PNA_ASSERT(one_grant, $onehot0(grant))
+  `PNA_ASSERT(end_is_last_taken, end_valid_o == (take && skid_beat.last))
+  `PNA_ASSERT(agg_later_is_valid, agg_later_i |-> agg_valid_i)
   `PNA_ASSERT(credit_no_gap, (lock_q && (src_q == SrcCredit) && skid_ready) |-> cred_valid_i)
   `PNA_ASSERT(agg_no_gap, (lock_q && (src_q == SrcAgg) && skid_ready) |-> agg_valid_i)
   `PNA_ASSERT(replica_no_gap, (lock_q && (src_q == SrcRepl) && skid_ready) |-> rpl_valid_i)

@@ -97,6 +97,8 @@ module pna_emit_ctl
   logic len_ok_q;
   logic [VerdictAgeW-1:0] verdict_age_q;  // cycles since the length verdict, saturating
   logic cmpl_seen_q;
+  logic cmpl_bad_q;  // the completion came back with a length error
+  logic stream_q;  // line 0 has been forwarded and the last line not yet
   logic dropped_q;
   logic started_q;
   logic held_q;  // beat 0 of a local aggregate offered to the replica buffer and not yet taken
@@ -138,9 +140,11 @@ module pna_emit_ctl
       (cmpl_i.slot == slot_q);
   assign cmpl_staged_o = cmpl_hit;
 
+  // The completion repeats the length verdict, which comes before it, so its flag is registered
+  // before it reaches the start and the drop. This keeps the completion's match off the output
+  // handshake.
   assign len_good = (len_known_q && len_ok_q) || (verdict_hit && verdict_ok_i);
-  assign len_bad = (len_known_q && !len_ok_q) || (verdict_hit && !verdict_ok_i) ||
-      (cmpl_hit && !cmpl_i.ok);
+  assign len_bad = (len_known_q && !len_ok_q) || (verdict_hit && !verdict_ok_i) || cmpl_bad_q;
 
   // A read-back aggregate starts once every requested line is back
   assign whole = (rb_rsp_cnt_q == last_idx + 1'b1);
@@ -149,7 +153,7 @@ module pna_emit_ctl
   // verdict on they come back to back. A cut-through start therefore waits until every line issued
   // before the verdict has been forwarded (one forwarding latency), unless every line is in already.
   assign settled = (!verdict_hit && (32'(verdict_age_q) >= AccFwdMaxLat - 1)) || present_i[last_idx] ||
-      (store_wr_live_o && (BufIdxW'(fwd_i.idx) == last_idx));
+      (store_wr_live_o && fwd_i.last);
 
   // A staged aggregate that has not started is dropped when its queue stops or fails its length check.
   // Beat 0 of a local aggregate is offered one cycle after the packer has it ready, so the offer comes
@@ -259,13 +263,20 @@ module pna_emit_ctl
   // ---------------------------------------------------------------------------
   // BUFFER WRITES
   // ---------------------------------------------------------------------------
+  logic fwd_head;
+  logic fwd_stream;
   logic fwd_hit;
   logic fwd_hit_claim;
 
+  // The accumulator forwards the lines of a contribution in order, and no other contribution's lines
+  // come between them. Only line 0 is matched by queue and slot; the lines after it, up to the one
+  // marked last, are this aggregate's. This keeps the match off the start of beat 0.
   // Once the last line is in, the slot may already be free and refilled: lines of the next round
   // of the same slot are not this aggregate's.
-  assign fwd_hit = fwd_valid_i && live && cut_q && !present_i[last_idx] && (fwd_i.qid == qid_q) &&
-      (fwd_i.slot == slot_q);
+  assign fwd_head = fwd_valid_i && live && cut_q && !stream_q && !present_i[last_idx] &&
+      (fwd_i.idx == '0) && (fwd_i.qid == qid_q) && (fwd_i.slot == slot_q);
+  assign fwd_stream = fwd_valid_i && live && stream_q;
+  assign fwd_hit = fwd_head || fwd_stream;
   assign fwd_hit_claim = fwd_valid_i && claim_valid_i && claim_i.cut && (fwd_i.qid == claim_i.qid) &&
       (fwd_i.slot == claim_i.slot);
 
@@ -276,7 +287,7 @@ module pna_emit_ctl
   logic rb_wr;
 
   assign rb_wr = rb_rsp_valid_i && live && !cut_q;
-  assign store_wr_live_o = fwd_hit;
+  assign store_wr_live_o = fwd_stream;
   assign store_clear_o = claim_valid_i;
   // A forwarded line of the released slot cannot arrive in the claim cycle, one cycle after the
   // release, because forwarding takes four cycles (asserted), so the claim stays off the writes.
@@ -308,6 +319,8 @@ module pna_emit_ctl
       len_ok_q <= 1'b0;
       verdict_age_q <= '0;
       cmpl_seen_q <= 1'b0;
+      cmpl_bad_q <= 1'b0;
+      stream_q <= 1'b0;
       dropped_q <= 1'b0;
       started_q <= 1'b0;
       held_q <= 1'b0;
@@ -329,6 +342,8 @@ module pna_emit_ctl
       len_ok_q <= claim_i.len_ok;
       verdict_age_q <= claim_i.len_old ? VerdictAgeW'(2) : VerdictAgeW'(claim_i.len_known);
       cmpl_seen_q <= 1'b0;
+      cmpl_bad_q <= 1'b0;
+      stream_q <= 1'b0;
       dropped_q <= 1'b0;
       started_q <= 1'b0;
       held_q <= 1'b0;
@@ -348,6 +363,10 @@ module pna_emit_ctl
       end
       if (cmpl_hit) begin
         cmpl_seen_q <= 1'b1;
+        cmpl_bad_q  <= !cmpl_i.ok;
+      end
+      if (fwd_hit) begin
+        stream_q <= !fwd_i.last;
       end
       if (drop) begin
         dropped_q <= 1'b1;
@@ -421,6 +440,8 @@ module pna_emit_ctl
   `PNA_ASSERT(fwd_in_range, fwd_hit |-> (fwd_i.idx <= 6'(last_idx)))
   `PNA_ASSERT(fwd_last_matches, fwd_hit |-> (fwd_i.last == (fwd_i.idx == 6'(last_idx))))
   `PNA_ASSERT(fwd_line_once, fwd_hit |-> !present_i[fwd_i.idx])
+  `PNA_ASSERT(stream_is_own,
+              fwd_stream |-> (fwd_i.idx != '0) && (fwd_i.qid == qid_q) && (fwd_i.slot == slot_q))
   `PNA_ASSERT(cut_cmpl_ok_after_start, (cmpl_hit && started_q) |-> cmpl_i.ok)
   `PNA_ASSERT(rb_rsp_expected, rb_rsp_valid_i |-> rb_pipe_q[1])
   `PNA_ASSERT(rb_rsp_on_time, rb_pipe_q[1] |-> rb_rsp_valid_i)

@@ -208,10 +208,46 @@ module pna_emit_sched
   end
 
   // A write that leaves no ready slot clears the flag, unless a completion of the queue still
-  // waits to be counted.
+  // waits to be counted. A completion in this cycle sets the flag over the clear, so only the hold is
+  // compared here, and the completion stays off the 256 flags' clear.
   logic ready_cleared;
 
-  assign ready_cleared = state_we && (upd_new.ready == '0) && !(inc_valid && (inc_qid == upd_qid_q));
+  assign ready_cleared = state_we && (upd_new.ready == '0) &&
+      !(inc_hold_valid_q && (inc_hold_qid_q == upd_qid_q));
+
+  // Next value of one queue's flags. The flops load it, and so does the claim's copy of the queue it
+  // reads, so the two always agree.
+  function automatic logic waiting_next(logic [QIdxW-1:0] qid);
+    if (ev_hits(qid)) begin
+      return 1'b0;
+    end else if (ready_inc && (cmpl_q == qid)) begin
+      return 1'b1;
+    end else if (ready_cleared && (upd_qid_q == qid)) begin
+      return 1'b0;
+    end
+    return waiting_q[qid];
+  endfunction
+
+  function automatic logic failed_next(logic [QIdxW-1:0] qid);
+    if (ev_hits(qid)) begin
+      return 1'b0;
+    end
+    return failed_q[qid] || (cmpl_valid_i && !cmpl_ok_i && (cmpl_q == qid));
+  endfunction
+
+  function automatic logic known_next(logic [QIdxW-1:0] qid);
+    if (ev_hits(qid)) begin
+      return 1'b0;
+    end
+    return known_q[qid] || (state_we && (upd_qid_q == qid));
+  endfunction
+
+  function automatic pna_dest_e dest_next(logic [QIdxW-1:0] qid);
+    if (ev_hits(qid) && (qev_i.kind == QevOpen)) begin
+      return qev_i.cfg.dest;
+    end
+    return dest_q[qid];
+  endfunction
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,25 +256,11 @@ module pna_emit_sched
         failed_q[q] <= 1'b0;
         known_q[q] <= 1'b0;
         dest_q[q] <= DestSink;
-      end else if (ev_hits(QIdxW'(q))) begin
-        waiting_q[q] <= 1'b0;
-        failed_q[q]  <= 1'b0;
-        known_q[q]   <= 1'b0;
-        if (qev_i.kind == QevOpen) begin
-          dest_q[q] <= qev_i.cfg.dest;
-        end
       end else begin
-        if (ready_inc && (cmpl_q == QIdxW'(q))) begin
-          waiting_q[q] <= 1'b1;
-        end else if (ready_cleared && (upd_qid_q == QIdxW'(q))) begin
-          waiting_q[q] <= 1'b0;
-        end
-        if (cmpl_valid_i && !cmpl_ok_i && (cmpl_q == QIdxW'(q))) begin
-          failed_q[q] <= 1'b1;
-        end
-        if (state_we && (upd_qid_q == QIdxW'(q))) begin
-          known_q[q] <= 1'b1;
-        end
+        waiting_q[q] <= waiting_next(QIdxW'(q));
+        failed_q[q] <= failed_next(QIdxW'(q));
+        known_q[q] <= known_next(QIdxW'(q));
+        dest_q[q] <= dest_next(QIdxW'(q));
       end
     end
   end
@@ -321,6 +343,7 @@ module pna_emit_sched
   // ROUND ROBIN OVER DELAYED AGGREGATES
   // ---------------------------------------------------------------------------
   logic [NumQueues-1:0] eligible;
+  logic [NumQueues-1:0] eligible_q;
   logic lagg_room_max;
   logic pick_valid;
   logic [QIdxW-1:0] pick_idx;
@@ -345,12 +368,22 @@ module pna_emit_sched
     end
   end
 
+  // The requests are registered, so the 256-way search starts from flops. A pick is then up to two
+  // cycles old when it is taken, and the claim checks the queue again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q <= '0;
+    end else begin
+      eligible_q <= eligible;
+    end
+  end
+
   pna_emit_rr #(
       .Width(NumQueues)
   ) u_rr (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (eligible),
+      .req_i  (eligible_q),
       .take_i (pick_take),
       .valid_o(pick_valid),
       .idx_o  (pick_idx)
@@ -399,6 +432,41 @@ module pna_emit_sched
   end
 
   // ---------------------------------------------------------------------------
+  // QUEUE UNDER READ
+  // ---------------------------------------------------------------------------
+  // The claim takes the flags of the queue it reads from registers loaded in the read cycle, so no
+  // 256-way select runs in the claim cycle. The scheduler's own flags are loaded at their next value
+  // and equal the flops in the claim cycle. Activity and parent credit are inputs and are a cycle
+  // older than the claim. A queue that falls inactive in the claim cycle can still be claimed, and
+  // pna_emit_ctl drops the aggregate a cycle later, long before the queue event that follows the
+  // drain. Only a take lowers a parent credit, and a take reaches pcred_avail_i by the read cycle of
+  // the next claim.
+  logic sel_active_q;
+  logic sel_credit_q;
+  logic sel_waiting_q;
+  logic sel_failed_q;
+  logic sel_known_q;
+  pna_dest_e sel_dest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_active_q  <= 1'b0;
+      sel_credit_q  <= 1'b0;
+      sel_waiting_q <= 1'b0;
+      sel_failed_q  <= 1'b0;
+      sel_known_q   <= 1'b0;
+      sel_dest_q    <= DestSink;
+    end else if (rd_en) begin
+      sel_active_q  <= q_active_i[rd_addr] && !ev_hits(rd_addr);
+      sel_credit_q  <= pcred_avail_i[rd_addr];
+      sel_waiting_q <= waiting_next(rd_addr);
+      sel_failed_q  <= failed_next(rd_addr);
+      sel_known_q   <= known_next(rd_addr);
+      sel_dest_q    <= dest_next(rd_addr);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // CLAIM
   // ---------------------------------------------------------------------------
   logic [SlotW-1:0] next_slot;
@@ -406,44 +474,53 @@ module pna_emit_sched
   logic room_ok;
   logic credit_ok;
   logic queue_ok;
+  logic claim_qev;
   logic len_known;
   logic len_ok;
   logic cut_ok;
   logic back_ok;
+  logic cut_ready;
+  logic back_ready;
   logic rr_turn_q;
 
   // The claim needs only the next slot; the ready flag is newer than the ready count it reads.
   assign next_slot = (wr_prev_valid_q && (wr_prev_qid_q == rd_qid_q)) ? wr_prev_q.next :
-      (known_q[rd_qid_q] ? state_rd.next : '0);
+      (sel_known_q ? state_rd.next : '0);
 
+  // A reservation is below 64 lines, so only the low six bits of the space are compared.
   assign resv_lines = ResvLinesW'(desc_rd.lines) + ResvLinesW'(HdrLines);
-  assign room_ok = (lagg_space_i >= (ReplLineW + 1)'(resv_lines));
+  assign room_ok = (lagg_space_i[ReplLineW:ResvLinesW] != '0) ||
+      (lagg_space_i[ResvLinesW-1:0] >= resv_lines);
 
   always_comb begin
-    unique case (dest_q[rd_qid_q])
-      DestUp:    credit_ok = pcred_avail_i[rd_qid_q];
+    unique case (sel_dest_q)
+      DestUp:    credit_ok = sel_credit_q;
       DestLocal: credit_ok = room_ok;
       default:   credit_ok = 1'b1;
     endcase
   end
 
-  assign queue_ok = rd_valid_q && buf_idle_i && q_active_i[rd_qid_q] && !failed_q[rd_qid_q] &&
-      credit_ok && !(qev_valid_i && (ev_q == rd_qid_q));
+  assign queue_ok = rd_valid_q && buf_idle_i && sel_active_q && !sel_failed_q;
+  assign claim_qev = qev_valid_i && (ev_q == rd_qid_q);
 
   assign len_known = rel_len_known_q || (cmpl_len_valid_i && (len_cnt_q == rd_seq_q));
   assign len_ok = rel_len_known_q ? rel_len_ok_q : cmpl_len_ok_i;
 
-  // Cut-through only for the oldest unsent slot of its queue, so slots leave in order.
-  assign cut_ok = queue_ok && rd_cut_q && !rr_turn_q && (rd_slot_q == next_slot) &&
-      !(len_known && !len_ok);
-  assign back_ok = queue_ok && !rd_cut_q && waiting_q[rd_qid_q];
+  // Cut-through only for the oldest unsent slot of its queue, so slots leave in order. A release
+  // whose verdict was bad by its own cycle is not staged. A bad verdict in the claim cycle or later
+  // drops the staged aggregate in pna_emit_ctl, which keeps the verdict input off the claim.
+  assign cut_ready = queue_ok && rd_cut_q && !rr_turn_q && (rd_slot_q == next_slot) &&
+      !(rel_len_known_q && !rel_len_ok_q);
+  assign back_ready = queue_ok && !rd_cut_q && sel_waiting_q;
+  assign cut_ok = cut_ready && credit_ok && !claim_qev;
+  assign back_ok = back_ready && credit_ok && !claim_qev;
 
   assign claim_valid_o = cut_ok || back_ok;
   assign claim_o = '{
           cut: rd_cut_q,
           qid: QidW'(rd_qid_q),
           slot: rd_cut_q ? rd_slot_q : next_slot,
-          dest: dest_q[rd_qid_q],
+          dest: sel_dest_q,
           gid: desc_rd.gid,
           lines: desc_rd.lines,
           slots: desc_rd.slots,
@@ -456,18 +533,19 @@ module pna_emit_sched
 
   // The parent credit is taken one cycle after the claim, from a register, so the queue's flags do
   // not reach the credit unit's counters in one cycle. Another claim comes three cycles later at the
-  // earliest, when pcred_avail_i already shows the take.
+  // earliest, and pcred_avail_i shows the take from its read cycle on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pcred_take_valid_o <= 1'b0;
       pcred_take_qid_o   <= '0;
     end else begin
-      pcred_take_valid_o <= claim_valid_o && (dest_q[rd_qid_q] == DestUp);
+      pcred_take_valid_o <= claim_valid_o && (sel_dest_q == DestUp);
       pcred_take_qid_o   <= QidW'(rd_qid_q);
     end
   end
 
-  assign lagg_resv_valid_o = claim_valid_o && (dest_q[rd_qid_q] == DestLocal);
+  assign lagg_resv_valid_o = (cut_ready || back_ready) && (sel_dest_q == DestLocal) && !claim_qev &&
+      room_ok;
   assign lagg_resv_lines_o = resv_lines;
 
   // A pick that loses the buffer to a cut-through gets the next contest.
@@ -518,6 +596,7 @@ module pna_emit_sched
               pcred_take_valid_o |-> !(qev_valid_i && (qev_i.qid == pcred_take_qid_o)))
   `PNA_ASSERT(claims_three_apart, claim_valid_o |-> ##1 !claim_valid_o ##1 !claim_valid_o)
   `PNA_ASSERT(one_claim_per_idle, claim_valid_o |=> !claim_valid_o)
+  `PNA_ASSERT(local_claim_split, lagg_resv_valid_o == (claim_valid_o && (sel_dest_q == DestLocal)))
   `PNA_ASSERT_KNOWN(release_known, cmpl_rel_valid_i)
   `PNA_ASSERT_KNOWN(verdict_known, cmpl_len_valid_i)
   `PNA_ASSERT_KNOWN(cmpl_known, cmpl_valid_i)

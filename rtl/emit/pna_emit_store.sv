@@ -11,6 +11,7 @@ module pna_emit_store
     input logic               wr_valid_i,
     input logic [BufIdxW-1:0] wr_idx_i,
     input logic [  DataW-1:0] wr_data_i,
+    input logic               wr_live_i,   // forwarded line after line 0
 
     // Packer read, data one cycle later
     input  logic               rd_en_i,
@@ -56,8 +57,9 @@ module pna_emit_store
   );
 
   // A read of the line written in the same cycle takes the write data, because the RAM returns the
-  // old word. Both the RAM output and this path hold their value while no read is issued.
-  assign bypass_hit = rd_en_i && ram_we && (wr_idx_i == rd_idx_i);
+  // old word. Both the RAM output and this path hold their value while no read is issued. Only
+  // forwarded lines after line 0 are read in the cycle they are written.
+  assign bypass_hit = rd_en_i && wr_live_i && (wr_idx_i == rd_idx_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,7 +168,8 @@ module pna_emit_store
   `PNA_ASSERT(write_in_range, wr_valid_i |-> (32'(wr_idx_i) < AggMaxLines))
   `PNA_ASSERT(read_in_range, rd_en_i |-> (rd_idx_i != '0) && (32'(rd_idx_i) < AggMaxLines))
   `PNA_ASSERT(read_present,
-              rd_en_i |-> present_q[rd_idx_i] || (wr_valid_i && (wr_idx_i == rd_idx_i)))
+              rd_en_i |-> present_q[rd_idx_i] || (wr_live_i && (wr_idx_i == rd_idx_i)))
+  `PNA_ASSERT(live_write_later_line, wr_live_i |-> wr_valid_i && (wr_idx_i != '0))
   `PNA_ASSERT(
       header_in_order,
       (wr_valid_i && (wr_idx_i != '0) && (wr_idx_i < BufIdxW'(HdrLines))) |-> (present_q[0] && !clear_i))

@@ -841,7 +841,8 @@ module tb_emit;
         n_qev_update++;
       if (dut.u_sched.cut_ok) n_cut++;
       if (dut.u_sched.back_ok) n_back++;
-      if (dut.u_sched.queue_ok && dut.u_sched.rd_cut_q && (dut.u_sched.rd_slot_q != dut.u_sched.next_slot))
+      if (dut.u_sched.queue_ok && dut.u_sched.credit_ok && !dut.u_sched.claim_qev &&
+          dut.u_sched.rd_cut_q && (dut.u_sched.rd_slot_q != dut.u_sched.next_slot))
         n_order_block++;
       if (dut.u_ctl.drop) n_drop++;
       if (dut.agg_valid && !dut.agg_ready && !dut.beat_first) n_stall_in_frame++;
