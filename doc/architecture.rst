@@ -279,10 +279,13 @@ more) data line 0 must also be present. Beat 0 reaches ``m_axis`` one cycle afte
 forwarded.
 
 Only line 0 of the aggregate is matched by queue and slot. The accumulator forwards the lines of one
-contribution in order, with no other contribution's lines between them, so the lines after a matched line 0,
-up to the one marked last, are the aggregate's own (asserted). The offer of beat 0 therefore waits on no queue or slot comparison. The
-completion repeats the length verdict, which comes before it, so its flag is registered before it reaches
-the start and the drop.
+contribution in order, with no other contribution's lines between them, so the lines after a matched line
+0, up to the one marked last, are the aggregate's own. The offer of beat 0 therefore waits on no queue or
+slot comparison. The completion repeats the length verdict, which comes before it, so its flag is
+registered before it reaches the start and the drop. The completion follows the last forwarded line by one
+cycle, and the last beat leaves two cycles after that line at the earliest, so a cut-through aggregate
+never ends before its completion is seen. Both rules are assertions of ``pna_emit_ctl`` and are proved
+against a model of the accumulator's order in the ``emit_ctl`` proof.
 
 The packer has one 64-byte rotator and a carry register. Because H mod 64 is never 0, every aggregate ends
 with a short beat and has floor(H / 64) + lines + 1 beats.

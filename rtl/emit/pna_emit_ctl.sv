@@ -222,9 +222,10 @@ module pna_emit_ctl
         rb_rsp_cnt_q <= '0;
       end else begin
         unique case (rb_state_q)
+          // Nothing is dropped in the cycle after the claim (asserted), so the add cycle checks first.
           RbMul: begin
             rb_line_q  <= LineW'(slot_q) * (LineW'(lines_q) + LineW'(HdrLines));
-            rb_state_q <= (dropped_q || drop) ? RbIdle : RbAdd;
+            rb_state_q <= RbAdd;
           end
           RbAdd: begin
             rb_line_q  <= rb_line_q + line_base_q;
@@ -457,7 +458,12 @@ module pna_emit_ctl
   `PNA_ASSERT_KNOWN(rb_rsp_known, rb_rsp_valid_i)
   `PNA_COVER(cover_drop_cut, drop && cut_q)
   `PNA_COVER(cover_drop_readback, drop && !cut_q)
-  `PNA_COVER(cover_cut_done_before_cmpl, alloc_q && cut_q && done_q && !cmpl_seen_q)
+  // A cut-through aggregate never ends before its completion is seen, so there is no cover point for
+  // that case: the completion follows the last forwarded line by one cycle, and the last beat leaves
+  // two cycles after that line at the earliest. The emit_ctl proof shows it.
+  `PNA_ASSERT(cmpl_before_cut_done, (alloc_q && cut_q && done_q) |-> cmpl_seen_q)
+  // The claim has just set the queue active, and a queue event comes only after the drain.
+  `PNA_ASSERT(no_drop_in_multiply, (rb_state_q == RbMul) |-> !drop)
   `PNA_COVER(cover_cut_start_before_last_line, commit && cut_q && !present_i[last_idx])
 
 endmodule
