@@ -329,4 +329,121 @@ module pna_ctx
   `PNA_ASSERT_KNOWN(qcmd_done_known, qcmd_done_valid_o)
   `PNA_ASSERT_KNOWN(q_active_known, q_active_o)
 
+  // ---------------------------------------------------------------------------
+  // SLOT AND CREDIT INVARIANTS
+  // ---------------------------------------------------------------------------
+  // A shadow of every producer context and of the present round of every slot, kept from the
+  // clearing walks and the accepted contributions. Each accepted contribution must use its
+  // producer's own pointer and expected sequence, reach a slot round that the producer has not
+  // contributed to, see the slot's arrival count as first and complete exactly, and complete the
+  // queue's slots in slot order. The producer's credits (granted minus used) never exceed the
+  // slots ahead of it that are not still waiting to complete.
+`ifndef SYNTHESIS
+  localparam int unsigned CntDepth = PoolLines / 4;
+
+  bit                         shadow_ctx_known[   NumCtx];
+  int unsigned                shadow_seq      [   NumCtx];
+  int unsigned                shadow_slot     [   NumCtx];
+  bit                         shadow_cnt_known[ CntDepth];
+  int unsigned                shadow_members  [ CntDepth] [$];
+  bit                         shadow_q_known  [NumQueues];
+  int unsigned                shadow_next     [NumQueues];
+  int unsigned                shadow_done     [NumQueues];
+
+  logic                       shadow_acc;
+  logic        [    CtxW-1:0] shadow_ctx;
+  logic        [CntAddrW-1:0] shadow_entry;
+  logic        [  QAddrW-1:0] shadow_queue;
+  logic                       shadow_complete;
+  logic                       pointer_ok;
+  logic                       once_ok;
+  logic                       count_ok;
+  logic                       order_ok;
+  logic                       credit_ok;
+  logic        [ CreditW-1:0] fire_g_q;
+
+  assign shadow_acc   = u_decide.d_accept_q;
+  assign shadow_ctx   = u_decide.d_ctx_addr_q;
+  assign shadow_entry = CntAddrW'(u_decide.d_ptr_q.line >> 2);
+  assign shadow_queue = QAddrW'(u_decide.d_qid_q);
+
+  // Granted count as the decision read it
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      fire_g_q <= g_rd_i;
+    end
+  end
+
+  always_comb begin
+    int unsigned members;
+    int unsigned lead;
+    int unsigned credits;
+    members = shadow_members[shadow_entry].size();
+    shadow_complete = members + 1 >= 32'(u_decide.d_fanin_q);
+    pointer_ok = !shadow_ctx_known[shadow_ctx] ||
+        ((32'(u_decide.d_ptr_q.seq) == shadow_seq[shadow_ctx]) &&
+         (32'(u_decide.d_ptr_q.slot) == shadow_slot[shadow_ctx]));
+    once_ok = 1'b1;
+    for (int unsigned i = 0; i < members; i++) begin
+      if (shadow_members[shadow_entry][i] == 32'(shadow_ctx)) begin
+        once_ok = 1'b0;
+      end
+    end
+    count_ok = !shadow_cnt_known[shadow_entry] ||
+        ((u_decide.first == (members == 0)) && (u_decide.complete == shadow_complete));
+    order_ok = !shadow_q_known[shadow_queue] || !u_decide.complete ||
+        (32'(u_decide.d_ptr_q.slot) == shadow_next[shadow_queue]);
+    lead = 32'(SeqW'(u_decide.d_ptr_q.seq - SeqW'(shadow_done[shadow_queue])));
+    credits = 32'(CreditW'(fire_g_q - CreditW'(u_decide.d_ptr_q.seq)));
+    credit_ok = !shadow_q_known[shadow_queue] || !shadow_ctx_known[shadow_ctx] ||
+        ((credits > 0) && (lead < 32'(u_decide.d_slots_q)) &&
+         (credits <= 32'(u_decide.d_slots_q) - lead));
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (shadow_ctx_known[i]) shadow_ctx_known[i] <= 1'b0;
+      foreach (shadow_cnt_known[i]) begin
+        shadow_cnt_known[i] <= 1'b0;
+        shadow_members[i].delete();
+      end
+      foreach (shadow_q_known[i]) shadow_q_known[i] <= 1'b0;
+    end else begin
+      if (shadow_acc) begin
+        shadow_seq[shadow_ctx] <= 32'(SeqW'(shadow_seq[shadow_ctx] + 1));
+        shadow_slot[shadow_ctx] <= (shadow_slot[shadow_ctx] + 1 >= 32'(u_decide.d_slots_q)) ? 0 :
+            shadow_slot[shadow_ctx] + 1;
+        if (shadow_complete) begin
+          shadow_members[shadow_entry].delete();
+          shadow_next[shadow_queue] <= (32'(u_decide.d_ptr_q.slot) + 1 >= 32'(u_decide.d_slots_q)) ?
+              0 : 32'(u_decide.d_ptr_q.slot) + 1;
+          shadow_done[shadow_queue] <= shadow_done[shadow_queue] + 1;
+        end else begin
+          shadow_members[shadow_entry].push_back(32'(shadow_ctx));
+        end
+      end
+      if (ctx_clr_valid && ctx_clr_ready) begin
+        shadow_ctx_known[ctx_clr_addr] <= 1'b1;
+        shadow_seq[ctx_clr_addr]       <= 0;
+        shadow_slot[ctx_clr_addr]      <= 0;
+      end
+      if (cnt_clr_valid && cnt_clr_ready) begin
+        shadow_cnt_known[cnt_clr_addr] <= 1'b1;
+        shadow_members[cnt_clr_addr].delete();
+      end
+      if (qev_valid_o) begin
+        shadow_q_known[QAddrW'(qev_o.qid)] <= 1'b1;
+        shadow_next[QAddrW'(qev_o.qid)]    <= 0;
+        shadow_done[QAddrW'(qev_o.qid)]    <= 0;
+      end
+    end
+  end
+
+  `PNA_ASSERT(producer_pointer_exact, shadow_acc |-> pointer_ok)
+  `PNA_ASSERT(producer_once_per_round, shadow_acc |-> !shadow_cnt_known[shadow_entry] || once_ok)
+  `PNA_ASSERT(slot_count_exact, shadow_acc |-> count_ok)
+  `PNA_ASSERT(slots_complete_in_order, shadow_acc |-> order_ok)
+  `PNA_ASSERT(credits_within_free_slots, shadow_acc |-> credit_ok)
+`endif
+
 endmodule

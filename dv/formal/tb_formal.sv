@@ -223,6 +223,65 @@ module tb_formal;
   );
 
   // ---------------------------------------------------------------------------
+  // PRODUCER POINTERS AND SLOT COUNTS
+  // ---------------------------------------------------------------------------
+  logic                      cs_lkup_valid;
+  logic                      cs_lkup_qid;
+  logic           [     1:0] cs_lkup_pid;
+  logic           [SeqW-1:0] cs_lkup_seq;
+  logic                      cs_lkup_tag_ok;
+  logic                      cs_hdr_valid;
+  pna_hdr_info_t             cs_hdr;
+  logic                      cs_lpm_valid;
+  pna_lpm_res_t              cs_lpm;
+  pna_acl_res_t              cs_acl;
+  logic                      cs_cmd_valid;
+  pna_qcmd_kind_e            cs_cmd_kind;
+  logic                      cs_cmd_qid;
+  logic                      cs_free_valid;
+  logic                      cs_free_qid;
+  logic           [     1:0] cs_free_cnt;
+
+  pna_ctx_slot_formal #(
+      .Slots    (3),
+      .Producers(3)
+  ) u_cs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lkup_valid_i (cs_lkup_valid),
+      .lkup_qid_i   (cs_lkup_qid),
+      .lkup_pid_i   (cs_lkup_pid),
+      .lkup_seq_i   (cs_lkup_seq),
+      .lkup_tag_ok_i(cs_lkup_tag_ok),
+      .hdr_valid_i  (cs_hdr_valid),
+      .hdr_i        (cs_hdr),
+      .lpm_valid_i  (cs_lpm_valid),
+      .lpm_i        (cs_lpm),
+      .acl_i        (cs_acl),
+      .grp_i        ('0),
+      .cmd_valid_i  (cs_cmd_valid),
+      .cmd_kind_i   (cs_cmd_kind),
+      .cmd_qid_i    (cs_cmd_qid),
+      .free_valid_i (cs_free_valid),
+      .free_qid_i   (cs_free_qid),
+      .free_cnt_i   (cs_free_cnt)
+  );
+
+  // Next sequence each producer sends; restarted when its queue is cleared
+  int unsigned cs_sent[2][3];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cs_sent <= '{default: 0};
+    end else if (u_cs.lkup && (cs_lkup_seq == SeqW'(cs_sent[cs_lkup_qid][cs_lkup_pid]))) begin
+      cs_sent[cs_lkup_qid][cs_lkup_pid] <= cs_sent[cs_lkup_qid][cs_lkup_pid] + 1;
+    end
+    if (rst_ni && u_cs.walk_done) begin
+      for (int p = 0; p < 3; p++) cs_sent[u_cs.seq_qid_q][p] <= 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
   // Inputs change on the falling edge, from the state the rising edge left. Outputs that follow
@@ -334,6 +393,39 @@ module tb_formal;
         (u_sched.buf_started_q ? (u_sched.run_q != '0) : (!sched_commit_valid && chance(10)))) &&
         chance(50);
     crr_take = u_crr.sel_valid_q && crr_req[u_crr.sel_idx_q] && chance(60);
+
+    // Producers send their next sequence while they hold a credit, with a few errors. A latched
+    // or closed queue is replayed or opened again.
+    cs_lkup_qid = 1'($urandom);
+    cs_lkup_pid = 2'($urandom_range(2));
+    cs_lkup_seq = SeqW'(cs_sent[cs_lkup_qid][cs_lkup_pid]);
+    cs_lkup_valid = chance(busy ? 50 : 15) &&
+        (cs_sent[cs_lkup_qid][cs_lkup_pid] <
+         32'(u_cs.m_done_q[cs_lkup_qid]) + 3 - 32'(u_cs.m_unfreed_q[cs_lkup_qid]));
+    if (chance(1)) begin
+      cs_lkup_seq   = SeqW'($urandom);
+      cs_lkup_valid = 1'b1;
+    end
+    cs_lkup_tag_ok = !chance(1);
+    cs_hdr_valid = chance(60);
+    cs_hdr = '0;
+    cs_hdr.da_match = 1'b1;
+    cs_hdr.malformed = chance(1);
+    cs_hdr.pay_bytes = chance(1) ? LenW'(128) : LenW'(64);
+    cs_lpm_valid = chance(60);
+    cs_lpm.hit = 1'b1;
+    cs_lpm.behav = chance(99) ? BehavReduce : pna_behav_e'($urandom_range(3));
+    cs_acl.match = 1'b1;
+    cs_acl.permit = 1'b1;
+    cs_acl.rule = '0;
+    cs_cmd_qid = 1'($urandom);
+    cs_cmd_kind = u_cs.latched_q[cs_cmd_qid] ? QcmdReplay :
+        (!u_cs.open_q[cs_cmd_qid] ? QcmdOpen : (chance(20) ? QcmdClose : QcmdReplay));
+    cs_cmd_valid = u_cs.latched_q[cs_cmd_qid] ?
+        chance(10) : (!u_cs.open_q[cs_cmd_qid] ? chance(20) : chance(1));
+    cs_free_qid = 1'($urandom);
+    cs_free_cnt = 2'($urandom_range(1, 2));
+    cs_free_valid = chance(busy ? 20 : 50);
   endtask
 
   // ACTIVITY
@@ -345,6 +437,10 @@ module tb_formal;
   int unsigned rr_waits;
   int unsigned crr_waits;
   int unsigned back_claims;
+  int unsigned slot_wraps;
+  int unsigned ctx_forwards;
+  int unsigned ctx_held;
+  int unsigned queue_clears;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -357,6 +453,11 @@ module tb_formal;
       crr_waits <= crr_waits + 32'(u_crr.served && (u_crr.passed_q != '0));
       back_claims <= back_claims +
           32'(u_sched.settled && u_sched.claim_valid && !u_sched.claim.cut);
+      slot_wraps <= slot_wraps + 32'(u_cs.acc && u_cs.acc_complete && (u_cs.acc_slot == 2'd2));
+      ctx_forwards <= ctx_forwards +
+          32'(u_cs.fire && u_cs.u_decide.accept && (u_cs.u_decide.hist_hit != '0));
+      ctx_held <= ctx_held + 32'(u_cs.u_decide.pend_valid_q);
+      queue_clears <= queue_clears + 32'(u_cs.walk_done);
     end
   end
 
@@ -368,6 +469,10 @@ module tb_formal;
     rr_waits = 0;
     crr_waits = 0;
     back_claims = 0;
+    slot_wraps = 0;
+    ctx_forwards = 0;
+    ctx_held = 0;
+    queue_clears = 0;
     rst_ni = 1'b0;
     busy = 1'b0;
     rr_req = '0;
@@ -396,9 +501,12 @@ module tb_formal;
     $display("activity: fifo full %0d, deferred bank writes held %0d, commits %0d,", fifo_full,
              bank_deferred, commits, " settled grant checks with jobs %0d,", grant_settled_jobs,
              " round-robin serves after a wait %0d (emit) and %0d (credit)", rr_waits, crr_waits,
-             ", settled claims read back %0d", back_claims);
+             ", settled claims read back %0d,", back_claims,
+             " last-slot completions %0d, forwarded contexts %0d, held write-backs %0d,",
+             slot_wraps, ctx_forwards, ctx_held, " queue clears %0d", queue_clears);
     if (fifo_full == 0 || bank_deferred == 0 || commits == 0 || grant_settled_jobs == 0 ||
-        rr_waits == 0 || crr_waits == 0 || back_claims == 0) begin
+        rr_waits == 0 || crr_waits == 0 || back_claims == 0 || slot_wraps == 0 ||
+        ctx_forwards == 0 || ctx_held == 0 || queue_clears == 0) begin
       $display("FAIL formal_sim: a harness was never exercised");
       $fatal(1);
     end
