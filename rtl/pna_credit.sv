@@ -210,4 +210,68 @@ module pna_credit
   `PNA_ASSERT(one_cfg_user, !(intake_gnt && jobs_gnt))
   `PNA_COVER(take_waits_for_grant_slot, jobs_req && !cfg_write && !intake_req && !take_ready)
 
+  // ---------------------------------------------------------------------------
+  // CREDIT INVARIANT
+  // ---------------------------------------------------------------------------
+  // A shadow of G per queue, kept from the queue events and the slot frees: G as read for the
+  // decision is slots plus credit_batch for every credit_batch slots freed since the queue's last
+  // open or replay, so G plus the grants still pending equals slots plus the slots freed, and G
+  // minus a producer's credits used is the free slots ahead of it less the pending grants. A free
+  // reaches the read four cycles after the port, and a queue event one cycle after it drops the
+  // frees still in flight, so the shadow applies frees two cycles late.
+`ifndef SYNTHESIS
+  bit                        shadow_open       [NumQueues];
+  int unsigned               shadow_g          [NumQueues];
+  int unsigned               shadow_pend       [NumQueues];
+  int unsigned               shadow_batch      [NumQueues];
+  logic                      shadow_free1_q;
+  logic                      shadow_free2_q;
+  logic        [ QAddrW-1:0] shadow_qid1_q;
+  logic        [ QAddrW-1:0] shadow_qid2_q;
+  logic                      shadow_rd_valid_q;
+  logic        [CreditW-1:0] shadow_rd_g_q;
+  logic        [ QAddrW-1:0] shadow_free_qid;
+
+  assign shadow_free_qid = QAddrW'(slot_free_qid_i);
+
+  function automatic logic shadow_drop(logic [QAddrW-1:0] q);
+    return qev_valid_q && (QAddrW'(qev_q.qid) == q);
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (shadow_open[i]) shadow_open[i] <= 1'b0;
+      shadow_free1_q    <= 1'b0;
+      shadow_free2_q    <= 1'b0;
+      shadow_rd_valid_q <= 1'b0;
+    end else begin
+      shadow_free1_q <= slot_free_valid_i && shadow_open[shadow_free_qid] && !shadow_drop(
+          shadow_free_qid
+      );
+      shadow_qid1_q <= shadow_free_qid;
+      shadow_free2_q <= shadow_free1_q && !shadow_drop(shadow_qid1_q);
+      shadow_qid2_q <= shadow_qid1_q;
+      if (shadow_free2_q && !shadow_drop(shadow_qid2_q)) begin
+        if (shadow_pend[shadow_qid2_q] + 1 >= shadow_batch[shadow_qid2_q]) begin
+          shadow_pend[shadow_qid2_q] <= 0;
+          shadow_g[shadow_qid2_q] <= shadow_g[shadow_qid2_q] + shadow_batch[shadow_qid2_q];
+        end else begin
+          shadow_pend[shadow_qid2_q] <= shadow_pend[shadow_qid2_q] + 1;
+        end
+      end
+      if (qev_valid_q) begin
+        shadow_open[QAddrW'(qev_q.qid)]  <= qev_q.kind != QevClose;
+        shadow_g[QAddrW'(qev_q.qid)]     <= 32'(qev_q.cfg.slots);
+        shadow_pend[QAddrW'(qev_q.qid)]  <= 0;
+        shadow_batch[QAddrW'(qev_q.qid)] <= 32'(qev_q.cfg.credit_batch);
+      end
+      shadow_rd_valid_q <= 1'b1;
+      shadow_rd_g_q <= shadow_open[QAddrW'(g_rd_qid_i)] ?
+          CreditW'(shadow_g[QAddrW'(g_rd_qid_i)]) : '0;
+    end
+  end
+
+  `PNA_ASSERT(granted_tracks_freed, shadow_rd_valid_q |-> (g_rd_o == shadow_rd_g_q))
+`endif
+
 endmodule

@@ -24,4 +24,5 @@ dv/formal/emit_rr/pna_emit_rr_formal.sv
 dv/formal/credit_rr/pna_credit_rr_formal.sv
 dv/formal/emit_sched/pna_emit_sched_formal.sv
 dv/formal/ctx_slot/pna_ctx_slot_formal.sv
+dv/formal/ctx_credit/pna_ctx_credit_formal.sv
 dv/formal/tb_formal.sv

@@ -282,6 +282,38 @@ module tb_formal;
   end
 
   // ---------------------------------------------------------------------------
+  // CREDITS GRANTED AND USED
+  // ---------------------------------------------------------------------------
+  logic          cc_qev_valid;
+  pna_qev_kind_e cc_qev_kind;
+  logic          cc_qev_qid;
+  logic          cc_rd_qid;
+  logic          cc_dec_valid;
+  logic          cc_dec_pid;
+  logic          cc_free_valid;
+  logic          cc_free_qid;
+  logic          cc_take_valid;
+  logic          cc_take_qid;
+
+  pna_ctx_credit_formal #(
+      .Slots(6),
+      .Batch(3)
+  ) u_cc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .qev_valid_i (cc_qev_valid),
+      .qev_kind_i  (cc_qev_kind),
+      .qev_qid_i   (cc_qev_qid),
+      .g_rd_qid_i  (cc_rd_qid),
+      .dec_valid_i (cc_dec_valid),
+      .dec_pid_i   (cc_dec_pid),
+      .free_valid_i(cc_free_valid),
+      .free_qid_i  (cc_free_qid),
+      .take_valid_i(cc_take_valid),
+      .take_qid_i  (cc_take_qid)
+  );
+
+  // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
   // Inputs change on the falling edge, from the state the rising edge left. Outputs that follow
@@ -426,6 +458,20 @@ module tb_formal;
     cs_free_qid = 1'($urandom);
     cs_free_cnt = 2'($urandom_range(1, 2));
     cs_free_valid = chance(busy ? 20 : 50);
+
+    // Queue events now and then, producers deciding on the queue read a cycle earlier, frees of
+    // completed slots and job service
+    cc_qev_valid = chance(1);
+    cc_qev_kind = chance(20) ? QevClose : (chance(50) ? QevOpen : QevReplay);
+    cc_qev_qid = 1'($urandom);
+    if (!u_cc.m_open_q[cc_qev_qid]) cc_qev_valid = chance(10);
+    cc_rd_qid = 1'($urandom);
+    cc_dec_valid = chance(busy ? 70 : 30);
+    cc_dec_pid = 1'($urandom);
+    cc_free_valid = chance(busy ? 20 : 60);
+    cc_free_qid = 1'($urandom);
+    cc_take_valid = chance(busy ? 20 : 70);
+    cc_take_qid = 1'($urandom);
   endtask
 
   // ACTIVITY
@@ -441,6 +487,8 @@ module tb_formal;
   int unsigned ctx_forwards;
   int unsigned ctx_held;
   int unsigned queue_clears;
+  int unsigned credit_waits;
+  int unsigned credit_batches;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -458,6 +506,8 @@ module tb_formal;
           32'(u_cs.fire && u_cs.u_decide.accept && (u_cs.u_decide.hist_hit != '0));
       ctx_held <= ctx_held + 32'(u_cs.u_decide.pend_valid_q);
       queue_clears <= queue_clears + 32'(u_cs.walk_done);
+      credit_waits <= credit_waits + 32'(u_cc.dec && !u_cc.dec_accept);
+      credit_batches <= credit_batches + 32'(u_cc.d2_valid_q && (32'(u_cc.m_pend_q[u_cc.d2_qid_q]) == 2));
     end
   end
 
@@ -473,6 +523,8 @@ module tb_formal;
     ctx_forwards = 0;
     ctx_held = 0;
     queue_clears = 0;
+    credit_waits = 0;
+    credit_batches = 0;
     rst_ni = 1'b0;
     busy = 1'b0;
     rr_req = '0;
@@ -503,10 +555,12 @@ module tb_formal;
              " round-robin serves after a wait %0d (emit) and %0d (credit)", rr_waits, crr_waits,
              ", settled claims read back %0d,", back_claims,
              " last-slot completions %0d, forwarded contexts %0d, held write-backs %0d,",
-             slot_wraps, ctx_forwards, ctx_held, " queue clears %0d", queue_clears);
+             slot_wraps, ctx_forwards, ctx_held, " queue clears %0d,", queue_clears,
+             " decisions without credit %0d, batches granted %0d", credit_waits, credit_batches);
     if (fifo_full == 0 || bank_deferred == 0 || commits == 0 || grant_settled_jobs == 0 ||
         rr_waits == 0 || crr_waits == 0 || back_claims == 0 || slot_wraps == 0 ||
-        ctx_forwards == 0 || ctx_held == 0 || queue_clears == 0) begin
+        ctx_forwards == 0 || ctx_held == 0 || queue_clears == 0 || credit_waits == 0 ||
+        credit_batches == 0) begin
       $display("FAIL formal_sim: a harness was never exercised");
       $fatal(1);
     end
