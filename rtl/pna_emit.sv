@@ -391,4 +391,78 @@ module pna_emit
   `PNA_ASSERT_KNOWN(lagg_ready_known, lagg_ready_i)
   `PNA_ASSERT_KNOWN(init_done_known, init_done_i)
 
+  // ---------------------------------------------------------------------------
+  // SLOT ORDER INVARIANTS
+  // ---------------------------------------------------------------------------
+  // A shadow per queue of the completing contributions released and not yet sent, and of the next
+  // slot to start, kept from the queue events, the releases and the starts. A queue's aggregates
+  // start in slot order, each the oldest released slot not yet sent, and a slot is freed once,
+  // after its aggregate has started.
+`ifndef SYNTHESIS
+  localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+
+  bit                      shadow_known      [NumQueues];
+  int unsigned             shadow_slots      [NumQueues];
+  int unsigned             shadow_next       [NumQueues];
+  int unsigned             shadow_released   [NumQueues] [$];
+  int unsigned             shadow_started    [NumQueues];
+  int unsigned             shadow_freed      [NumQueues];
+
+  logic        [QIdxW-1:0] shadow_start_q;
+  logic        [QIdxW-1:0] shadow_free_q;
+  logic                    start_order_ok;
+  logic                    start_released_ok;
+  logic                    free_ok;
+
+  assign shadow_start_q = commit_qid[QIdxW-1:0];
+  assign shadow_free_q  = slot_free_qid_o[QIdxW-1:0];
+
+  always_comb begin
+    start_order_ok = !shadow_known[shadow_start_q] ||
+        (32'(u_ctl.slot_q) == shadow_next[shadow_start_q]);
+    start_released_ok = !shadow_known[shadow_start_q] ||
+        ((shadow_released[shadow_start_q].size() != 0) &&
+         (shadow_released[shadow_start_q][0] == 32'(u_ctl.slot_q)));
+    free_ok = !shadow_known[shadow_free_q] ||
+        (shadow_freed[shadow_free_q] < shadow_started[shadow_free_q]);
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (shadow_known[i]) begin
+        shadow_known[i] <= 1'b0;
+        shadow_released[i].delete();
+      end
+    end else begin
+      if (cmpl_rel_valid_i) begin
+        shadow_released[cmpl_rel_i.qid[QIdxW-1:0]].push_back(32'(cmpl_rel_i.slot));
+      end
+      if (commit_valid) begin
+        shadow_next[shadow_start_q] <= (shadow_next[shadow_start_q] + 1 >=
+                                        shadow_slots[shadow_start_q]) ? 0 :
+            shadow_next[shadow_start_q] + 1;
+        shadow_started[shadow_start_q] <= shadow_started[shadow_start_q] + 1;
+        if (shadow_released[shadow_start_q].size() != 0) begin
+          void'(shadow_released[shadow_start_q].pop_front());
+        end
+      end
+      if (slot_free_valid_o) begin
+        shadow_freed[shadow_free_q] <= shadow_freed[shadow_free_q] + 1;
+      end
+      if (qev_valid_i) begin
+        shadow_known[qev_i.qid[QIdxW-1:0]]   <= qev_i.kind != QevClose;
+        shadow_slots[qev_i.qid[QIdxW-1:0]]   <= 32'(qev_i.cfg.slots);
+        shadow_next[qev_i.qid[QIdxW-1:0]]    <= 0;
+        shadow_started[qev_i.qid[QIdxW-1:0]] <= 0;
+        shadow_freed[qev_i.qid[QIdxW-1:0]]   <= 0;
+        shadow_released[qev_i.qid[QIdxW-1:0]].delete();
+      end
+    end
+  end
+
+  `PNA_ASSERT(aggregates_start_in_slot_order, commit_valid |-> start_order_ok)
+  `PNA_ASSERT(aggregate_starts_released_slot, commit_valid |-> start_released_ok)
+  `PNA_ASSERT(slot_freed_once_after_start, slot_free_valid_o |-> free_ok)
+`endif
+
 endmodule

@@ -11,6 +11,7 @@ rtl/credit/pna_credit_grant.sv
 rtl/emit/pna_emit_pkg.sv
 rtl/emit/pna_emit_rr.sv
 rtl/emit/pna_emit_sched.sv
+rtl/emit/pna_emit_ctl.sv
 rtl/credit/pna_credit_rr.sv
 rtl/ctx/pna_ctx_pkg.sv
 rtl/ctx/pna_ctx_lookup.sv
@@ -25,4 +26,5 @@ dv/formal/credit_rr/pna_credit_rr_formal.sv
 dv/formal/emit_sched/pna_emit_sched_formal.sv
 dv/formal/ctx_slot/pna_ctx_slot_formal.sv
 dv/formal/ctx_credit/pna_ctx_credit_formal.sv
+dv/formal/emit_order/pna_emit_order_formal.sv
 dv/formal/tb_formal.sv

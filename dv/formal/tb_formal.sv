@@ -314,6 +314,51 @@ module tb_formal;
   );
 
   // ---------------------------------------------------------------------------
+  // SLOT ORDER OF AGGREGATES
+  // ---------------------------------------------------------------------------
+  logic                 eo_rel_valid;
+  logic                 eo_rel_qid;
+  logic                 eo_rel_ok;
+  logic                 eo_verdict_valid;
+  logic                 eo_fwd_valid;
+  logic                 eo_rb_ready;
+  logic                 eo_first_valid;
+  logic                 eo_beat_valid;
+  logic                 eo_beat_last;
+  logic                 eo_beat_ready;
+  logic           [1:0] eo_pcred;
+  logic                 eo_latch_valid;
+  logic                 eo_latch_qid;
+  logic                 eo_cmd_valid;
+  pna_qcmd_kind_e       eo_cmd_kind;
+  logic                 eo_cmd_qid;
+  logic                 eo_cmd_up;
+
+  pna_emit_order_formal #(
+      .Slots(3)
+  ) u_eo (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rel_valid_i    (eo_rel_valid),
+      .rel_qid_i      (eo_rel_qid),
+      .rel_ok_i       (eo_rel_ok),
+      .verdict_valid_i(eo_verdict_valid),
+      .fwd_valid_i    (eo_fwd_valid),
+      .rb_ready_i     (eo_rb_ready),
+      .first_valid_i  (eo_first_valid),
+      .beat_valid_i   (eo_beat_valid),
+      .beat_last_i    (eo_beat_last),
+      .beat_ready_i   (eo_beat_ready),
+      .pcred_i        (eo_pcred),
+      .latch_valid_i  (eo_latch_valid),
+      .latch_qid_i    (eo_latch_qid),
+      .cmd_valid_i    (eo_cmd_valid),
+      .cmd_kind_i     (eo_cmd_kind),
+      .cmd_qid_i      (eo_cmd_qid),
+      .cmd_up_i       (eo_cmd_up)
+  );
+
+  // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
   // Inputs change on the falling edge, from the state the rising edge left. Outputs that follow
@@ -472,6 +517,27 @@ module tb_formal;
     cc_free_qid = 1'($urandom);
     cc_take_valid = chance(busy ? 20 : 70);
     cc_take_qid = 1'($urandom);
+
+    // Completions with a few length errors, forwarding with gaps, read-back and output stalls,
+    // parent credits mostly held, and queues stopped now and then and replayed
+    eo_rel_valid = chance(busy ? 60 : 20);
+    eo_rel_qid = 1'($urandom);
+    eo_rel_ok = !chance(2);
+    eo_verdict_valid = chance(50);
+    eo_fwd_valid = chance(busy ? 90 : 60);
+    eo_rb_ready = chance(70);
+    eo_first_valid = chance(60);
+    eo_beat_valid = chance(80);
+    eo_beat_last = chance(40);
+    eo_beat_ready = chance(busy ? 50 : 90);
+    eo_pcred = {!chance(10), !chance(10)};
+    eo_latch_valid = chance(1);
+    eo_latch_qid = 1'($urandom);
+    eo_cmd_qid = 1'($urandom);
+    eo_cmd_up = 1'($urandom);
+    eo_cmd_kind = !u_eo.open_q[eo_cmd_qid] ? QcmdOpen : (chance(20) ? QcmdClose : QcmdReplay);
+    eo_cmd_valid = !u_eo.open_q[eo_cmd_qid] ?
+        chance(20) : (!u_eo.active_q[eo_cmd_qid] ? chance(10) : chance(1));
   endtask
 
   // ACTIVITY
@@ -489,6 +555,9 @@ module tb_formal;
   int unsigned queue_clears;
   int unsigned credit_waits;
   int unsigned credit_batches;
+  int unsigned cut_starts;
+  int unsigned back_starts;
+  int unsigned staged_drops;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -507,6 +576,9 @@ module tb_formal;
       ctx_held <= ctx_held + 32'(u_cs.u_decide.pend_valid_q);
       queue_clears <= queue_clears + 32'(u_cs.walk_done);
       credit_waits <= credit_waits + 32'(u_cc.dec && !u_cc.dec_accept);
+      cut_starts <= cut_starts + 32'(u_eo.commit_valid && !u_eo.commit_readback);
+      back_starts <= back_starts + 32'(u_eo.commit_valid && u_eo.commit_readback);
+      staged_drops <= staged_drops + 32'(u_eo.drop_valid);
       credit_batches <= credit_batches + 32'(u_cc.d2_valid_q && (32'(u_cc.m_pend_q[u_cc.d2_qid_q]) == 2));
     end
   end
@@ -525,6 +597,9 @@ module tb_formal;
     queue_clears = 0;
     credit_waits = 0;
     credit_batches = 0;
+    cut_starts = 0;
+    back_starts = 0;
+    staged_drops = 0;
     rst_ni = 1'b0;
     busy = 1'b0;
     rr_req = '0;
@@ -556,11 +631,13 @@ module tb_formal;
              ", settled claims read back %0d,", back_claims,
              " last-slot completions %0d, forwarded contexts %0d, held write-backs %0d,",
              slot_wraps, ctx_forwards, ctx_held, " queue clears %0d,", queue_clears,
-             " decisions without credit %0d, batches granted %0d", credit_waits, credit_batches);
+             " decisions without credit %0d, batches granted %0d,", credit_waits, credit_batches,
+             " aggregate starts cut through %0d and read back %0d, staged drops %0d", cut_starts,
+             back_starts, staged_drops);
     if (fifo_full == 0 || bank_deferred == 0 || commits == 0 || grant_settled_jobs == 0 ||
         rr_waits == 0 || crr_waits == 0 || back_claims == 0 || slot_wraps == 0 ||
         ctx_forwards == 0 || ctx_held == 0 || queue_clears == 0 || credit_waits == 0 ||
-        credit_batches == 0) begin
+        credit_batches == 0 || cut_starts == 0 || back_starts == 0 || staged_drops == 0) begin
       $display("FAIL formal_sim: a harness was never exercised");
       $fatal(1);
     end
