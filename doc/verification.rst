@@ -1157,7 +1157,7 @@ Formal proofs
 
 SymbiYosys proves at small sizes the properties that random simulation reaches least reliably: order,
 nothing lost or duplicated, exact counts and bounded waits. Each harness in ``dv/formal/<name>`` instantiates
-one unit or sub-module, constrains its inputs with assumptions that follow the rules of use of the
+one unit or one or two sub-modules, constrains its inputs with assumptions that follow the rules of use of the
 specification and of the neighbouring unit, and compares the unit with a small reference (a queue, a
 memory or a count) written from the specification. Properties are single-expression ``PNA_ASSERT`` and
 ``PNA_ASSUME`` lines, the only form that the Yosys formal flow reads. The proofs read the RTL with
@@ -1166,14 +1166,30 @@ memory or a count) written from the specification. Properties are single-express
 ``make formal`` runs every proof task with ``sby``, two at a time (``JOBS``) and those with the longest
 time-out first, and prints one line per task with its mode, depth, result and seconds. Any result but PASS
 fails the target, including FAIL, UNKNOWN, TIMEOUT, an error and a missing status. Unbounded proofs use
-``abc pdr``, which needs no induction depth. Bounded proofs use ``abc bmc3`` and give their depth in steps
-from the first cycle, which is in reset.
+``abc pdr``, which needs no induction depth, or k-induction with ``smtbmc`` and the bitwuzla solver, shown
+as ``k=<steps>``. A k-induction proof passes only when no run of k steps from reset fails and every k
+steps in which all assertions hold are followed by a step in which they hold again, so it covers every
+depth. Bounded proofs use ``abc bmc3`` and give their depth in steps from the first cycle, which is in
+reset.
+
+The three harnesses that join a unit's pipelines with a per-producer or per-queue model (``ctx_slot``,
+``ctx_credit`` and ``emit_order``) prove their properties by k-induction. ``abc pdr`` did not finish on
+``ctx_slot`` within five minutes or on ``emit_order`` within twelve, and a bounded run of ``ctx_slot``
+reached about 20 steps in five minutes. ``ctx_credit`` covers the same grant memory as ``credit_grant``,
+on which ``abc pdr`` did not finish either.
+
+Each k-induction harness also asserts the invariants that make the induction close: how every pipeline
+register, forwarding entry and memory word of the unit relates to the model. They are proved like the
+properties, and a planted fault usually fails one of them first.
 
 The same properties then run in Verilator as concurrent assertions. ``dv/formal/tb_formal.sv`` drives every
 harness with random inputs that keep the harness assumptions and the units' own assertions, for two runs of
 40,000 cycles with a reset between them. It fails if any harness never reaches the states that its
 properties are about: a full FIFO, a held deferred write, a completed commit, a settled grant check with a
-job waiting, a serve after a wait in each round robin, and a settled claim read back from the pool.
+job waiting, a serve after a wait in each round robin, a settled claim read back from the pool, a
+completion of a queue's last slot, a decision that takes a producer context from a forwarding entry, a
+held context write-back, a queue cleared by a command, a decision without credit, a batch of grants, an
+aggregate started by cut-through and one read back, and a staged aggregate dropped.
 
 .. list-table::
    :header-rows: 1
@@ -1272,6 +1288,58 @@ job waiting, a serve after a wait in each round robin, and a settled claim read 
      - PASS
      - Deeper queues. Cut-through claims are not checked against the model, and the claim's credit and
        replica-space checks are not checked at all.
+   * - ``ctx_slot`` (``pna_ctx_lookup`` and ``pna_ctx_decide``)
+     - Against a model that keeps, per queue, the slots completed and the next slot to complete, and per
+       producer its lead (its contributions to slots not yet complete): an accepted contribution uses
+       the producer's own expected sequence (its credits used) and slot pointer, as forwarded from every
+       write-back before it, and the pointer names the slot's first line. The producer has not yet
+       contributed to the slot's present round, so it is counted exactly once, the slot's arrival count
+       gives first and complete exactly, and a queue's slots complete in slot order, once per round. The
+       decision carries the same slot and flags. Assumes lookups at most every other cycle and at most 4
+       between issue and decision, header checks and SID results in lookup order, G read as slots plus
+       the slots freed, at most one per completed slot, and queue commands as ``pna_ctx_queue`` runs
+       them. The descriptor and context memories are behavioural models in the harness.
+     - 2 queues, fan-in 2 with 2, 3 and 4 slots, and fan-in 3 with 3 slots, one data line per slot
+     - prove, k-induction, k=2
+     - PASS
+     - Larger fan-in and more producers per queue. Queue commands wait until no lookup of the queue is in
+       flight and reopen it at once, so the activation wait of ``pna_ctx_queue`` (reads issued during
+       the clear) is not covered. Qid and pid out of range are not driven. Fan-in 2 gives a one-bit
+       arrival count, so only the fan-in 3 task shows a count that does not wrap at completion.
+   * - ``ctx_credit`` (``pna_credit_grant``)
+     - Against a per-queue grant model and the decision's credit rule (a contribution is taken only while
+       G minus the producer's expected sequence is above zero, as ``ctx_slot`` proves for
+       ``pna_ctx``): G read for the decision equals slots plus credit_batch for every credit_batch slots
+       freed, four cycles after the free, and zero once closed. At every decision, credits granted minus
+       credits used equals the slots ahead of the producer that are free, less the grants still
+       pending (fewer than credit_batch), it is never negative and never above slots, and no producer
+       holds more slots than are free. The open and job flags and the batch taken follow the model.
+       Assumes frees only of completed slots, queue events at any time with no decision of the queue
+       for two cycles after, takes only when offered and not of the same queue twice running, and
+       producers that send only with a credit they have been sent, or once without one.
+     - 2 queues, 2 producers, slots 2, 4 and 6 with credit_batch 1, 2 and 3
+     - prove, k-induction, k=2
+     - PASS
+     - The rest of ``pna_credit`` (credit packets, parent credits, intake) and its one-cycle queue-event
+       register. The decision stage itself is abstracted by its credit rule, which ``ctx_slot`` proves
+       with G as a free input limited to slots plus the slots freed.
+   * - ``emit_order`` (``pna_emit_sched`` and ``pna_emit_ctl``)
+     - Against a per-queue model of completions released (with their length verdicts), aggregates started
+       and slots freed: a queue's aggregates start in slot order, cut through or read back, the next
+       slot after each start is the one after it, each start sends a completed slot that passed its
+       length checks and has not been sent, and a slot is freed once, after its aggregate has started.
+       Assumes each queue's completions in slot order (``ctx_slot``), at most two being forwarded, in
+       release order, releases three or more cycles apart, verdicts in release order, lines 0 to 3
+       forwarded in order from four cycles after the release and the last one after the verdict, the
+       completion one cycle after the last line, read-back answers two cycles after they are taken,
+       the emit buffer's present lines as ``pna_emit_store`` keeps them, a packer that offers beat 0
+       only while ``go_o`` is high and the last beat only once the last line is in, and queue events
+       only after two inactive cycles with no completion being forwarded and no aggregate on the output.
+     - 2 queues, 2 and 3 slots, one data line per slot
+     - prove, k-induction, k=4
+     - PASS
+     - Local (replica-buffer) destinations, the packer and store themselves, headers of two beats, and
+       more than one data line.
 
 Each proof was run once against at least one planted fault in a scratch copy of its unit (a missing
 pointer wrap, a missing forward of the skid entry, of the deferred write, of the grant word or of the
@@ -1280,12 +1348,25 @@ instead of the old one, a round-robin pointer that does not move), and every fau
 ``tb_formal`` also failed on the missing grant forward. The depth of ``credit_grant`` is set by run time: an
 unbounded attempt and a 24-step bounded one did not finish within four minutes.
 
+The three k-induction harnesses were each run against planted faults in scratch copies, and every fault
+failed the proof: in ``pna_ctx_decide`` no context forwarding, the oldest instead of the youngest
+forwarding entry, no invalidation of a cleared queue's entries, a lost held write-back, a slot pointer
+that wraps one slot late, no credit check, and a slot count not cleared at completion (which only the
+fan-in 3 task catches, since a one-bit count wraps to zero anyway). In ``pna_credit_grant`` no write
+forwarding, a batch completed one free late, the G copy written with the old count, and a fresh queue
+read from memory. In the emit units
+a next slot that does not wrap, a cut-through claim without the next-slot check, a claim that misses
+the previous state write, and a slot freed before its aggregate starts. Most of these fail an invariant
+of the induction first. Bounded runs from reset found a reachable failure for two of them, the
+cut-through fault at step 9 (``emit_order``) and the missing write forward at step 12 (``ctx_credit``).
+
 In the last run of ``taskset -c 0,1 make formal`` from an empty build folder, on a machine shared with
-other builds, every line passed and the whole target took 3 minutes 6 seconds, the Verilator build of
-``tb_formal`` included. Tasks run two at a time, so the seconds of tasks that ran side by side overlap.
-``emit_sched`` sets the total. It took 75 to 85 seconds in runs of its own and up to 210 seconds in full
-runs on the loaded machine, against its time-out of 240 seconds. Each ``credit_grant`` task takes 21 to 37 seconds alone,
-and every other proof a few seconds.
+other builds (load average near 14), every line passed and the whole target took 3 minutes 42 seconds, the
+Verilator build of ``tb_formal`` included. Tasks run two at a time, so the seconds of tasks that ran side by
+side overlap. ``emit_sched`` and the ``ctx_slot`` tasks take most of the time. ``emit_sched`` took 75 to
+85 seconds in runs of its own and up to 210 seconds in earlier full runs on the loaded machine, against its
+time-out of 240 seconds. The k-induction tasks took 7 to 42 seconds each in an earlier full run without a
+core limit and up to 62 seconds in this one, against their time-out of 300 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1300,67 +1381,112 @@ and every other proof a few seconds.
      - prove
      - unbounded
      - PASS
-     - 1.4
+     - 0.7
    * - ``credit_grant_slots4_batch2``
      - bmc
      - 18
      - PASS
-     - 72.8
+     - 26.8
    * - ``credit_grant_slots6_batch3``
      - bmc
      - 18
      - PASS
-     - 67.6
+     - 24.7
    * - ``credit_rr_width4``
      - prove
      - unbounded
      - PASS
-     - 1.3
+     - 0.5
    * - ``credit_rr_width5``
      - prove
      - unbounded
      - PASS
-     - 1.7
+     - 0.4
+   * - ``ctx_credit_slots2_batch1``
+     - prove
+     - k-induction, k=2
+     - PASS
+     - 16.0
+   * - ``ctx_credit_slots4_batch2``
+     - prove
+     - k-induction, k=2
+     - PASS
+     - 15.4
+   * - ``ctx_credit_slots6_batch3``
+     - prove
+     - k-induction, k=2
+     - PASS
+     - 28.3
+   * - ``ctx_slot_fanin3_slots3``
+     - prove
+     - k-induction, k=2
+     - PASS
+     - 62.2
+   * - ``ctx_slot_slots2``
+     - prove
+     - k-induction, k=2
+     - PASS
+     - 26.2
+   * - ``ctx_slot_slots3``
+     - prove
+     - k-induction, k=2
+     - PASS
+     - 31.1
+   * - ``ctx_slot_slots4``
+     - prove
+     - k-induction, k=2
+     - PASS
+     - 38.7
+   * - ``emit_order_slots2``
+     - prove
+     - k-induction, k=4
+     - PASS
+     - 15.5
+   * - ``emit_order_slots3``
+     - prove
+     - k-induction, k=4
+     - PASS
+     - 18.1
    * - ``emit_rr_width4``
      - prove
      - unbounded
      - PASS
-     - 1.2
+     - 0.5
    * - ``emit_rr_width5``
      - prove
      - unbounded
      - PASS
-     - 1.7
+     - 0.6
    * - ``emit_sched``
      - prove
      - unbounded
      - PASS
-     - 158.8
+     - 85.7
    * - ``fifo_depth3``
      - prove
      - unbounded
      - PASS
-     - 1.5
+     - 0.9
    * - ``fifo_depth4``
      - prove
      - unbounded
      - PASS
-     - 2.1
+     - 1.7
    * - ``skid``
      - prove
      - unbounded
      - PASS
-     - 1.4
+     - 0.6
    * - ``tblmgr_ver``
      - prove
      - unbounded
      - PASS
-     - 8.0
+     - 3.0
    * - ``tb_formal``
      - Verilator
      - 2 x 40,000 cycles
      - PASS
-     - 25.3
+     - 19.1
 
 The six properties of ``emit_sched`` on the holds, the claims and the counts are also assertions of
 ``pna_emit_sched`` itself, so every unit and top-level test checks them. Three invariants that the harnesses
@@ -1369,11 +1495,54 @@ invariant of ``pna_fifo``, the skid entry behind the output register in ``pna_sk
 count during reclaim in ``pna_tblmgr_ver``. The properties against reference models run in Verilator only
 in ``tb_formal``.
 
-Two candidates were not proved. The replica buffer of ``pna_repl`` is a ring of whole frames with a count
-of free lines, not a line free list, and its accounting is checked only by simulation. The slot order of a
-queue's aggregates is proved only in part: ``emit_sched`` shows that a claim read back from the pool names
-the next slot that the last start set, but the order also depends on ``pna_emit_ctl`` and on the
-accumulator's completion order, which the top-level scoreboard checks.
+The requirement's two reduction invariants and the slot order of a queue's aggregates are also written as
+concurrent assertions at the end of the units, each over a shadow that a simulation-only block keeps from
+the unit's own events, so every unit and top-level test with ``--assert`` checks them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Unit
+     - Assertion
+     - Checks, at every accepted contribution, G read, start or free
+   * - ``pna_ctx``
+     - ``producer_pointer_exact``
+     - The contribution uses its producer's expected sequence and slot pointer as kept since the
+       context was cleared.
+   * - ``pna_ctx``
+     - ``producer_once_per_round``
+     - The producer is not among the contributors to the slot's present round.
+   * - ``pna_ctx``
+     - ``slot_count_exact``
+     - First and complete match the contributors to the slot's present round and the fan-in.
+   * - ``pna_ctx``
+     - ``slots_complete_in_order``
+     - A completing contribution completes the queue's next slot in slot order.
+   * - ``pna_ctx``
+     - ``credits_within_free_slots``
+     - G minus the producer's credits used is above zero and at most the slots not held by its own
+       contributions to incomplete slots.
+   * - ``pna_credit``
+     - ``granted_tracks_freed``
+     - G read for the decision is slots plus credit_batch for every credit_batch slots freed since the
+       queue's last open or replay, four cycles after the free.
+   * - ``pna_emit``
+     - ``aggregates_start_in_slot_order``
+     - A queue's aggregate starts with the next slot since its last queue event.
+   * - ``pna_emit``
+     - ``aggregate_starts_released_slot``
+     - The slot started is the oldest completing contribution released and not yet sent.
+   * - ``pna_emit``
+     - ``slot_freed_once_after_start``
+     - A slot is freed only after its aggregate has started, once.
+
+The accumulator has no assertion of its own for slot order: it finishes contributions in decision
+order, which ``pna_ctx`` asserts (``done_in_decision_order``), and its unit testbench sends to slots in
+any order.
+
+One candidate was not proved. The replica buffer of ``pna_repl`` is a ring of whole frames with a count
+of free lines, not a line free list, and its accounting is checked only by simulation.
 
 Coverage
 --------
@@ -1642,6 +1811,11 @@ Not yet done
   with TABLE_FULL on the first /64 hosts of the /58 racks.
 - Planted fault M03 survives and is listed as open.
 - ``make coverage`` fails on one RTL cover point that no run hits (see Coverage), and it is not part of CI.
-- The one-deferred-write bound of the accumulator is not proved, and the grant-count proof of
-  ``pna_credit`` is bounded at 18 steps.
+- The one-deferred-write bound of the accumulator is not proved. The grant-count proof of ``pna_credit``
+  (``credit_grant``) is bounded at 18 steps, and ``ctx_credit`` proves G and the job flags without a bound
+  but with job service abstracted.
+- The slot, credit and slot-order proofs (``ctx_slot``, ``ctx_credit``, ``emit_order``) each prove one
+  or two units, with their neighbours abstracted by the assumptions listed in their rows, and they are
+  joined by argument, not by one proof of the whole path. They leave out larger fan-in, local
+  destinations and the activation wait of a reopened queue.
 - Layout, and a gate-level test of the synthesized netlist started from X, have not been run.

@@ -45,8 +45,11 @@ run_task() {
   [ "$task" = - ] || args=("$task")
   mode=$(option "$file" "$task" mode)
   depth=$(option "$file" "$task" depth)
+  # abc pdr needs no depth; k-induction proves every depth from an induction of k steps
   if [ "$mode" = prove ] && grep -q '^abc pdr' "$file"; then
     depth=unbounded
+  elif [ "$mode" = prove ] && grep -q '^smtbmc' "$file"; then
+    depth="k=$depth"
   fi
   rm -rf "${out:?}/$id"
   start=$(date +%s.%N)

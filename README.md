@@ -60,8 +60,8 @@ make model     # rumur protocol models (outside CI)
 make synth     # ASAP7 synthesis and timing of the full build with the OpenROAD flow (outside CI)
 ```
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, Python with Scapy, tshark and rumur. `.ci/run`
-installs the Debian and PyPI packages and runs `make ci`.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the bitwuzla solver, Python with
+Scapy, tshark and rumur. `.ci/run` installs the Debian and PyPI packages and runs `make ci`.
 
 ## Measured results
 
@@ -134,9 +134,9 @@ Each line is a missing feature, a failing test or a weakness, with its reason.
   point that no test reaches (`cover_cut_done_before_cmpl` in `pna_emit_ctl`), with 99.9% of lines and
   99.4% of branches covered, measured before the last changes to `pna_repl`, `pna_tblmgr` and the walk of
   `pna_sid_lpm`. The unhit lines are listed in the verification notes.
-- The formal proof of `pna_credit`'s grant counts is bounded (18 steps), and the replica buffer's space,
-  the slot order of a queue's aggregates and the credit invariant across `pna_ctx` and `pna_credit` are not
-  proved formally.
+- The replica buffer's space is not proved formally. The proofs of the slot and credit invariants and of
+  the slot order of a queue's aggregates each cover one or two units at small sizes, with the neighbours
+  abstracted by stated assumptions, and they leave out larger fan-in and local destinations.
 - With no table update at all, the hitless test's traffic (input valid in every cycle, mostly 64-byte
   contributions, output about 28% busy) sees the input stalled in 0.4% to 1.2% of cycles, depending on the
   seed. The intake target, at 512-byte contributions, is met at 100%.
