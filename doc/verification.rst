@@ -1311,9 +1311,9 @@ aggregate started by cut-through and one read back, and a staged aggregate dropp
        G minus the producer's expected sequence is above zero, as ``ctx_slot`` proves for
        ``pna_ctx``): G read for the decision equals slots plus credit_batch for every credit_batch slots
        freed, four cycles after the free, and zero once closed. At every decision, credits granted minus
-       credits used equals the slots ahead of the producer that are free, less the grants still
-       pending (fewer than credit_batch), it is never negative and never above slots, and no producer
-       holds more slots than are free. The open and job flags and the batch taken follow the model.
+       credits used equals the slots ahead of the producer that are free (counting the frees that G has
+       taken in), less the grants still pending (fewer than credit_batch). It is never negative and never
+       above slots, and no producer holds more slots than are free. The open and job flags and the batch taken follow the model.
        Assumes frees only of completed slots, queue events at any time with no decision of the queue
        for two cycles after, takes only when offered and not of the same queue twice running, and
        producers that send only with a credit they have been sent, or once without one.
