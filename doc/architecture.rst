@@ -570,10 +570,10 @@ short:
   from counts registered at the level of the bucket, and the leaf and bank-12 reads start from
   registers. Compare and select share cycle 14 to make room for this.
 
-Banks 2 to 4 have 64 words, not the 32 that the benchmark needs. A bank of 4,096 bits or less is built
-from flops, whose read multiplexer sits between the address and the read register and leaves no room for
-the child address in the same cycle. At 64 words the bank maps onto one row of macros. Bank 1 is addressed
-straight from the root entry and bank 12 from a register, so both stay flops.
+Banks 2 to 4 have 64 words, not the 32 that the benchmark needs. Every bank is a row of macros in the ASAP7
+build (see Memories), so the depth is set by capacity, not by timing. A single-child node takes a child block
+of two words, and with the 4-word reserve a 32-word bank 2 refuses an insert after 30 prefixes in the worst
+plan, below the 58-prefix guarantee. At 64 words the bound is 62.
 
 The latency is exactly 15 cycles (assertion ``result_latency``). A lookup uses each bank at most once in
 two cycles, which leaves every bank a free cycle in two. The update engine takes a bank only in a cycle in
@@ -825,9 +825,11 @@ Memories
 --------
 
 The table lists every memory wrapper instance of the full build (256 queues, 4,096 pool lines, fan-in 64),
-as elaborated from the RTL. In the ASAP7 build the wrappers tile every array above 4,096 bits onto the
-platform's single-port (fakeram7) or 1R1W (fakeregfile) macros, and arrays of 4,096 bits or less are built
-from flops.
+as elaborated from the RTL. In the ASAP7 build the wrappers tile each array onto the platform's single-port
+(fakeram7) or 1R1W (fakeregfile) macros, choosing the macro that wastes the fewest bits. An array is built
+from flops only when its flops take less area than those macros, at about 0.55 um2 per bit against 61.7 um2
+for the smallest macro (fakeram7_64x21), which holds for about a hundred bits or fewer. The flow refuses flop
+arrays above 4,096 bits in any case.
 
 .. list-table:: Memories at full size
    :header-rows: 1
@@ -856,8 +858,8 @@ from flops.
    * - ``pna_sid_lpm``
      - node banks, one per level and one for the internal words of level 11
      - SP
-     - 12 banks of 32, 32, 32, 32, 128, 704, 448, 704, 256, 128, 64, 32 words x 94
-     - 243,648
+     - 12 banks of 32, 64, 64, 64, 128, 704, 448, 704, 256, 128, 64, 32 words x 94
+     - 252,672
    * - ``pna_sid_lpm``
      - leaf banks
      - SP
@@ -954,7 +956,7 @@ from flops.
      - 18 x 48, 2,048 x 48, 1,024 x 48
      - 148,320
 
-Together these hold 4,169,504 bits, of which the slot pool is 50 %. The larger flop structures are:
+Together these hold 4,178,528 bits, of which the slot pool is 50 %. The larger flop structures are:
 
 - The parse queues (frame queue 32 x 32, decision queue 32 x 81, verdict queue 34 x 1).
 - The ``pna_ctx`` record, header and SID-result queues of 12 entries and its 12-entry forwarding history.
@@ -1098,8 +1100,8 @@ Other cases
   cycles earlier, and the deferred-write register keeps the two writes in order.
 - **Replica space.** A Replicate frame waiting at its first beat takes its lines out of the space offered to
   local aggregates before it may start. A reservation and a frame never take the same lines, and there is
-  no combinational path from the reservation to ``rpl_ready``. This costs one idle input cycle between
-  back-to-back Replicate frames. A reservation is registered at the port of ``pna_repl`` and taken out
+  no combinational path from the reservation to ``rpl_ready``. This costs one idle cycle of the replica
+  writer between back-to-back Replicate frames, which the output buffer of ``pna_parse`` absorbs. A reservation is registered at the port of ``pna_repl`` and taken out
   of its space counts one cycle later, and until then the space that the Replicate start and
   ``lagg_space_o`` see is less the pending lines, so the claim in the emitter never runs on into those
   counts. Returned lines (``lagg_cancel``) are registered too and counted one cycle late, which can only
@@ -1168,7 +1170,7 @@ Budgets
      - top-level ``intake`` test
    * - SID storage
      - 160 bits per prefix on the benchmark
-     - 155.1 bits per prefix (635,200 bits for 4,096 prefixes), copy-on-write reserve and release lists
+     - 157.3 bits per prefix (644,224 bits for 4,096 prefixes), copy-on-write reserve and release lists
        included, of which 102.6 bits per prefix are in use at the end
      - ``pna_sid_lpm`` ``storage`` test
    * - hitless update
