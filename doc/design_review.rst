@@ -328,6 +328,106 @@ Sixteen 4-bit chunks in flops would take about 32,000 um2, thirteen 5-bit chunks
 256 macro (20,228 um2), and 7-bit chunks need two macros each (31,120 um2). The last chunk has only four bits,
 and its 16 rows in flops would still take more than the macro.
 
+Code review before release
+--------------------------
+
+A review of the landed RTL and its figures, before the release, found three faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - ``pna_sid_lpm_update`` held about 790 lines of logic in one 27-state sequencer, past the limit of
+       about 600 lines for a module.
+     - minor
+     - Split into a sequencer and the decide, bottom, gather and path-copy steps, each a module, with the
+       same cycle behavior (every bank access, request and result compared cycle by cycle on all unit
+       tests).
+     - ``unit:sid_lpm`` (all tests), planted faults M22 to M24
+   * - C2
+     - With no table update, 64-byte contributions and Replicate frames at the full input rate stalled the
+       input in 0.4 % to 1.2 % of cycles while the output was 28 % busy. A pass-through or Replicate frame
+       at the head of the ingress FIFO waited for its target (behind a credit packet, an aggregate or a
+       replica on the output, or for the replica writer's space check), and with the input valid in every
+       cycle the FIFO never drained, so every such wait cost an input cycle.
+     - serious
+     - A 32-beat output buffer behind the release takes pass-through and Replicate beats, so the head
+       leaves the ingress FIFO while its target is busy. The input is now held only when that buffer is
+       full. The ingress FIFO went from 64 to 32 beats, which still covers the decision latency.
+     - ``top:input_stall`` (phases a to e, stalls judged against the specification's rule),
+       ``unit:parse/outbuf``, ``top:hitless``
+   * - C3
+     - The hitless figure counted every input stall in the batch window, so it mixed the cost of the batch
+       with the stalls of C2.
+     - minor
+     - ``hitless`` reports the batch window, the same traffic without a batch over a window of the same
+       length, and their difference. The 2 % limit is checked on the batch window's total.
+     - ``top:hitless``
+
+Review of the release changes
+-----------------------------
+
+The output buffer of ``pna_parse``, the retimed lookup of ``pna_sid_lpm`` with its 64-word banks and the
+wrappers' area rule were reviewed from the documents alone, by a reviewer who had no part in them. The
+cases tried without a fault include the decision, completion, ingress FIFO and hitless budgets recomputed
+with the buffer, a table write against a wrongly predicted bank use, a lookup between trie levels during a
+``commit``, a delete that collapses a node under full lookup load, a deadlock through the buffer with a
+Replicate frame waiting for space, and reset in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A transit frame looked up under version 5 is held in the output buffer (``m_axis_tready`` low) after
+       its last beat entered it. Counted as left at that point, it let ``commit`` post version 6 before the
+       frame left the engine. The same gap, shorter, existed through the old two-entry skid.
+     - serious
+     - A looked-up pass-through frame is counted as left at its last beat on ``m_axis``, reported by
+       ``pna_emit`` with its version.
+     - ``top:commit_passthrough``
+   * - F2
+     - The interface said that frames in the output buffer wait for their own targets while those behind
+       them move on, and the architecture that they leave in release order.
+     - minor
+     - The specification states release order with one head, and the buffer's capacity.
+     - ``top:input_stall``, ``unit:parse/outbuf``
+   * - F3
+     - The memory table and the storage figures still gave 32-word banks 2 to 4 and 155.1 bits per prefix.
+     - minor
+     - Tables and README brought to 64-word banks and 157.3 bits per prefix.
+     - ``unit:sid_lpm/storage``
+   * - F4
+     - The notes stated the old wrapper rule (flops up to 4,096 bits), and gave timing as the reason for the
+       64-word banks, which no longer holds once every bank is a macro.
+     - minor
+     - One rule stated everywhere. The 64-word banks are kept for capacity: at 32 words, bank 2 refuses an
+       insert after 30 prefixes in the worst plan, below the 58-prefix guarantee.
+     - ``unit:sid_lpm/capacity``
+   * - F5
+     - The synthesis table came from revisions before the output buffer, the retimed lookup and the
+       wrappers' area rule.
+     - minor
+     - ``make synth`` run again on the release RTL.
+     - ``make synth``
+   * - F6
+     - The README still gave a 64-beat ingress FIFO and the old hitless and stall figures, and the
+       architecture an idle input cycle between Replicate frames.
+     - minor
+     - Updated.
+     - reading
+
 SID trie strides and storage
 ----------------------------
 
