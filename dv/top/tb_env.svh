@@ -69,11 +69,12 @@ class tb_env;
   bit port_log_on = 0;
   bit log_offer[$];  // the input offered a beat
   bit log_stall[$];  // the input offered a beat that was not taken
+  int log_in[$];  // number of the input frame whose beat was taken, or -1
   int log_out[$];  // number of the output frame whose beat was taken, or -1
-  bit log_pass[$];  // a pass-through frame has beats in the engine and has not left
-  int log_repl[$];  // replica buffer lines that Replicate frames in the engine could hold
   bit record_kinds = 0;
   string out_kind[int];  // class of each output frame by number, from the scoreboard
+  int out_src[int];  // input frame that each pass-through frame or replica came from
+  bit out_first[int];  // the first copy of a Replicate frame from the input
 
   // parent reducer model
   tb_parent_job parent_jobs[$];
@@ -192,34 +193,20 @@ class tb_env;
     axil.drive(rng, cycle);
   endfunction
 
-  // One entry of the port record. Frames are charged to the pass-through path or the replica buffer by
-  // the reference model's tables. A frame owed copies is charged one line per started 64 bytes and one
-  // more, which is at least what it can take in the replica buffer. Only a Replicate frame from the input
-  // can wait for space at the head of the ingress FIFO, so the lines count only while one is in the
-  // engine or on the input.
+  // One entry of the port record
   function void log_ports();
-    bit pass = model.pass_q.size() > 0;
-    bit repl_in = 0;
-    int lines = 0;
-    foreach (model.repl_q[i]) begin
-      if (model.repl_q[i].copies.size() > 0)
-        lines += model.repl_q[i].copies[0].frame.size() / BeatBytes + 2;
-      if (model.repl_q[i].qid < 0) repl_in = 1;
-    end
-    if (ing.cur != null) begin
-      tb_hdr h = new(ing.cur.frame);
-      int behav = h.looked_up() ? model.sid_live.lookup(h.da[127:64]) : -1;
-      if (behav == -1 && ing.beat > 0) pass = 1;
-      if (behav == BehavReplicate) begin
-        lines += h.size / BeatBytes + 2;
-        repl_in = 1;
-      end
-    end
+    bit taken = vif.s_tvalid === 1'b1 && vif.s_tready === 1'b1;
     log_offer.push_back(vif.s_tvalid === 1'b1);
     log_stall.push_back(vif.s_tvalid === 1'b1 && vif.s_tready !== 1'b1);
+    log_in.push_back((taken && ing.cur != null) ? ing.cur.index : -1);
     log_out.push_back((vif.m_tvalid === 1'b1 && vif.m_tready === 1'b1) ? egr.frames : -1);
-    log_pass.push_back(pass);
-    log_repl.push_back(repl_in ? lines : 0);
+  endfunction
+
+  function void clear_port_log();
+    log_offer.delete();
+    log_stall.delete();
+    log_in.delete();
+    log_out.delete();
   endfunction
 
   function void check_reset_outputs();
@@ -379,7 +366,11 @@ class tb_env;
     string kind;
     if (pcap != null) pcap.write(f, first);
     kind = model.observe(f, gap, first);
-    if (record_kinds) out_kind[egr.frames - 1] = kind;
+    if (record_kinds) begin
+      out_kind[egr.frames - 1] = kind;
+      out_src[egr.frames - 1] = model.last_src;
+      out_first[egr.frames - 1] = model.last_first;
+    end
     if (kind == "credit") begin
       tb_hdr h = new(f);
       if (prod_by_ret.exists(h.da)) begin

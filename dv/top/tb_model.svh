@@ -1197,7 +1197,10 @@ class tb_model;
     if (54 + h.ip_pay > 32768 || in.frame.size() != 54 + h.ip_pay) begin
       // a frame that enters the replica buffer is counted there, and again when tlast discards it
       count(CntErrLength);
-      if (54 + h.ip_pay <= 32768) count(CntReplFrames);
+      if (54 + h.ip_pay <= 32768) begin
+        count(CntReplFrames);
+        repl_discarded[in.index] = 1;
+      end
       return;
     end
     count(CntReplFrames);
@@ -1326,6 +1329,8 @@ class tb_model;
   // Returns a short class name for the frame, or "" when it matched nothing.
   function string observe(const ref bytes_t f, input bit gap, input longint unsigned first_cycle);
     tb_hdr h = new(f);
+    last_src   = -1;
+    last_first = 0;
     if (h.size == 94 && h.eth_ipv6 && ret_owner_q.exists(h.da)) begin
       check_credit(f, h);
       if (gap) error("credit packet sent with a gap");
@@ -1345,6 +1350,7 @@ class tb_model;
         end
         pass_q[0].seen = 1;
         pass_q[0].out_first_cycle = first_cycle;
+        last_src = pass_q[0].src_index;
         void'(pass_q.pop_front());
         count(CntPassThrough);
         return "pass";
@@ -1395,6 +1401,8 @@ class tb_model;
       if (bytes_equal(r.copies[r.next].frame, f)) begin
         if (gap) error("replica sent with a gap");
         r.copies[r.next].out_first_cycle = first_cycle;
+        last_src = r.src_index;
+        last_first = r.qid < 0 && r.next == 0;
         r.next++;
         if (r.probe != null) r.probe.seen_repl = 1;
         count(CntReplicaSent);
@@ -1422,6 +1430,9 @@ class tb_model;
   endfunction
 
   tb_exp last_agg;
+  int last_src = -1;  // input frame of the pass-through frame or replica matched last
+  bit last_first = 0;  // that replica is the first copy of a Replicate frame from the input
+  bit repl_discarded[int];  // Replicate frames from the input that fail the length check at tlast
 
   // aggregates of one local queue enter the replica buffer in slot order, so the old group never
   // follows the new one within a commit

@@ -767,6 +767,8 @@ class tb_tests;
   // Intake: 512-byte contributions to 64 queues at fan-in 8, output never stalled
   static task automatic intake(tb_env e);
     int window = 200000;
+    int from;
+    int to;
     real pct;
     int sample_q[$];
     void'($value$plusargs("window=%d", window));
@@ -778,16 +780,25 @@ class tb_tests;
       if (q % 16 == 0) sample_q.push_back(q);
     end
     e.queues_used = sample_q;
-    e.traffic_on  = 1;
+    e.record_kinds = 1;
+    e.clear_port_log();
+    e.port_log_on = 1;
+    e.traffic_on = 1;
     e.tick(5000);
+    from = e.log_stall.size();
     e.ing.count_stalls = 1;
     e.tick(window);
     e.ing.count_stalls = 0;
+    to = e.log_stall.size();
     pct = (e.ing.offered == 0) ? 0.0 : 100.0 * real'(e.ing.accepted) / real'(e.ing.offered);
     $display("INTAKE accepted_pct=%0.2f offered=%0d accepted=%0d", pct, e.ing.offered,
              e.ing.accepted);
     if (pct < 99.0) e.error($sformatf("intake %0.2f%% of offered beats accepted, under 99%%", pct));
     foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
+    e.drain(1000);
+    e.port_log_on = 0;
+    // only contributions come in, so the stall rule allows no stall
+    stall_figures(e, "intake", from, to, 0);
     e.finish();
   endtask
 
@@ -821,6 +832,10 @@ class tb_tests;
     longint unsigned same_offered = 0;
     longint unsigned same_stalled = 0;
     int base_cycles = 40000;
+    int base_from;
+    int base_to;
+    int batch_from;
+    int batch_to;
     real same_pct;
     real share_pct;
     real pct;
@@ -956,6 +971,9 @@ class tb_tests;
       batch.push_back("commit");
       if (batch.size() != 64) e.error($sformatf("TB: the batch has %0d commands", batch.size()));
       // traffic at the full input rate, then the batch
+      e.record_kinds = 1;
+      e.clear_port_log();
+      e.port_log_on = 1;
       e.gen = g;
       e.traffic_on = 1;
       e.tick(2000);
@@ -965,16 +983,11 @@ class tb_tests;
       e.ing.frames = 0;
       e.stall_out_idle = 0;
       out_start = e.egr.beats;
-      e.log_offer.delete();
-      e.log_stall.delete();
-      e.log_out.delete();
-      e.log_pass.delete();
-      e.log_repl.delete();
-      e.port_log_on = 1;
+      base_from = e.log_stall.size();
       e.ing.count_stalls = 1;
       e.tick(base_cycles);
       e.ing.count_stalls = 0;
-      e.port_log_on = 0;
+      base_to = e.log_stall.size();
       base_window += base_cycles;
       base_offered += e.ing.offered;
       base_stalled += e.ing.stalled;
@@ -989,17 +1002,19 @@ class tb_tests;
       out_start = e.egr.beats;
       e.ing.count_stalls = 1;
       start = e.cycle;
+      batch_from = e.log_stall.size();
       foreach (batch[i]) e.cmd_(batch[i]);
       e.sync();
+      batch_to = e.log_stall.size();
       window += e.cycle - start;
       e.ing.count_stalls = 0;
       // the same traffic without a batch, over the batch window's length
-      if (e.cycle - start > e.log_stall.size())
+      if (batch_to - batch_from > base_to - base_from)
         e.error($sformatf("TB: the baseline of %0d cycles is shorter than the batch window of %0d",
-                          e.log_stall.size(), e.cycle - start));
-      for (int t = 0; t < e.cycle - start && t < e.log_stall.size(); t++) begin
-        same_offered += e.log_offer[t];
-        same_stalled += e.log_stall[t];
+                          base_to - base_from, batch_to - batch_from));
+      for (int t = 0; t < batch_to - batch_from && base_from + t < base_to; t++) begin
+        same_offered += e.log_offer[base_from+t];
+        same_stalled += e.log_stall[base_from+t];
       end
       offered += e.ing.offered;
       stalled += e.ing.stalled;
@@ -1009,8 +1024,12 @@ class tb_tests;
       e.gen = null;
       e.traffic_on = 0;
       e.drain(1000);
+      e.port_log_on = 0;
       e.model.resolve_probes();
       e.apply_rollbacks();
+      // no table update may hold the input
+      stall_figures(e, "hitless_base", base_from, base_to);
+      stall_figures(e, "hitless_batch", batch_from, batch_to);
       // the bench list follows the table
       dels.rsort();
       foreach (dels[i]) begin
@@ -1070,7 +1089,6 @@ class tb_tests;
   static task automatic root_local(tb_env e);
     tb_qcfg c = qcfg(1, 8, 8, 256, OpSum, TypeU32, 1, DestLocal, 2);
     int contribs = 200;
-    real pct;
     e.setup_engine();
     group(e, 7, 8, 128'hfc00_000d_0007_0000_0000_0000_0000_0000);
     e.cmd_("commit");
@@ -1080,18 +1098,16 @@ class tb_tests;
     e.open_queue_(c, contribs);
     e.ing.count_stalls = 1;
     e.record_kinds = 1;
+    e.clear_port_log();
     e.port_log_on = 1;
     e.run_traffic(300000);
-    e.port_log_on = 0;
     e.ing.count_stalls = 0;
-    // only contributions come in, so no stall is allowed
+    // only contributions come in, so the stall rule allows no stall
     e.drain(1000);
+    e.port_log_on = 0;
     stall_figures(e, "root_local", 0, e.log_stall.size(), 0);
-    pct = (e.ing.offered == 0) ? 0.0 : 100.0 * real'(e.stall_out_idle) / real'(e.ing.offered);
     $display("ROOT stall_out_idle=%0d offered=%0d accepted=%0d", e.stall_out_idle, e.ing.offered,
              e.ing.accepted);
-    if (pct > 1.0)
-      e.error($sformatf("input stalled in %0d cycles with the output idle", e.stall_out_idle));
     e.finish();
   endtask
 
@@ -1181,7 +1197,8 @@ class tb_tests;
   // Parent credits at zero with every slot full; the input keeps flowing
   static task automatic parent_zero(tb_env e);
     tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 2);
-    longint unsigned stalled;
+    int from;
+    int to;
     a.up_credits = 0;
     e.setup_engine();
     e.open_queue_(a, 8);
@@ -1189,26 +1206,27 @@ class tb_tests;
     e.parent_hold[1] = 1;
     e.w_pass = 20;
     e.record_kinds = 1;
+    e.clear_port_log();
+    e.port_log_on = 1;
     e.traffic_on = 1;
     wait_producers_done(e, 1);
-    e.ing.count_stalls = 1;
-    e.port_log_on = 1;
+    from = e.log_stall.size();
     e.tick(3000);
-    e.port_log_on = 0;
-    e.ing.count_stalls = 0;
+    to = e.log_stall.size();
     if (e.model.queues[1].completed != 4 || e.model.queues[1].agg_seen != 0)
       e.error($sformatf(
               "parent_zero: %0d slots complete, %0d aggregates sent",
               e.model.queues[1].completed,
               e.model.queues[1].agg_seen
               ));
-    if (e.ing.stalled * 20 > e.ing.offered)
-      e.error($sformatf(
-              "input stalled %0d of %0d cycles with one queue full", e.ing.stalled, e.ing.offered));
     e.parent_hold[1] = 0;
     e.prio_q.push_back(e.wrap(e.credit_frame(1, 1, 4, a.up_prefix)));
     e.run_traffic(100000);
     e.w_pass = 0;
+    e.drain(1000);
+    e.port_log_on = 0;
+    // the queue full and its parent credits at zero, then the whole run
+    stall_figures(e, "parent_zero_held", from, to, 0);
     stall_figures(e, "parent_zero", 0, e.log_stall.size(), 0);
     e.finish();
   endtask
@@ -2627,18 +2645,12 @@ class tb_tests;
     e.finish();
   endtask
 
-  // Input stalls at the full input rate with the output never stalled and no table update. The input may
-  // be held only behind a pass-through frame that the output does not take, or behind a Replicate frame
-  // that does not fit in the replica buffer, because the accumulator, credit and drop paths never wait.
-  // With the output always ready, a pass-through frame waits only while the output sends a frame that the
-  // engine made (aggregate, credit packet or replica), and each such beat can hold the input for at most
-  // one cycle. So a stall is allowed for each cycle in which the output sends a made beat while a
-  // pass-through frame is in the engine, and for each cycle in which the Replicate frames in the engine
-  // could fill the buffer. A stall is charged to the output or to the replica buffer when that happened
-  // in the cycles just before it, and otherwise to no visible cause, which is never allowed.
+  // Input stalls at the full input rate with no table update, by phase. The output is always ready in
+  // phases a to e and ready half of the time in phase f. Every stall must fall within the input
+  // backpressure rule of stall_figures, which holds for every phase alike.
   static task automatic input_stall(tb_env e);
     input_stall_gen g = new;
-    string phases[$] = '{"a", "b", "c", "d", "e"};
+    string phases[$] = '{"a", "b", "c", "d", "e", "f"};
     string only = "";
     int window = 15000;
     int warm = 1000;
@@ -2677,85 +2689,136 @@ class tb_tests;
     e.parent_on = 0;
     e.w_reduce = 0;
     e.record_kinds = 1;
+    e.clear_port_log();
+    e.port_log_on = 1;
     e.gen = g;
     e.traffic_on = 1;
-    e.port_log_on = 1;
     foreach (phases[k]) begin
       g.phase = phases[k];
+      // the output ready in half of the cycles, so that the output buffer fills
+      e.egr.ready_pct = (phases[k] == "f") ? 50 : 100;
       e.tick(warm);
       from.push_back(e.log_stall.size());
       e.tick(window);
       to.push_back(e.log_stall.size());
     end
-    e.port_log_on = 0;
     e.traffic_on = 0;
     e.gen = null;
+    e.egr.ready_pct = 100;
     foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
     e.drain(1000);
+    e.port_log_on = 0;
     foreach (phases[k]) stall_figures(e, phases[k], from[k], to[k]);
+    // the whole record, phase changes and the drain included
+    stall_figures(e, "all", 0, e.log_stall.size(), 0);
     e.finish();
   endtask
 
-  // Figures of one window of the port record, checked against the rule above; full_rate also requires a
-  // beat offered in nearly every cycle
+  // Figures of one window of the port record, checked against the input backpressure rule: a stall is
+  // allowed only in a cycle in which, or within two cycles after which, at least 32 beats of pass-through
+  // and Replicate frames have been accepted and have not left. A pass-through beat leaves by its own output
+  // beat, a Replicate frame by the first beat of its first copy. A Replicate frame discarded at tlast is
+  // taken to leave with its last input beat, because the ports do not show when. The record must start
+  // with nothing of the traffic in the engine and go on until it has drained. full_rate also requires a
+  // beat offered in nearly every cycle.
   static function void stall_figures(tb_env e, string phase, int from, int to, bit full_rate = 1);
-    int lead = 8;  // cycles from an output beat or a full buffer to the input ready that it holds low
-    int lag = 2;
+    int limit = 32;
+    int cycles = e.log_stall.size();
+    int beats[int];  // beats of each input frame in the record
+    int last_in[int];  // cycle of its last beat
+    bit pass[int];  // input frames that left as pass-through frames
+    int leave[int];  // cycle in which each Replicate frame left
+    int change[$];
+    int held[$];  // beats accepted before the cycle and not left before it
     int offered = 0;
     int stalled = 0;
     int pass_beats = 0;
     int made_beats = 0;
-    int by_output = 0;
-    int by_replica = 0;
-    int unexplained = 0;
+    int held_peak = 0;
+    int full_cycles = 0;
     int allowed = 0;
-    int repl_peak = 0;
-    bit made[$];
-    for (int t = 0; t < e.log_out.size(); t++) begin
-      string kind = "";
-      if (e.log_out[t] >= 0 && e.out_kind.exists(e.log_out[t])) kind = e.out_kind[e.log_out[t]];
-      if (e.log_out[t] >= 0 && kind == "")
-        e.error($sformatf("input_stall: output frame %0d has no class", e.log_out[t]));
-      made.push_back(kind == "aggregate" || kind == "credit" || kind == "replica");
+    int outside = 0;
+    int discarded = 0;
+    int first_outside = -1;
+    int stall_low = -1;  // fewest beats held in and two cycles before a stall
+
+    // classes of the input frames, from what left
+    for (int t = 0; t < cycles; t++) begin
+      int n = e.log_in[t];
+      if (n >= 0) begin
+        if (!beats.exists(n)) beats[n] = 0;
+        beats[n]++;
+        last_in[n] = t;
+      end
     end
-    for (int t = (from > lead) ? from - lead : 0; t < to; t++)
-      if ((made[t] && e.log_pass[t]) || e.log_repl[t] > ReplLines) allowed++;
+    for (int t = 0; t < cycles; t++) begin
+      int n = e.log_out[t];
+      if (n < 0) continue;
+      if (!e.out_kind.exists(n) || e.out_kind[n] == "") begin
+        e.error($sformatf("stall rule: output frame %0d has no class", n));
+        continue;
+      end
+      if (e.out_kind[n] == "pass") pass[e.out_src[n]] = 1;
+      if (e.out_kind[n] == "replica" && e.out_first[n] && !leave.exists(e.out_src[n]))
+        leave[e.out_src[n]] = t;
+    end
+    foreach (last_in[n])
+      if (e.model.repl_discarded.exists(n)) begin
+        leave[n] = last_in[n];
+        discarded++;
+      end
+
+    // beats held, cycle by cycle
+    for (int t = 0; t <= cycles; t++) change.push_back(0);
+    for (int t = 0; t < cycles; t++) begin
+      int n = e.log_in[t];
+      if (n >= 0 && (pass.exists(n) || leave.exists(n))) change[t+1]++;
+      n = e.log_out[t];
+      if (n >= 0 && e.out_kind.exists(n) && e.out_kind[n] == "pass" && beats.exists(e.out_src[n]))
+        change[t+1]--;
+    end
+    foreach (leave[n]) if (beats.exists(n) && leave[n] < cycles) change[leave[n]+1] -= beats[n];
+    held.push_back(0);
+    for (int t = 1; t < cycles; t++) held.push_back(held[t-1] + change[t]);
+    foreach (held[t])
+      if (held[t] < 0) begin
+        e.error($sformatf("TB: stall rule: %0d beats held at record cycle %0d", held[t], t));
+        break;
+      end
+
     for (int t = from; t < to; t++) begin
-      bit pass_near = 0;
-      bit made_near = 0;
-      bit full_near = 0;
+      string kind = "";
+      int most;
+      if (e.log_out[t] >= 0 && e.out_kind.exists(e.log_out[t])) kind = e.out_kind[e.log_out[t]];
+      if (kind == "pass") pass_beats++;
+      else if (kind != "") made_beats++;
       offered += e.log_offer[t];
-      if (made[t]) made_beats++;
-      else if (e.log_out[t] >= 0) pass_beats++;
-      if (e.log_repl[t] > repl_peak) repl_peak = e.log_repl[t];
+      if (held[t] > held_peak) held_peak = held[t];
+      if (held[t] >= limit) full_cycles++;
       if (!e.log_stall[t]) continue;
       stalled++;
-      for (int k = t - lead; k <= t + lag; k++) begin
-        if (k < 0 || k >= made.size()) continue;
-        if (made[k]) made_near = 1;
-        if (k <= t && e.log_pass[k]) pass_near = 1;
-        if (k <= t && e.log_repl[k] > ReplLines) full_near = 1;
+      most = 0;
+      for (int k = t - 2; k <= t; k++) if (k >= 0 && held[k] > most) most = held[k];
+      if (stall_low < 0 || most < stall_low) stall_low = most;
+      if (most >= limit) allowed++;
+      else begin
+        outside++;
+        if (first_outside < 0) first_outside = t;
       end
-      if (made_near && pass_near) by_output++;
-      else if (full_near) by_replica++;
-      else unexplained++;
     end
     $display(
-        "INPUT_STALL phase=%s cycles=%0d input_valid_pct=%0.2f stalled=%0d stalled_pct=%0.3f output_busy_pct=%0.1f pass_beats=%0d made_beats=%0d replica_lines_peak=%0d cause_output=%0d cause_replica=%0d cause_none=%0d allowed=%0d",
+        "INPUT_STALL phase=%s cycles=%0d input_valid_pct=%0.2f stalled=%0d stalled_pct=%0.3f output_busy_pct=%0.1f pass_beats=%0d made_beats=%0d held_peak=%0d held_full_cycles=%0d held_low_at_stall=%0d stalls_allowed=%0d stalls_outside=%0d repl_discarded=%0d",
         phase, to - from, 100.0 * real'(offered) / real'(to - from), stalled,
         100.0 * real'(stalled) / real'(to - from),
-        100.0 * real'(pass_beats + made_beats) / real'(to - from), pass_beats, made_beats,
-        repl_peak, by_output, by_replica, unexplained, allowed);
+        100.0 * real'(pass_beats + made_beats) / real'(to - from), pass_beats, made_beats, held_peak,
+        full_cycles, stall_low, allowed, outside, discarded);
     if (full_rate && offered * 100 < (to - from) * 99)
       e.error($sformatf("TB: input_stall phase %s offered a beat in only %0d of %0d cycles", phase,
                         offered, to - from));
-    if (unexplained > 0)
+    if (outside > 0)
       e.error($sformatf(
-              "input_stall phase %s: %0d stalled cycles with neither a pass-through frame behind a made output beat nor a full replica buffer",
-              phase, unexplained));
-    if (stalled > allowed)
-      e.error($sformatf("input_stall phase %s: %0d stalled cycles, the rule allows %0d", phase,
-                        stalled, allowed));
+              "stall rule, phase %s: %0d stalled cycles with fewer than %0d pass-through and Replicate beats held in and two cycles before them, the first at cycle %0d of the window (%0d held)",
+              phase, outside, limit, first_outside - from, held[first_outside]));
   endfunction
 
   // Arms a command to be written from the first cycle after the reset in progress
@@ -2856,7 +2919,7 @@ class tb_tests;
   endtask
 
   // 2,048-byte signed saturating contributions, 32-bit and packed 16-bit lanes, at the full input rate
-  // with the output never stalled. The accumulator never waits, so no stall is allowed.
+  // with the output never stalled. Only contributions come in, so the stall rule allows no stall.
   static task automatic intake_wide(tb_env e);
     input_stall_gen g = new;
     int window = 20000;
@@ -2875,18 +2938,19 @@ class tb_tests;
     e.queues_used = '{0, 1};
     e.w_reduce = 0;
     e.record_kinds = 1;
+    e.clear_port_log();
+    e.port_log_on = 1;
     e.gen = g;
     e.traffic_on = 1;
-    e.port_log_on = 1;
     e.tick(2000);
     from = e.log_stall.size();
     e.tick(window);
     to = e.log_stall.size();
-    e.port_log_on = 0;
     e.traffic_on = 0;
     e.gen = null;
     foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
     e.drain(1000);
+    e.port_log_on = 0;
     stall_figures(e, "wide", from, to);
     e.finish();
   endtask
@@ -3110,7 +3174,8 @@ endclass
 // Traffic of the input_stall test, by phase: (a) frames that are never looked up, one to three beats;
 // (b) 64-byte contributions from producers picked at random; (c) a mix of those with transit SRv6 frames
 // and 512-byte contributions; (d) two-beat transit frames, a lookup every two cycles; (e) 64-byte
-// contributions and two-beat Replicate frames to groups of one and two children
+// contributions and two-beat Replicate frames to groups of one and two children; (f) the mix of (c) with
+// Replicate frames added, which the test sends to an output that is ready half of the time
 class input_stall_gen extends tb_gen;
   string phase = "a";
   tb_producer short_producers[$];
@@ -3184,6 +3249,13 @@ class input_stall_gen extends tb_gen;
         return f;
       end
       "d": return transit(env, 34);
+      "f": begin
+        if (pick < 30) f = contribution(env, short_producers);
+        else if (pick < 40) f = contribution(env, long_producers);
+        else if (pick < 60) f = replicate(env);
+        if (f.size() == 0) f = transit(env, env.rng.chance(50) ? 34 : 300);
+        return f;
+      end
       default: begin
         if (pick < 75) f = contribution(env, short_producers);
         if (f.size() == 0) f = replicate(env);
