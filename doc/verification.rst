@@ -739,8 +739,10 @@ one parent credit per aggregate after a random delay.
      - model
    * - ops_all
      - medium, full
-     - every op and type with values at the lane limits in random order. At the full build fan-in 64 with all
-       lanes at the maximum or at the minimum (design review, finding 6)
+     - every op and type with values at the lane limits in random order. At the full build every queue has
+       fan-in 64 and 64-byte contributions, and in the four saturating sum queues (one of each lane type)
+       every producer sets every lane to the maximum in even slots and to the minimum in odd slots, so the
+       signed queues reach carries of +64 and -64 (design review, finding 6)
      - model
    * - err_nonlatch
      - small
@@ -766,6 +768,14 @@ one parent credit per aggregate after a random delay.
        INIT_BUSY, INIT_DONE, version back to 0. A second reset during the walk (design review, finding 12,
        second review, case 6)
      - model
+   * - init_cmds
+     - small, full
+     - a reset, then every command that sets up one queue (its REDUCE, CREDIT and LOCATOR SIDs, the only
+       ACL rule that permits its producers, a commit, the return SIDs and ``queue_open``) written from the
+       first cycle after reset, with STATUS.INIT_BUSY still 1 after the last word. Contributions with
+       pass-through background follow, and they are combined only if the walk wiped none of the commands
+       (design review, finding 12)
+     - model
    * - latency
      - full
      - completion latency at 64 and 512 bytes with a parent credit held and the output idle. Prints
@@ -774,8 +784,28 @@ one parent credit per aggregate after a random delay.
    * - intake
      - full
      - 512-byte contributions to 64 queues at fan-in 8 over 200,000 cycles, 25 of the queues signed
-       saturating (design review, finding 5). Prints ``INTAKE``. Fails below 99 %
+       saturating (design review, finding 5). Only contributions come in, so the stall rule (below) allows
+       no stall. Prints ``INTAKE`` and ``INPUT_STALL``. Fails below 99 % or on a stall outside the rule
      - 99 % target, model
+   * - intake_wide
+     - full
+     - 2,048-byte contributions at fan-in 8 to eight signed saturating sum queues of four slots, four with
+       32-bit and four with packed 16-bit lanes, which take all 1,024 guard entries. A beat is offered in
+       every cycle for 20,000 cycles and the output is always ready. No stall is allowed (design review,
+       finding 5). Prints ``INPUT_STALL``
+     - stall rule, model
+   * - input_stall
+     - medium, full
+     - input stalls at the full input rate with no table update, in six phases of 15,000 cycles after
+       1,000 cycles each to settle: (a) frames that are never looked up, of one to three beats, (b) 64-byte
+       contributions at fan-in 8 to up to 64 queues with parent credits always held, (c) those mixed with
+       512-byte contributions to sink queues and transit SRv6 frames, (d) two-beat transit frames, one
+       lookup every two cycles, (e) 64-byte contributions and two-beat Replicate frames to groups of one
+       and two children, and (f) the mix of (c) with Replicate frames added. The output is always ready in
+       phases a to e and ready in half of the cycles in phase f, where the output buffer fills. Every stall
+       of every phase, and of the whole record with the phase changes and the drain, must fall within the
+       stall rule. Prints ``INPUT_STALL`` for each phase and for the whole record
+     - stall rule, model
    * - hitless
      - full
      - the storage benchmark's table less the batch's room (4,077 SID prefixes with the engine's own) and
@@ -786,11 +816,15 @@ one parent credit per aggregate after a random delay.
        The other half are two-beat frames aimed at the batch's prefixes and the rest of the table,
        contributions of the eight producers whose ACL result flips and of the moved SIDs, Replicate frames
        to the rewritten groups and transit frames. ``s_axis_tvalid`` is never low and the output always
-       ready, and the output carries about 28 % of a beat per cycle. One version per packet across SID,
-       ACL and group results, and the order of the flip. Prints ``HITLESS``, ``HITLESS_LOAD`` (the loss
-       of the same traffic over 20,000 cycles without a batch, and the input, lookup and output loads)
-       and ``HITLESS_DETAIL`` (the stalls charged to each command kind). Fails on a misroute or above 2 %
-       of lookup slots lost (below)
+       ready, and the output carries about 28 % of a beat per cycle. Before the batch the same traffic
+       runs for 40,000 cycles without one. One version per packet across SID, ACL and group results, and
+       the order of the flip. Prints ``HITLESS``, ``HITLESS_LOAD`` (the loss over the 40,000 cycles, and
+       the input, lookup and output loads), ``HITLESS_DETAIL`` (the stalls charged to each command kind),
+       ``HITLESS_BATCH`` (offered and stalled cycles of the batch window), ``HITLESS_BASE`` (the same
+       counts over as many cycles from the start of the 40,000), ``HITLESS_BATCH_SHARE`` (their
+       difference, which is the batch's own share) and ``INPUT_STALL`` for both windows. Fails on a
+       misroute, above 2 % of lookup slots lost (below) or on a stall outside the stall rule in either
+       window
      - model per version
    * - table_full
      - small
@@ -800,9 +834,11 @@ one parent credit per aggregate after a random delay.
      - model
    * - root_local
      - medium
-     - reduce then replicate at the root at full rate, 8 producers and 8 children. Prints ``ROOT``. Fails if
-       the input stalls with the output idle in more than 1 % of cycles (design review, finding 3)
-     - model
+     - reduce then replicate at the root: 200 contributions of 256 bytes from each of 8 producers into a
+       ``local`` queue whose group has 8 children, so the copies take about as many output beats as the
+       contributions bring in. Only contributions come in, so no stall is allowed. Prints ``ROOT`` and
+       ``INPUT_STALL`` (design review, finding 3)
+     - stall rule, model
    * - repl_two_level
      - small
      - Replicate frames, a 64-child group, and a replica fed back to a second Replicate SID (design review,
@@ -815,8 +851,11 @@ one parent credit per aggregate after a random delay.
      - model
    * - parent_zero
      - small
-     - parent credits at zero with every slot full, the input keeps flowing, then credits arrive
-     - model
+     - a queue with no parent credit fills its four slots while contributions to a second queue and
+       pass-through frames keep coming. For 3,000 cycles four slots are complete and none is sent. Then
+       a parent credit record of 4 arrives and the aggregates leave. Stalls are judged by the stall rule
+       over the 3,000 cycles and over the whole run. Prints ``INPUT_STALL`` for both
+     - stall rule, model
    * - fanin1
      - small
      - fan-in 1 to a sink and to a parent
@@ -873,15 +912,15 @@ one parent credit per aggregate after a random delay.
      - model
    * - acl_shapes
      - full
-     - 256 rules whose source prefixes no trie node could hold: a /52 with ten /56 under it, a /52 with 30
-       /58 racks of three /64 hosts each, a chain of every length from /0 to /64 along one address, and
-       /64 hosts anywhere, with permit and deny and qid and pid ranges at random. The rules are added in
-       four batches of 64 at random priorities, then four rounds delete 40 live rules each and add the
-       rules deleted in the round before at the freed indices in another order, and a last batch adds the
+     - 256 rules whose source prefixes no trie node could hold: a /52 with ten /56 under it, a /52 with 33 /58
+       racks of three /64 hosts each (design review, R1), a chain of every length from /0 to /64 along one
+       address, and /64 hosts anywhere, with permit and deny and qid and pid ranges at random. The rules are
+       added in four batches of 64 at random priorities, then four rounds delete 40 live rules each and add
+       the rules deleted in the round before at the freed indices in another order, and a last batch adds the
        remaining ones, nine commits in all. Contributions to 8 fan-in 1 and 4 fan-in 4 queues come from
-       sources inside, at, beside and just outside every prefix throughout, with pids at the fan-in mixed
-       in. No command may be refused. Prints ``ACL_SHAPES``. ``+hosts_only=1`` makes every rule a host,
-       to tell a testbench fault from a design one
+       sources inside, at, beside and just outside every prefix throughout, with pids at the fan-in mixed in.
+       No command may be refused. Prints ``ACL_SHAPES``. ``+hosts_only=1`` makes every rule a host, to tell a
+       testbench fault from a design one
      - model per version
    * - local_group_commit
      - medium
@@ -918,6 +957,13 @@ one parent credit per aggregate after a random delay.
      - a local aggregate whose first copy has started, with the output stopped, while its queue is replayed,
        latched or closed. Every copy leaves
      - model
+   * - local_empty
+     - medium
+     - a ``local`` queue whose group is empty, beside a ``local`` queue with two children, both with
+       pass-through background. Each of the 40 aggregates of the first queue counts in LocalAgg, sends no
+       copy and counts no error, and its freed slots grant credits, so that its producers send all 40
+       contributions (design review, R6)
+     - model, counters
    * - refill_waiting
      - small
      - fan-in 1 and 2 slots with the output stopped. Slot 0's aggregate is presented for 1,000 cycles, so
@@ -960,6 +1006,10 @@ one parent credit per aggregate after a random delay.
        result are accepted in the new state (protocol models, activation hold)
      - model
 
+In the last run of the suite at every build, with Scapy and tshark, all 69 lines passed and no line is a
+listed known failure. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
+each, and every other line 8 seconds or less.
+
 Seeds outside the test lists were run once by hand, all without a failure. In the unit testbenches these
 were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random, dense and exhaust on seeds
 101 to 108, storage on seeds 4 to 6 (155.1 bits per prefix each) and commit_mid, reset and the since removed
@@ -967,6 +1017,38 @@ short on seeds 41 to 43. At the top level they were rand_mix (30 small, 20 mediu
 err_latch (15), backpressure (25), err_nonlatch (10), latch_staged (10), replay_inflight (10),
 close_reopen (10), chaos (34 over the three builds), the earlier hitless test on a table of about 330 prefixes with four batches (twice), and rand_mix at 5 %
 and 8 % output readiness. CI does not repeat them.
+
+Input stalls
+~~~~~~~~~~~~
+
+The tests that judge input stalls (``input_stall``, ``intake``, ``intake_wide``, ``hitless``,
+``root_local`` and ``parent_zero``) apply the specification's input backpressure rule as it reads at the
+ports. A port record keeps, for every cycle, the input frame whose beat was taken and the output frame whose
+beat was taken. It starts before the traffic and runs until the traffic has drained. Each input frame is
+then classed by what left for it: a pass-through frame, or a Replicate frame whose first copy was seen.
+For each cycle we count the beats of those frames that were accepted before it and had not left before it.
+A pass-through beat leaves with its own output beat, and a Replicate frame with the first beat of its first
+copy. A stall is allowed only when the count is at least 32 in the cycle of the stall or in one of the two
+cycles before it. Any other stall fails the test.
+
+- A Replicate frame discarded at a failed length check is taken to leave with its last input beat, because
+  the ports do not show the discard. None of these tests sends one, and ``INPUT_STALL`` prints their number
+  (``repl_discarded``).
+- The count at the ports also holds beats that wait in the ingress FIFO for their decision, beats between
+  the output buffer and ``m_axis``, and Replicate frames in the replica buffer before their first copy. It
+  can therefore be above what waits in the output buffer, and the rule allows more at the ports than inside
+  the engine.
+
+Each judged window prints an ``INPUT_STALL`` line with the offered and stalled cycles, the output beats by
+class, the peak count held, the cycles held at 32 or more, the lowest count held in and two cycles before
+a stall (``held_low_at_stall``), and the stalls inside and outside the rule. We checked the check itself by
+raising its limit from 32 to 60 for one run: ``input_stall`` on the medium build then failed in phase f
+with 3,477 of its 4,131 stalls outside the rule.
+
+In the last run no judged window had a stall outside the rule. Only phase f of ``input_stall`` stalled,
+in 27.5 % of its cycles at the medium build and 31.3 % at the full build, never with fewer than 38 beats
+held. ``hitless`` stalled in none of the 40,000 cycles without a batch and none of the 33,868 cycles of
+the batch window, and ``intake`` in none of its 200,000 cycles.
 
 Lost lookup slots
 ~~~~~~~~~~~~~~~~~
@@ -979,10 +1061,10 @@ the cycles in which ``s_axis_tvalid`` is high and ``s_axis_tready`` is low, and 
 in which ``s_axis_tvalid`` is high. A beat is offered in every cycle, so the ratio is the share of slots
 lost. The count differs from the requirement's wording in two ways:
 
-- Stalls with another cause are counted too, mostly the output, which holds the input through the
-  pass-through path while credit packets and aggregates go ahead of pass-through frames. The same traffic
-  is therefore measured for 20,000 cycles without a batch, and the stalls in cycles in which the output
-  sends nothing are printed apart.
+- Stalls with another cause are counted too, such as a full output buffer. The same traffic is therefore
+  measured for 40,000 cycles without a batch before it. ``HITLESS_BASE`` counts the first cycles of that
+  run, as many as the batch window has, and ``HITLESS_BATCH_SHARE`` is the batch window's count less that
+  one. The stalls in cycles in which the output sends nothing are printed apart.
 - A slot that the batch takes while no frame waits for it costs the traffic nothing and is not seen. The
   traffic needs about 78 % of the slots, because the contributions are three beats long.
 
