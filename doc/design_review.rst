@@ -53,7 +53,9 @@ First review
      - serious
      - A separate two-bank guard memory is read and written with each data line, placed per queue by a
        guard base, 1,024 data lines in all.
-     - ``unit:accum/order``, ``unit:accum/stream`` (signed saturating types at full rate)
+     - ``unit:accum/order``, ``unit:accum/stream`` (signed saturating types at full rate), ``top:intake``
+       (25 signed saturating queues), ``top:intake_wide`` (2,048-byte contributions at full rate in 32-bit
+       and packed 16-bit lanes, all 1,024 guard entries)
    * - 6
      - Sixty-four producers sending 0x7FFFFFFF give a carry count of +32, which 6 bits read as -32, so the
        result saturates the wrong way.
@@ -97,7 +99,8 @@ First review
      - An ``acl_add`` executed during the initialization walk is wiped by the walk.
      - minor
      - Commands are accepted but not executed until the walk ends.
-     - ``unit:tblmgr/init``, ``unit:csr/init``
+     - ``unit:tblmgr/init``, ``unit:csr/init``, ``top:init_cmds`` (a queue's whole set-up written from
+       the first cycle after reset)
    * - 13
      - Ingress and egress counter updates need two read-modify-writes a cycle in one single-port memory.
      - minor
@@ -239,7 +242,8 @@ architecture notes, without the RTL.
      - The specification states all three. An aggregate has started once its first beat is offered to the
        replica buffer, a dropped one returns its reservation, and one to an empty group counts in LocalAgg
        only.
-     - ``top:local_inbuf``, ``top:local_replay``, ``unit:repl/lagg_version``
+     - ``top:local_inbuf``, ``top:local_replay``, ``top:local_empty`` (a ``local`` queue whose group is
+       empty), ``unit:repl/lagg_version``
    * - R7
      - A take and a parent-credit add of the same queue in one cycle, and the configuration memory shared by
        the credit intake and the credit jobs, had no stated order.
@@ -308,7 +312,8 @@ against a drop, a queue event and an add in the same cycle.
      - minor
      - The specification gives the order: BAD_OPCODE, BAD_LENGTH, BAD_PARAM, BAD_ARG, then the unit's
        status, DUPLICATE before TABLE_FULL.
-     - ``unit:tblmgr`` decode tests; no test sends two faults in one command
+     - ``unit:tblmgr`` decode tests, ``top:status_order`` (commands with two faults each, under
+       traffic)
    * - S6
      - The chunk width was chosen to fit a macro, without an area comparison.
      - minor
