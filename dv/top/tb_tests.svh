@@ -29,7 +29,7 @@ class tb_tests;
   // Pass-through only: nothing is looked up or matched.
   static task automatic smoke_pass(tb_env e);
     e.wait_init();
-    e.expect_reg(RegId, IdValue);
+    e.expect_reg(RegId, IdRelease);
     e.ing.gap_pct = 20;
     e.ing.idle_pct = 20;
     e.egr.ready_pct = 70;
@@ -50,7 +50,7 @@ class tb_tests;
     e.axil.rready_pct = 50;
     e.expect_reg(RegStatus, 32'h1, 32'h1);
     e.wait_init();
-    e.expect_reg(RegId, IdValue);
+    e.expect_reg(RegId, IdRelease);
     e.expect_reg(RegParam, e.model.num_queues | ($clog2(e.model.pool_lines
                  ) << 9) | (e.model.max_fanin << 13));
     e.expect_reg(RegStatus, 32'h0, 32'hb);
@@ -702,7 +702,7 @@ class tb_tests;
       if (!first_read.rdata[0]) e.error("STATUS.INIT_BUSY is 0 right after reset");
       e.wait_init();
       e.expect_reg(RegIrqStatus, 32'h10, 32'h10);
-      e.expect_reg(RegId, IdValue);
+      e.expect_reg(RegId, IdRelease);
       e.sync();
       e.expect_reg(RegVersion, 1);
       e.tick(500);

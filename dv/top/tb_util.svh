@@ -1,3 +1,7 @@
+// ID REGISTER
+// "PNA" and release 1.0, as the interface specification gives it
+localparam bit [31:0] IdRelease = 32'h504e_4110;
+
 // RANDOM NUMBERS
 // A private xorshift generator keeps every run reproducible from its seed alone.
 class tb_rng;
