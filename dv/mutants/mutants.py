@@ -165,6 +165,54 @@ def prove(mid, module, build):
     return ok
 
 
+def prove_sby(mid, harness, build):
+    """Proves a survivor equivalent with a SymbiYosys miter in dv/formal/<harness>.
+
+    The miter instantiates the original module and <module>_mutant, which is the mutated copy of the
+    row's file with its module renamed. The harness's .sby names the original RTL by paths relative
+    to its folder; they are made absolute here, because the proof runs in the build folder."""
+    row = [r for r in read_table() if r[0] == mid][0]
+    path = row[2]
+    work = os.path.join(build, mid, "sby")
+    shutil.rmtree(work, ignore_errors=True)
+    source = os.path.join(ROOT, "dv", "formal", harness)
+    shutil.copytree(source, work)
+    with open(os.path.join(build, mid, path)) as fh:
+        text = fh.read()
+    found = re.search(r"^module\s+(\w+)", text, re.M)
+    if not found:
+        print(f"  {mid}: no module in {path}")
+        return False
+    module = found.group(1)
+    text = re.sub(rf"^module\s+{module}\b", f"module {module}_mutant", text, count=1, flags=re.M)
+    with open(os.path.join(work, f"{module}_mutant.sv"), "w") as fh:
+        fh.write(text)
+    sby_file = os.path.join(work, f"{harness}.sby")
+    with open(sby_file) as fh:
+        lines = fh.read().splitlines()
+    with open(sby_file, "w") as fh:
+        for line in lines:
+            if line.startswith("../"):
+                line = os.path.normpath(os.path.join(source, line))
+            fh.write(line + "\n")
+    try:
+        proc = subprocess.run(["sby", "-f", f"{harness}.sby"], cwd=work, capture_output=True, text=True,
+                              timeout=TIMEOUT)
+        log = proc.stdout + proc.stderr
+    except subprocess.TimeoutExpired:
+        log = "time-out"
+    with open(os.path.join(work, "run.log"), "w") as fh:
+        fh.write(log)
+    status = ""
+    status_file = os.path.join(work, harness, "status")
+    if os.path.exists(status_file):
+        with open(status_file) as fh:
+            status = fh.read().split(" ")[0].strip()
+    ok = status == "PASS"
+    print(f"  {mid}: SymbiYosys miter {harness}: {'equivalent' if ok else 'NOT PROVED (' + (status or 'no status') + ')'}")
+    return ok
+
+
 def run(args):
     from concurrent.futures import ThreadPoolExecutor
     rows = read_table()
@@ -183,8 +231,9 @@ def run(args):
             errors.append(f"{mid}: {where}")
     print(f"mutants: {len(rows)} run, {len(rows) - len(survivors) - len(errors)} killed, "
           f"{len(survivors)} survived, {len(errors)} not run")
-    # dv/mutants/survivors.txt: "<id> waived <reason>" (equivalent, at most two) or "<id> open <reason>"
-    # (a known issue that still needs a test); an unlisted survivor fails the run.
+    # dv/mutants/survivors.txt: "<id> waived <reason>" (equivalent, at most two), "<id> proved <how>
+    # <reason>" or "<id> open <reason>" (a known issue that still needs a test); an unlisted survivor
+    # fails the run.
     listed = {}
     if os.path.exists(SURVIVORS):
         with open(SURVIVORS) as fh:
@@ -202,11 +251,15 @@ def run(args):
     for mid, (kind, _) in listed.items():
         if mid not in survivors and any(r[0] == mid for r in results):
             print(f"  {mid} is listed as a survivor but was killed")
-    # A survivor listed as "proved <module>" is checked equivalent to the original module by eqy
+    # A survivor listed as "proved <module>" is checked equivalent to the original module by eqy, and
+    # one listed as "proved sby:<harness>" by the SymbiYosys miter in dv/formal/<harness>
     for mid in survivors:
         if mid in listed and listed[mid][0] == "proved":
             module = listed[mid][1].split(" ", 1)[0]
-            if not prove(mid, module, build):
+            if module.startswith("sby:"):
+                if not prove_sby(mid, module[4:], build):
+                    errors.append(f"{mid}: the miter {module[4:]} did not prove it equivalent")
+            elif not prove(mid, module, build):
                 errors.append(f"{mid}: eqy did not prove {module} equivalent")
     bad = [m for m in survivors if m not in listed]
     if bad or errors:
