@@ -29,6 +29,8 @@ files=()
 while read -r _ file; do
   files+=("$file")
 done < <(for file in "$root"/dv/formal/*/*.sby; do
+  # A miter against a planted fault needs the mutated copy, so make mutants runs it
+  grep -q '_mutant\.sv' "$file" && continue
   echo "$(option "$file" - timeout) $file"
 done | sort -k1,1nr -k2,2)
 if [ ${#files[@]} -eq 0 ]; then
@@ -45,8 +47,11 @@ run_task() {
   [ "$task" = - ] || args=("$task")
   mode=$(option "$file" "$task" mode)
   depth=$(option "$file" "$task" depth)
+  # A pdr proof has no depth; a k-induction proof is unbounded and shows its number of steps
   if [ "$mode" = prove ] && grep -q '^abc pdr' "$file"; then
     depth=unbounded
+  elif [ "$mode" = prove ] && grep -q '^smtbmc' "$file"; then
+    depth="k=$depth"
   fi
   rm -rf "${out:?}/$id"
   start=$(date +%s.%N)

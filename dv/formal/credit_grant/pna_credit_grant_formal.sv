@@ -199,4 +199,138 @@ module pna_credit_grant_formal
   `PNA_ASSERT(grant_take_batch, $past(take_valid_i && rst_ni) -> (take_batch == m_batch_q[$past
               (take_qid_i)]))
 
+  // ---------------------------------------------------------------------------
+  // INDUCTION INVARIANTS
+  // ---------------------------------------------------------------------------
+  // These tie the grant memories, the update pipeline and the G read port to the model in every
+  // cycle, so that the properties above follow by induction. A queue's count word is the memory
+  // word, or the fresh word after an open or replay, with the update in the write stage and the
+  // free in F0 still to be applied.
+  localparam pna_credit_gcfg_t CfgWord = '{batch: CbatchW'(Batch), slots: SlotsW'(Slots)};
+
+  function automatic pna_credit_gcnt_t apply_free(pna_credit_gcnt_t word);
+    pna_credit_gcnt_t next = word;
+    if ((word.pend + 1'b1) == CbatchW'(Batch)) begin
+      next.pend = '0;
+      next.g    = word.g + CreditW'(Batch);
+      next.jobs = word.jobs + 1'b1;
+    end else begin
+      next.pend = word.pend + 1'b1;
+    end
+    return next;
+  endfunction
+
+  function automatic pna_credit_gcnt_t apply_take(pna_credit_gcnt_t word);
+    pna_credit_gcnt_t next = word;
+    next.jobs = word.jobs - 1'b1;
+    return next;
+  endfunction
+
+  // Last cycle's writes, for the registered reads of the G port
+  logic              prev_write_q;
+  logic [QAddrW-1:0] prev_write_qid_q;
+  logic              prev_qev_q;
+  logic [QAddrW-1:0] prev_qev_qid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_write_q     <= 1'b0;
+      prev_write_qid_q <= '0;
+      prev_qev_q       <= 1'b0;
+      prev_qev_qid_q   <= '0;
+    end else begin
+      prev_write_q     <= u_grant.p1_write;
+      prev_write_qid_q <= u_grant.p1_qid_q;
+      prev_qev_q       <= qev_valid_i;
+      prev_qev_qid_q   <= QAddrW'(qev_i.qid);
+    end
+  end
+
+  // Memory words, copied out because an assertion can not read a memory of another module
+  pna_credit_gcnt_t [NumQueues-1:0]              cnt_mem;
+  pna_credit_gcfg_t [NumQueues-1:0]              cfg_mem;
+  logic             [NumQueues-1:0][CreditW-1:0] g_mem;
+  logic             [NumQueues-1:0][ SlotsW-1:0] slots_mem;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_memories
+    assign cnt_mem[q]   = u_grant.u_cnt.mem_q[q];
+    assign cfg_mem[q]   = u_grant.u_cfg.mem_q[q];
+    assign g_mem[q]     = u_grant.u_g.mem_q[q];
+    assign slots_mem[q] = u_grant.u_g_slots.mem_q[q];
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_invariants
+    localparam logic [QAddrW-1:0] Q = QAddrW'(q);
+
+    pna_credit_gcnt_t stored;
+    pna_credit_gcnt_t after_p1;
+    pna_credit_gcnt_t after_f0;
+    pna_credit_gcnt_t model;
+
+    assign stored = u_grant.fresh_q[q] ? '{pend: '0, g: CreditW'(Slots), jobs: '0} : cnt_mem[q];
+    assign after_p1 = !(u_grant.p1_valid_q && (u_grant.p1_qid_q == Q)) ? stored :
+        u_grant.p1_take_q ? apply_take(
+        stored
+    ) : apply_free(
+        stored
+    );
+    assign after_f0 = (u_grant.f0_valid_q && (u_grant.f0_qid_q == Q)) ? apply_free(
+        after_p1
+    ) : after_p1;
+    assign model = '{pend: m_pend_q[q], g: m_g_q[q], jobs: m_jobs_q[q]};
+
+    `PNA_ASSERT(inv_shape,
+                m_open_q[q] -> ((32'(m_slots_q[q]) == Slots) && (32'(m_batch_q[q]) == Batch)))
+    `PNA_ASSERT(inv_owed,
+                m_open_q[q] -> ((32'(m_owed_q[q]) == 32'(m_pend_q[q]) +
+                32'(m_jobs_q[q]) * Batch) && (32'(m_owed_q[q]) <= Slots) &&
+                (32'(m_pend_q[q]) < Batch)))
+    `PNA_ASSERT(inv_count_word, m_open_q[q] -> (after_f0 == model))
+    `PNA_ASSERT(inv_word_bounds,
+                (m_open_q[q] && !u_grant.fresh_q[q]) -> (
+                (32'(cnt_mem[q].jobs) <= Slots / Batch) && (32'(cnt_mem[q].pend) < Batch)))
+    `PNA_ASSERT(inv_config_words,
+                m_open_q[q] -> ((cfg_mem[q] == CfgWord) && (32'(slots_mem[q]) == Slots)))
+    `PNA_ASSERT(inv_g_copy, (m_open_q[q] && !u_grant.fresh_q[q]) -> (g_mem[q] == cnt_mem[q].g))
+    `PNA_ASSERT(
+        inv_job_flag,
+        m_open_q[q] -> (u_grant.pending_q[q] == (!u_grant.fresh_q[q] && (cnt_mem[q].jobs != '0))))
+    `PNA_ASSERT(inv_closed,
+                !m_open_q[q] -> (!u_grant.pending_q[q] && (m_jobs_q[q] == '0) &&
+                (m_pend_q[q] == '0) && (m_owed_q[q] == '0)))
+  end
+
+  // The pipeline holds only updates of open queues, and its reads return the current words
+  `PNA_ASSERT(inv_f0_open, u_grant.f0_valid_q -> u_grant.open_q[u_grant.f0_qid_q])
+  `PNA_ASSERT(inv_p1_open, u_grant.p1_valid_q -> u_grant.open_q[u_grant.p1_qid_q])
+  `PNA_ASSERT(inv_p1_take, (u_grant.p1_valid_q && u_grant.p1_take_q) == take_prev_q)
+  `PNA_ASSERT(inv_p1_take_queue, take_prev_q -> (u_grant.p1_qid_q == take_prev_qid_q))
+  `PNA_ASSERT(inv_p1_config, u_grant.p1_valid_q -> (u_grant.cfg_word == CfgWord))
+  `PNA_ASSERT(
+      inv_p1_read,
+      (u_grant.p1_valid_q && !u_grant.fresh_q[u_grant.p1_qid_q] && !(u_grant.wr_valid_q && (u_grant.wr_qid_q == u_grant.p1_qid_q))) -> (u_grant.cnt_word == cnt_mem[u_grant.p1_qid_q]))
+  `PNA_ASSERT(
+      inv_forward,
+      (u_grant.wr_valid_q && !u_grant.fresh_q[u_grant.wr_qid_q]) -> (u_grant.wr_word_q == cnt_mem[u_grant.wr_qid_q]))
+
+  // The G port reads the words of last cycle
+  `PNA_ASSERT(
+      inv_g_read,
+      (u_grant.g_open_q && !u_grant.g_fresh_q && !(prev_write_q && (prev_write_qid_q == rd_q))) -> (u_grant.g_word == g_mem[rd_q]))
+  `PNA_ASSERT(
+      inv_g_slots_read,
+      (u_grant.g_open_q && u_grant.g_fresh_q && !(prev_qev_q && (prev_qev_qid_q == rd_q))) -> (u_grant.g_slots == slots_mem[rd_q]))
+  `PNA_ASSERT(
+      inv_g_open_read,
+      !(prev_qev_q && (prev_qev_qid_q == rd_q)) -> (u_grant.g_open_q == u_grant.open_q[rd_q]))
+  `PNA_ASSERT(
+      inv_g_fresh_read,
+      !((prev_qev_q && (prev_qev_qid_q == rd_q)) || (prev_write_q && (prev_write_qid_q == rd_q))) -> (u_grant.g_fresh_q == u_grant.fresh_q[rd_q]))
+
+  // Quiet cycles empty the pipeline
+  `PNA_ASSERT(inv_quiet_f0, (quiet_q >= 3'd1) -> !u_grant.f0_valid_q)
+  `PNA_ASSERT(inv_quiet_p1, (quiet_q >= 3'd2) -> !u_grant.p1_valid_q)
+  `PNA_ASSERT(inv_quiet_wr, (quiet_q >= 3'd3) -> !u_grant.wr_valid_q)
+  `PNA_ASSERT(inv_quiet_write, (quiet_q >= 3'd3) -> !prev_write_q)
+
 endmodule
