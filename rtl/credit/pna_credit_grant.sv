@@ -294,4 +294,78 @@ module pna_credit_grant
   `PNA_COVER(free_after_take,
              p1_write && !p1_take_q && wr_valid_q && (wr_qid_q == p1_qid_q) && $past(p1_take_q))
 
+  // ---------------------------------------------------------------------------
+  // GRANT MODEL CHECKS
+  // ---------------------------------------------------------------------------
+  // A plain per-queue model, updated at the ports: G grows by credit_batch for every credit_batch
+  // frees, and a queue event restarts it. Once no update of a queue has arrived for three cycles,
+  // its job flag and a read of its G must match the model. These are the properties of the
+  // credit_grant proof.
+`ifndef SYNTHESIS
+  logic [NumQueues-1:0][CbatchW-1:0] chk_pend_q;
+  logic [NumQueues-1:0][CbatchW-1:0] chk_batch_q;
+  logic [NumQueues-1:0][CreditW-1:0] chk_g_q;
+  logic [NumQueues-1:0][  JobsW-1:0] chk_jobs_q;
+  logic [NumQueues-1:0][        1:0] chk_age_q;  // cycles since the last update, saturating at 3
+  logic [NumQueues-1:0]              chk_quiet;
+  logic [NumQueues-1:0]              chk_has_jobs;
+  logic [NumQueues-1:0]              chk_free;  // a free and a take of one queue can meet
+  logic [NumQueues-1:0]              chk_take;
+  logic [NumQueues-1:0]              chk_full;
+  logic                              chk_rd_valid_q;
+  logic [  CreditW-1:0]              chk_rd_g_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_pend_q     <= '0;
+      chk_batch_q    <= '0;
+      chk_g_q        <= '0;
+      chk_jobs_q     <= '0;
+      chk_age_q      <= '0;
+      chk_rd_valid_q <= 1'b0;
+      chk_rd_g_q     <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (hit_by_qev(QAddrW'(q))) begin
+          chk_pend_q[q]  <= '0;
+          chk_batch_q[q] <= qev_i.cfg.credit_batch;
+          chk_g_q[q]     <= CreditW'(qev_i.cfg.slots);
+          chk_jobs_q[q]  <= '0;
+          chk_age_q[q]   <= '0;
+        end else begin
+          if (chk_free[q]) begin
+            chk_pend_q[q] <= chk_full[q] ? '0 : chk_pend_q[q] + 1'b1;
+            if (chk_full[q]) begin
+              chk_g_q[q] <= chk_g_q[q] + CreditW'(chk_batch_q[q]);
+            end
+          end
+          chk_jobs_q[q] <= chk_jobs_q[q] + JobsW'(chk_free[q] && chk_full[q]) - JobsW'(chk_take[q]);
+          if (chk_free[q] || chk_take[q]) begin
+            chk_age_q[q] <= '0;
+          end else if (chk_age_q[q] != 2'd3) begin
+            chk_age_q[q] <= chk_age_q[q] + 2'd1;
+          end
+        end
+      end
+      chk_rd_valid_q <= chk_quiet[g_rd_qid] && !hit_by_qev(g_rd_qid);
+      chk_rd_g_q     <= open_q[g_rd_qid] ? chk_g_q[g_rd_qid] : '0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      chk_free[q] = slot_free_valid_i && (free_in == QAddrW'(q)) && open_q[q];
+      chk_take[q] = take_valid_i && (take_qid_i == QAddrW'(q));
+      chk_full[q] = (chk_pend_q[q] + 1'b1) == chk_batch_q[q];
+      chk_quiet[q] = (chk_age_q[q] == 2'd3) && !hit_by_qev(QAddrW'(q)) && !chk_free[q] &&
+          !chk_take[q];
+      chk_has_jobs[q] = (chk_jobs_q[q] != '0);
+    end
+  end
+
+  `PNA_ASSERT(grant_g_matches_model, chk_rd_valid_q |-> (g_rd_o == chk_rd_g_q))
+  `PNA_ASSERT(grant_jobs_match_model, ((pending_q ^ chk_has_jobs) & chk_quiet) == '0)
+  `PNA_COVER(grant_model_compared, chk_rd_valid_q && (chk_rd_g_q != '0))
+`endif
+
 endmodule
