@@ -325,4 +325,53 @@ module pna_repl
   `PNA_ASSERT(retire_no_overflow, (retire_cnt_q[0] != '1) && (retire_cnt_q[1] != '1))
   `PNA_ASSERT_KNOWN(commit_known, commit_i)
 
+  // ---------------------------------------------------------------------------
+  // RING CHECKS
+  // ---------------------------------------------------------------------------
+  // The properties of the repl_ring proof. Every line is free, reserved for a local aggregate,
+  // between the copy engine's tail and the writer's head, or being freed. Frames recorded and not
+  // yet freed lie from a model tail, which moves when a frame's lines return; a write never lands
+  // in them and a copy never reads outside them.
+`ifndef SYNTHESIS
+  logic [SpaceW-1:0] chk_freeing;
+  logic [ReplLineW-1:0] chk_span;
+  logic [SpaceW+1:0] chk_unheld;
+  logic [SpaceW+1:0] chk_wait_q;
+  logic [ReplLineW-1:0] chk_tail_q;
+  logic chk_push;
+  logic [ReplLineW-1:0] chk_wr_offset;
+  logic [ReplLineW-1:0] chk_rd_offset;
+
+  assign chk_freeing = freed_valid ? freed_lines : '0;
+  assign chk_span = u_wr.head_q - u_copy.tail_q;
+  assign chk_unheld = (SpaceW + 2)'(u_wr.free_q) + (SpaceW + 2)'(u_wr.resv_q) +
+      (SpaceW + 2)'(chk_freeing);
+  assign chk_push = rec_in_valid && rec_in_ready;
+  assign chk_wr_offset = wr_line - chk_tail_q;
+  assign chk_rd_offset = rd_line - chk_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_wait_q <= '0;
+      chk_tail_q <= '0;
+    end else begin
+      chk_wait_q <= chk_wait_q + (chk_push ? (SpaceW + 2)'(rec_in.beats_m1) + 1'b1 : '0) -
+          (SpaceW + 2)'(chk_freeing);
+      chk_tail_q <= chk_tail_q + ReplLineW'(chk_freeing);
+    end
+  end
+
+  // The span is zero both when the ring is empty and when it is full
+  logic chk_space_ok;
+
+  assign chk_space_ok = (chk_unheld + (SpaceW + 2)'(chk_span) == (SpaceW + 2)'(ReplLines)) ||
+      ((chk_unheld == '0) && (chk_span == '0));
+
+  `PNA_ASSERT(ring_space_conserved, chk_space_ok)
+  `PNA_ASSERT(ring_recorded_in_range, 32'(chk_wait_q) <= ReplLines)
+  `PNA_ASSERT(ring_write_outside_recorded,
+              wr_valid |-> ((SpaceW + 2)'(chk_wr_offset) >= chk_wait_q))
+  `PNA_ASSERT(ring_read_inside_recorded, rd_valid |-> ((SpaceW + 2)'(chk_rd_offset) < chk_wait_q))
+`endif
+
 endmodule

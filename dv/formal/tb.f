@@ -12,6 +12,9 @@ rtl/emit/pna_emit_pkg.sv
 rtl/emit/pna_emit_rr.sv
 rtl/emit/pna_emit_sched.sv
 rtl/credit/pna_credit_rr.sv
+rtl/repl/pna_repl_pkg.sv
+rtl/repl/pna_repl_wr.sv
+rtl/repl/pna_repl_copy.sv
 dv/formal/fifo/pna_fifo_formal.sv
 dv/formal/skid/pna_skid_formal.sv
 dv/formal/accum_bank/pna_accum_bank_formal.sv
@@ -20,4 +23,5 @@ dv/formal/credit_grant/pna_credit_grant_formal.sv
 dv/formal/emit_rr/pna_emit_rr_formal.sv
 dv/formal/credit_rr/pna_credit_rr_formal.sv
 dv/formal/emit_sched/pna_emit_sched_formal.sv
+dv/formal/repl_ring/pna_repl_ring_formal.sv
 dv/formal/tb_formal.sv

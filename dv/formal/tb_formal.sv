@@ -2,6 +2,7 @@
 module tb_formal;
 
   import pna_pkg::*;
+  import pna_repl_pkg::*;
 
   localparam int unsigned Cycles = 40000;
 
@@ -223,6 +224,43 @@ module tb_formal;
   );
 
   // ---------------------------------------------------------------------------
+  // REPLICA RING
+  // ---------------------------------------------------------------------------
+  logic                 ring_rpl_valid;
+  pna_rpl_beat_t        ring_rpl;
+  logic                 ring_resv_valid;
+  logic           [5:0] ring_resv_lines;
+  logic                 ring_cancel_valid;
+  logic           [5:0] ring_cancel_lines;
+  logic                 ring_lagg_valid;
+  pna_lagg_beat_t       ring_lagg;
+  logic                 ring_live_ver;
+  logic                 ring_grp_ready;
+  pna_grp_t             ring_grp;
+  logic                 ring_out_ready;
+  int unsigned          ring_rpl_beats;  // beats planned for the frame in progress
+  int unsigned          ring_lagg_beats;
+
+  pna_repl_ring_formal u_ring (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rpl_valid_i        (ring_rpl_valid),
+      .rpl_i              (ring_rpl),
+      .lagg_resv_valid_i  (ring_resv_valid),
+      .lagg_resv_lines_i  (ring_resv_lines),
+      .lagg_cancel_valid_i(ring_cancel_valid),
+      .lagg_cancel_lines_i(ring_cancel_lines),
+      .lagg_valid_i       (ring_lagg_valid),
+      .lagg_i             (ring_lagg),
+      .live_ver_i         (ring_live_ver),
+      .grp_rd_ready_i     (ring_grp_ready),
+      .grp_rd_i           (ring_grp),
+      .out_ready_i        (ring_out_ready),
+      .child_sid_i        ('0),
+      .watch_i            (ReplLineW'(1))
+  );
+
+  // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
   // Inputs change on the falling edge, from the state the rising edge left. Outputs that follow
@@ -334,6 +372,49 @@ module tb_formal;
         (u_sched.buf_started_q ? (u_sched.run_q != '0) : (!sched_commit_valid && chance(10)))) &&
         chance(50);
     crr_take = u_crr.sel_valid_q && crr_req[u_crr.sel_idx_q] && chance(60);
+
+    // Replicate frames of 2 to 12 lines and now and then one of up to 512, a tenth of them one
+    // beat too long or too short and so discarded; beats are held while stalled
+    if (!u_ring.rpl_stall_q) begin
+      if (!u_ring.rpl_busy_q) begin
+        int unsigned lines;
+        lines = chance(3) ? $urandom_range(2, 512) : $urandom_range(2, 12);
+        ring_rpl_beats = lines;
+        if (chance(10)) ring_rpl_beats = chance(50) ? lines + 1 : lines - 1;
+        if (ring_rpl_beats < 2) ring_rpl_beats = 2;
+        ring_rpl = '0;
+        ring_rpl.frame_bytes = LenW'(lines * BeatBytes - $urandom_range(0, BeatBytes - 1));
+        ring_rpl.grp.count = ChildCntW'($urandom_range(0, 3));
+        ring_rpl.ver = 1'($urandom);
+        ring_rpl_valid = chance(busy ? 60 : 20);
+      end else begin
+        ring_rpl_valid = chance(90);
+      end
+      ring_rpl.beat.last = u_ring.rpl_busy_q && (32'(u_ring.rpl_beats_q) + 1 >= ring_rpl_beats);
+      ring_rpl.len_err = ring_rpl.beat.last && ((32'(u_ring.rpl_beats_q) + 1 !=
+          32'(u_ring.rpl_lines_q)) || chance(5));
+    end
+
+    // Local aggregates of 2 to 8 beats, each beat reserved in an earlier cycle, and reservations
+    // that are returned now and then
+    ring_resv_lines = 6'($urandom_range(2, 10));
+    ring_resv_valid = chance(busy ? 20 : 5) && (SpaceW'(ring_resv_lines) <= u_ring.lagg_space);
+    if (!u_ring.lagg_stall_q) begin
+      if (!u_ring.lagg_busy_q) begin
+        ring_lagg_beats = $urandom_range(2, 8);
+        ring_lagg = '0;
+        ring_lagg.gid = GidW'($urandom);
+      end
+      ring_lagg_valid = chance(busy ? 50 : 20) && (u_ring.resv_q != '0);
+      ring_lagg.beat.last = u_ring.lagg_busy_q && (32'(u_ring.lagg_beats_q) + 1 >= ring_lagg_beats);
+    end
+    ring_cancel_lines = 6'($urandom_range(1, 4));
+    ring_cancel_valid = chance(3) &&
+        ((32'(ring_cancel_lines) + 32'(ring_lagg_valid)) <= 32'(u_ring.resv_q));
+    ring_live_ver = 1'($urandom);
+    ring_grp_ready = chance(60);
+    ring_grp = '{base: ChildW'($urandom), count: ChildCntW'($urandom_range(0, 3))};
+    ring_out_ready = chance(busy ? 50 : 90);
   endtask
 
   // ACTIVITY
@@ -345,6 +426,11 @@ module tb_formal;
   int unsigned rr_waits;
   int unsigned crr_waits;
   int unsigned back_claims;
+  int unsigned ring_frees;
+  int unsigned ring_discards;
+  int unsigned ring_wraps;
+  int unsigned ring_space_waits;
+  int unsigned ring_lagg_frames;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -357,6 +443,12 @@ module tb_formal;
       crr_waits <= crr_waits + 32'(u_crr.served && (u_crr.passed_q != '0));
       back_claims <= back_claims +
           32'(u_sched.settled && u_sched.claim_valid && !u_sched.claim.cut);
+      ring_frees <= ring_frees + 32'(u_ring.m_pop && (32'(u_ring.m_count_q[0]) >= 2) &&
+          (SpaceW'(1) < u_ring.m_lines_q[0]));
+      ring_discards <= ring_discards + 32'(u_ring.discard);
+      ring_wraps <= ring_wraps + 32'(u_ring.wr_valid && (u_ring.wr_line == '1));
+      ring_space_waits <= ring_space_waits + 32'(u_ring.u_wr.hold_q && !u_ring.u_wr.fits);
+      ring_lagg_frames <= ring_lagg_frames + 32'(u_ring.m_push && u_ring.u_wr.src_lagg);
     end
   end
 
@@ -368,6 +460,15 @@ module tb_formal;
     rr_waits = 0;
     crr_waits = 0;
     back_claims = 0;
+    ring_frees = 0;
+    ring_discards = 0;
+    ring_wraps = 0;
+    ring_space_waits = 0;
+    ring_lagg_frames = 0;
+    ring_rpl_valid = 1'b0;
+    ring_lagg_valid = 1'b0;
+    ring_rpl = '0;
+    ring_lagg = '0;
     rst_ni = 1'b0;
     busy = 1'b0;
     rr_req = '0;
@@ -397,8 +498,13 @@ module tb_formal;
              bank_deferred, commits, " settled grant checks with jobs %0d,", grant_settled_jobs,
              " round-robin serves after a wait %0d (emit) and %0d (credit)", rr_waits, crr_waits,
              ", settled claims read back %0d", back_claims);
+    $display("activity: replica frames freed after two or more copies %0d, discarded %0d,",
+             ring_frees, ring_discards, " ring wraps %0d, Replicate starts held for space %0d,",
+             ring_wraps, ring_space_waits, " local aggregates recorded %0d", ring_lagg_frames);
     if (fifo_full == 0 || bank_deferred == 0 || commits == 0 || grant_settled_jobs == 0 ||
-        rr_waits == 0 || crr_waits == 0 || back_claims == 0) begin
+        rr_waits == 0 || crr_waits == 0 || back_claims == 0 || ring_frees == 0 ||
+        ring_discards == 0 || ring_wraps == 0 || ring_space_waits == 0 || ring_lagg_frames == 0)
+        begin
       $display("FAIL formal_sim: a harness was never exercised");
       $fatal(1);
     end

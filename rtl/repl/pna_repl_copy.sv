@@ -260,4 +260,28 @@ module pna_repl_copy
   `PNA_ASSERT(count_in_range, cur_valid_q |-> (32'(cur_q.grp.count) <= MaxChildren))
   `PNA_ASSERT_KNOWN(out_ready_known, out_ready_i)
 
+  // ---------------------------------------------------------------------------
+  // FREE CHECKS
+  // ---------------------------------------------------------------------------
+  // A frame's lines return only after every copy has read every line (the repl_ring proof)
+`ifndef SYNTHESIS
+  logic [ReplLineW+ChildCntW-1:0] chk_reads_q;
+  logic [ReplLineW+ChildCntW-1:0] chk_reads;
+
+  assign chk_reads = chk_reads_q + (ReplLineW + ChildCntW)'(issue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_reads_q <= '0;
+    end else if (load) begin
+      chk_reads_q <= '0;
+    end else begin
+      chk_reads_q <= chk_reads;
+    end
+  end
+
+  `PNA_ASSERT(free_after_last_copy,
+              done |-> (32'(chk_reads) == (32'(cur_q.beats_m1) + 1) * 32'(cur_q.grp.count)))
+`endif
+
 endmodule
