@@ -279,4 +279,24 @@ module pna_acl
   `PNA_ASSERT_KNOWN(lkup_valid_known, lkup_valid_i)
   `PNA_ASSERT_KNOWN(res_valid_known, res_valid_o)
 
+  // ---------------------------------------------------------------------------
+  // VERSION CHECKS
+  // ---------------------------------------------------------------------------
+  // The properties of the tbl_version proof in this unit: the live version's mask is never
+  // written, and a lookup's mask holds still from its issue to the match stage that reads it.
+`ifndef SYNTHESIS
+  logic                   chk_live_ver_q;
+  logic [NumAclRules-1:0] chk_live_mask_q;
+
+  always_ff @(posedge clk_i) begin
+    chk_live_ver_q  <= live_ver_i;
+    chk_live_mask_q <= mask_q[live_ver_i];
+  end
+
+  `PNA_ASSERT(live_mask_never_written,
+              (live_ver_i == chk_live_ver_q) |-> (mask_q[live_ver_i] == chk_live_mask_q))
+  `PNA_ASSERT(tag_mask_stable_to_match,
+              (mask_set || mask_clr || mask_copy) |-> !(rd_valid_q && (rd_ver_q != live_ver_i)))
+`endif
+
 endmodule

@@ -478,4 +478,19 @@ module pna_tblmgr
   `PNA_ASSERT_KNOWN(res_ready_known, res_ready_i)
   `PNA_ASSERT_KNOWN(state_known, state_q)
 
+  // ---------------------------------------------------------------------------
+  // VERSION CHECKS
+  // ---------------------------------------------------------------------------
+  // The properties of the tbl_version proof at this unit's ports: no table command meets a
+  // commit, a commit returns only when no frame of the old version is in flight, and once it has
+  // returned no lookup or local aggregate takes the old version.
+  `PNA_ASSERT(table_command_outside_commit, (sid_cmd_valid_o || acl_cmd_valid_o) |-> !commit_busy_o)
+  `PNA_ASSERT(
+      commit_returns_drained,
+      (res_valid_o && (opcode_q == OpcCommit)) |-> (!commit_busy_o && (u_ver.inflight_q[!live_ver_o] == '0)))
+  `PNA_ASSERT(no_old_version_after_commit,
+              (issue_valid_i && !commit_busy_o) |-> (issue_ver_i == live_ver_o))
+  `PNA_ASSERT(no_old_aggregate_after_commit,
+              (take_lagg_valid_i && !commit_busy_o) |-> (take_lagg_ver_i == live_ver_o))
+
 endmodule

@@ -15,6 +15,10 @@ rtl/credit/pna_credit_rr.sv
 rtl/repl/pna_repl_pkg.sv
 rtl/repl/pna_repl_wr.sv
 rtl/repl/pna_repl_copy.sv
+rtl/acl/pna_acl_pkg.sv
+rtl/acl/pna_acl_match.sv
+rtl/acl/pna_acl_upd.sv
+rtl/pna_acl.sv
 dv/formal/fifo/pna_fifo_formal.sv
 dv/formal/skid/pna_skid_formal.sv
 dv/formal/accum_bank/pna_accum_bank_formal.sv
@@ -24,4 +28,5 @@ dv/formal/emit_rr/pna_emit_rr_formal.sv
 dv/formal/credit_rr/pna_credit_rr_formal.sv
 dv/formal/emit_sched/pna_emit_sched_formal.sv
 dv/formal/repl_ring/pna_repl_ring_formal.sv
+dv/formal/tbl_version/pna_tbl_version_formal.sv
 dv/formal/tb_formal.sv

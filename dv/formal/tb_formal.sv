@@ -3,6 +3,7 @@ module tb_formal;
 
   import pna_pkg::*;
   import pna_repl_pkg::*;
+  import pna_acl_pkg::*;
 
   localparam int unsigned Cycles = 40000;
 
@@ -261,6 +262,49 @@ module tb_formal;
   );
 
   // ---------------------------------------------------------------------------
+  // TABLE VERSIONS
+  // ---------------------------------------------------------------------------
+  // One rule is watched and every lookup carries one key, as in the proof.
+  localparam logic [RuleW-1:0] TvRule = RuleW'(37);
+  localparam logic [LocFuncW-1:0] TvKeySa = 64'h2001_0db8_0000_4123;
+  localparam logic [QidW-1:0] TvKeyQid = QidW'(17);
+  localparam logic [PidW-1:0] TvKeyPid = PidW'(5);
+
+  logic         tv_commit_start;
+  logic         tv_issue_valid;
+  logic         tv_issue_ver;
+  logic         tv_take_valid;
+  logic         tv_take_ver;
+  logic         tv_retire_parse_valid;
+  logic         tv_retire_parse_ver;
+  logic         tv_retire_repl_valid;
+  logic         tv_retire_repl_ver;
+  logic         tv_sid_done;
+  logic         tv_cmd_valid;
+  pna_acl_cmd_t tv_cmd;
+
+  pna_tbl_version_formal u_tv (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .commit_start_i      (tv_commit_start),
+      .issue_valid_i       (tv_issue_valid),
+      .issue_ver_i         (tv_issue_ver),
+      .take_lagg_valid_i   (tv_take_valid),
+      .take_lagg_ver_i     (tv_take_ver),
+      .retire_parse_valid_i(tv_retire_parse_valid),
+      .retire_parse_ver_i  (tv_retire_parse_ver),
+      .retire_repl_valid_i (tv_retire_repl_valid),
+      .retire_repl_ver_i   (tv_retire_repl_ver),
+      .sid_reclaim_done_i  (tv_sid_done),
+      .cmd_valid_i         (tv_cmd_valid),
+      .cmd_i               (tv_cmd),
+      .rule_i              (TvRule),
+      .key_sa_i            (TvKeySa),
+      .key_qid_i           (TvKeyQid),
+      .key_pid_i           (TvKeyPid)
+  );
+
+  // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
   // Inputs change on the falling edge, from the state the rising edge left. Outputs that follow
@@ -415,6 +459,34 @@ module tb_formal;
     ring_grp_ready = chance(60);
     ring_grp = '{base: ChildW'($urandom), count: ChildCntW'($urandom_range(0, 3))};
     ring_out_ready = chance(busy ? 50 : 90);
+
+    // Lookups and local aggregates with the live tag, or with either tag in the window after a
+    // flip; retires only of frames whose results are out; rule commands and commits when the
+    // manager would send them
+    tv_issue_ver = (u_tv.window_q != '0) ? 1'($urandom) : u_tv.live_ver;
+    tv_issue_valid = chance(busy ? 50 : 20) && !u_tv.pipe_valid_q[0] && !u_tv.init_busy &&
+        (u_tv.m_cnt_q[tv_issue_ver] < 5'd9);
+    tv_take_ver = (u_tv.window_q != '0) ? 1'($urandom) : u_tv.live_ver;
+    tv_take_valid = chance(5) && (u_tv.m_cnt_q[tv_take_ver] < 5'd9);
+    tv_retire_parse_ver = 1'($urandom);
+    tv_retire_parse_valid = chance(40) && (u_tv.m_done_q[tv_retire_parse_ver] != '0);
+    tv_retire_repl_ver = !tv_retire_parse_ver;
+    tv_retire_repl_valid = chance(20) && (u_tv.m_done_q[tv_retire_repl_ver] != '0);
+    tv_sid_done = u_tv.sid_open && ((u_tv.sid_age_q >= 3'd3) || chance(40));
+    tv_cmd_valid = !u_tv.cmd_open_q && !u_tv.commit_busy && !u_tv.init_busy && chance(3);
+    tv_cmd = '0;
+    tv_cmd.rule = chance(60) ? TvRule : RuleW'($urandom_range(30, 45));
+    tv_cmd.del = chance(40);
+    tv_cmd.permit = 1'($urandom);
+    tv_cmd.plen = PlenW'($urandom_range(0, 64));
+    tv_cmd.prefix = (chance(80) ? TvKeySa :
+                     64'($urandom) << 32) & ~({LocFuncW{1'b1}} >> tv_cmd.plen);
+    tv_cmd.qid_lo = chance(80) ? TvKeyQid - QidW'($urandom_range(0, 3)) : TvKeyQid + 1'b1;
+    tv_cmd.qid_hi = TvKeyQid + QidW'($urandom_range(0, 3));
+    tv_cmd.pid_lo = PidW'($urandom_range(0, 5));
+    tv_cmd.pid_hi = chance(90) ? PidW'($urandom_range(5, 63)) : PidW'(4);
+    tv_commit_start = !u_tv.commit_busy && !tv_cmd_valid && !u_tv.cmd_open_q && !u_tv.init_busy &&
+        chance(2);
   endtask
 
   // ACTIVITY
@@ -431,6 +503,9 @@ module tb_formal;
   int unsigned ring_wraps;
   int unsigned ring_space_waits;
   int unsigned ring_lagg_frames;
+  int unsigned tv_old_hits;
+  int unsigned tv_commits;
+  int unsigned tv_rule_changes;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -449,6 +524,10 @@ module tb_formal;
       ring_wraps <= ring_wraps + 32'(u_ring.wr_valid && (u_ring.wr_line == '1));
       ring_space_waits <= ring_space_waits + 32'(u_ring.u_wr.hold_q && !u_ring.u_wr.fits);
       ring_lagg_frames <= ring_lagg_frames + 32'(u_ring.m_push && u_ring.u_wr.src_lagg);
+      tv_old_hits <= tv_old_hits + 32'(u_tv.u_acl.rd_valid_q && (u_tv.pipe_ver_q[1] !=
+          u_tv.live_ver) && (u_tv.m_live_q[0] != u_tv.m_live_q[1]));
+      tv_commits <= tv_commits + 32'(u_tv.commit_done);
+      tv_rule_changes <= tv_rule_changes + 32'(u_tv.m_add || u_tv.m_del);
     end
   end
 
@@ -465,6 +544,11 @@ module tb_formal;
     ring_wraps = 0;
     ring_space_waits = 0;
     ring_lagg_frames = 0;
+    tv_old_hits = 0;
+    tv_commits = 0;
+    tv_rule_changes = 0;
+    tv_cmd_valid = 1'b0;
+    tv_issue_valid = 1'b0;
     ring_rpl_valid = 1'b0;
     ring_lagg_valid = 1'b0;
     ring_rpl = '0;
@@ -501,9 +585,13 @@ module tb_formal;
     $display("activity: replica frames freed after two or more copies %0d, discarded %0d,",
              ring_frees, ring_discards, " ring wraps %0d, Replicate starts held for space %0d,",
              ring_wraps, ring_space_waits, " local aggregates recorded %0d", ring_lagg_frames);
+    $display("activity: old-tag lookups while the versions differ on the watched rule %0d,",
+             tv_old_hits, " commits with rule tables %0d, watched rule added or deleted %0d",
+             tv_commits, tv_rule_changes);
     if (fifo_full == 0 || bank_deferred == 0 || commits == 0 || grant_settled_jobs == 0 ||
         rr_waits == 0 || crr_waits == 0 || back_claims == 0 || ring_frees == 0 ||
-        ring_discards == 0 || ring_wraps == 0 || ring_space_waits == 0 || ring_lagg_frames == 0)
+        ring_discards == 0 || ring_wraps == 0 || ring_space_waits == 0 || ring_lagg_frames == 0 ||
+        tv_old_hits == 0 || tv_commits == 0 || tv_rule_changes == 0)
         begin
       $display("FAIL formal_sim: a harness was never exercised");
       $fatal(1);

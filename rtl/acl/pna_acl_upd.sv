@@ -326,4 +326,16 @@ module pna_acl_upd
   `PNA_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
   `PNA_ASSERT_KNOWN(reclaim_known, reclaim_i)
 
+  // ---------------------------------------------------------------------------
+  // VERSION CHECKS
+  // ---------------------------------------------------------------------------
+  // An add rewrites the table rows of a rule that no version names and no delete holds, and a
+  // rewritten row differs from the row read only in that rule's bit (the tbl_version proof).
+  `PNA_ASSERT(
+      rewrite_free_rule,
+      (state_q inside {StRowRead, StRowWrite, StRowHold}) |-> (!live_mask_i[cmd_q.rule] && !pend_mask_i[cmd_q.rule] && !waiting_q[cmd_q.rule]))
+  `PNA_ASSERT(
+      rewrite_one_bit,
+      (state_q == StRowWrite) |-> ((((qid_new ^ qid_rdata_i) & ~rule_bit) == '0) && (((slot_new ^ slot_rdata) & {GroupTables{~rule_bit}}) == '0)))
+
 endmodule
