@@ -1110,9 +1110,10 @@ A row is judged as follows:
 - A wall-clock time-out (30 minutes a row, build included) is not a kill either.
 
 A survivor is listed in ``dv/mutants/survivors.txt`` as ``waived`` (equivalent, with its reason, at most
-two), as ``proved`` (the runner then checks the mutated module against the original with eqy), or as
-``open`` (a known issue that still needs a test or a proof). The target fails on any survivor that is not
-listed and on any row that did not run.
+two), as ``proved`` (the runner then checks the mutated module against the original with eqy, or, for
+``proved sby:<harness>``, runs the SymbiYosys miter in ``dv/formal/<harness>``), or as ``open`` (a known
+issue that still needs a test or a proof). The target fails on any survivor that is not listed, on a
+proof that does not pass, and on any row that did not run.
 
 The table has 34 rows: four each for ``pna_accum``, ``pna_acl``, ``pna_ctx``, ``pna_parse`` and
 ``pna_emit``, three each for ``pna_tblmgr``, ``pna_csr``, ``pna_repl`` and ``pna_sid_lpm``, and two for
@@ -1121,7 +1122,34 @@ The table has 34 rows: four each for ``pna_accum``, ``pna_acl``, ``pna_ctx``, ``
 - M08 (``pna_ctx``, a loop bound one past the forwarding history) and M12 (``pna_parse``, the reset value of
   a flag that is written before it is read) are waived as equivalent;
 - M30 (``pna_emit``, a loop bound one past a local array) is proved equivalent by eqy;
-- M03 (``pna_accum``, the unused read-back input of the guard banks tied high) is open and needs a proof.
+- M03 (``pna_accum``, the unused read-back input of the guard banks tied high) was open then, and is now
+  proved equivalent by a SymbiYosys miter (below).
+
+With M03 tied high, each guard bank reads its word 0 in every cycle that has no beat read and no write.
+The read data of a guard bank is used only by a beat that read that bank in the cycle before, so we
+expected the mutant to be equivalent, but eqy could not decide it: its sat strategy skips partitions that
+hold a memory, and its sby partitions give the two designs separate memories with unrelated contents.
+
+The miter ``dv/formal/accum_miter`` instantiates ``pna_accum`` and the mutated copy, renamed
+``pna_accum_mutant``, at 16 pool lines, with one input stream. ``pna_ram_sp_shared.sv`` stands in for the
+RAM wrapper in that proof only: it holds no words, and every bank of both copies reads, in each cycle, one
+free value that the two copies of that bank share. The miter proves that both copies write the same word
+in the same cycle and read the same address whenever both read. A common memory with any contents would
+therefore give both copies the same data whenever both read, and a read by one copy alone gets a value
+that the other copy never sees, so the shared free value stands for any memory contents. It then proves
+that every valid and ready output is equal in every cycle and that the data beside a valid is equal while
+the valid is high, the only time pna_emit and pna_ctx read it. The registers that reset does not clear
+start equal in both copies, as in one chip. The proof is 2-step induction in ``smtbmc`` with bitwuzla,
+helped by invariants that the held state (valid bits, deferred writes, the pool side and the lane ALU) is
+equal in both copies and that the carry counts read from the guard banks are equal for every beat that
+read them.
+
+``survivors.txt`` lists M03 as ``proved sby:accum_miter``. For such a row ``make mutants`` copies the
+harness into the mutant's build folder, writes the mutated file with its module renamed, and runs the
+proof. ``python3 dv/mutants/mutants.py run --only M03`` ran the row alone: M03 survives the
+``pna_accum`` unit tests, and the miter proved it equivalent in 40 seconds. On two faults that are not
+equivalent, the reset value of ``s4_valid_q`` (M02) and the guard write data inverted, the miter did not
+pass: it found a counterexample for the first and failed its induction for the second.
 
 M19 left the table when the rewrite of the group table removed its line, and M31 was drawn in its place.
 M21 (``pna_repl``, the writer's turn flag) and M31 (``pna_repl``, the group table's port request) were run
@@ -1157,7 +1185,7 @@ Formal proofs
 
 SymbiYosys proves at small sizes the properties that random simulation reaches least reliably: order,
 nothing lost or duplicated, exact counts and bounded waits. Each harness in ``dv/formal/<name>`` instantiates
-one unit or sub-module, constrains its inputs with assumptions that follow the rules of use of the
+one unit or a few sub-modules, constrains its inputs with assumptions that follow the rules of use of the
 specification and of the neighbouring unit, and compares the unit with a small reference (a queue, a
 memory or a count) written from the specification. Properties are single-expression ``PNA_ASSERT`` and
 ``PNA_ASSUME`` lines, the only form that the Yosys formal flow reads. The proofs read the RTL with
@@ -1166,14 +1194,22 @@ memory or a count) written from the specification. Properties are single-express
 ``make formal`` runs every proof task with ``sby``, two at a time (``JOBS``) and those with the longest
 time-out first, and prints one line per task with its mode, depth, result and seconds. Any result but PASS
 fails the target, including FAIL, UNKNOWN, TIMEOUT, an error and a missing status. Unbounded proofs use
-``abc pdr``, which needs no induction depth. Bounded proofs use ``abc bmc3`` and give their depth in steps
-from the first cycle, which is in reset.
+``abc pdr``, which needs no induction depth, or k-induction in ``smtbmc`` with bitwuzla. A k-induction
+harness states the invariants, on the unit's registers and memories and on its own model, that make the
+properties inductive, and the proof shows them all. Its depth (``k=`` in the output) is the number of
+steps of the induction, and the proof is unbounded all the same. Bounded proofs use ``abc bmc3`` and give
+their depth in steps from the first cycle, which is in reset. The k-induction harnesses read the RTL with
+``--no-implicit-memories``, so that their invariants can name memory words, because a hierarchical
+reference to an inferred memory reads as an undriven wire in the Yosys front end.
 
 The same properties then run in Verilator as concurrent assertions. ``dv/formal/tb_formal.sv`` drives every
 harness with random inputs that keep the harness assumptions and the units' own assertions, for two runs of
 40,000 cycles with a reset between them. It fails if any harness never reaches the states that its
 properties are about: a full FIFO, a held deferred write, a completed commit, a settled grant check with a
-job waiting, a serve after a wait in each round robin, and a settled claim read back from the pool.
+job waiting, a serve after a wait in each round robin, a settled claim read back from the pool, a replica
+frame freed after two copies or more, a discarded Replicate frame, a write to the ring's last line, a
+Replicate start held for space, a recorded local aggregate, a lookup with the old tag while the two
+versions differ on the watched ACL rule, a commit, and an add or delete of the watched rule.
 
 .. list-table::
    :header-rows: 1
@@ -1230,15 +1266,52 @@ job waiting, a serve after a wait in each round robin, and a settled claim read 
      - Against a per-queue grant model: after 4 cycles without an update, G read for each queue equals
        slots + credit_batch x (batches completed since the last open or replay), the job flag is set
        exactly when batches are granted and not yet taken, and the open flags match. The batch size follows
-       every take. Assumes that the slots freed and not yet granted back never exceed the queue's slots,
-       and a take only when offered and not for the same queue twice running.
-     - 2 queues, slots 4 with credit_batch 2, and slots 6 with credit_batch 3
-     - bmc, 18 steps
+       every take. Invariants tie the count, configuration and G memories, the update and forwarding
+       stages and the G read port to the model in every cycle. Assumes that the slots freed and not yet
+       granted back never exceed the queue's slots, and a take only when offered and not for the same
+       queue twice running.
+     - 2 queues with slots 4 and credit_batch 2, slots 6 and 3, slots 3 and 1, and 4 queues with slots
+       256 and credit_batch 128
+     - prove, 3-step induction
      - PASS
-     - Runs longer than 18 steps: after reset and an open, that is about 13 cycles of frees, takes and
-       queue events before the 4 quiet cycles. Other shapes. The requirement's invariant (G minus the
-       credits a producer used) needs the sequence numbers in pna_ctx and is checked only by the top-level
-       scoreboard.
+     - Other shapes. The requirement's invariant (G minus the credits a producer used) needs the sequence
+       numbers in pna_ctx and is checked only by the top-level scoreboard.
+   * - ``repl_ring`` (``pna_repl_wr``, a record FIFO, ``pna_repl_copy``)
+     - Against a model of the frames recorded and not yet freed, whose tail moves when a frame's lines
+       return: every line is free, reserved for a local aggregate or allocated to a frame, so all the
+       space returns once the frames are copied and the reservations used or returned. No ring write
+       lands in a recorded frame. Each frame is written in consecutive lines right after the recorded
+       ones, and its record names exactly the lines written. Copies read only the oldest frame, or the
+       next one in the cycle the oldest is freed. A frame's lines return, exactly, only after every copy
+       has read the watched line, and no line is read more often than the frame has copies. The watched
+       offset is any constant, so this holds for every line. Assumes the rules of use of pna_parse and
+       pna_emit: beats held while stalled, Replicate frames of two beats or more that fit the buffer and
+       end with a length error unless their beats match the stated length, local aggregates of 2 to 35
+       beats written into reservations made in an earlier cycle, reservations within
+       ``lagg_space_o``, and returns only of lines still reserved.
+     - 512 lines, as built, a record FIFO of 2, group counts up to 64
+     - prove, 2-step induction
+     - PASS
+     - The record FIFO of 32 that pna_repl uses. The ring's data, the group and child tables and the
+       retirement counts of pna_repl.
+   * - ``tbl_version`` (``pna_tblmgr_ver``, ``pna_acl``)
+     - Lookups of one key and rule commands on any index, against a model of one watched rule (any
+       index) in each version tag, built from the command results, the commits and the reclaims. A
+       lookup reaches the ACL's match stage with its own tag, and its hit on the watched rule is that
+       rule in the version its tag names, matched over the whole source prefix and both ranges. The
+       version of a tag changes only when no frame of it is in flight. A commit returns, and the tables
+       are reclaimed, only when no frame of the old version is in flight or in the ACL pipeline, and the
+       in-flight counts are exact. Each ACL table keeps only the watched rule's bit of the word that the
+       key reads (``pna_ram_sp_watch.sv`` stands in for the RAM wrapper). Assumes lookups tagged with the
+       live version, or with the old one for FlipGuard cycles after the flip, at most every other cycle
+       and not during the reset walk, retires only after the ACL result, one rule command at a time and
+       none during a commit, a commit only when no command is open, and a SID reclaim answered within 3
+       cycles.
+     - 4-bit counts, FlipGuard 2, 256 rules and the tables as built
+     - prove, 3-step induction
+     - PASS
+     - The SID trie, whose root halves and copy-on-write nodes carry its versions, is not in the proof.
+       Whether pna_parse tags its lookups as assumed, which the top-level suite checks.
    * - ``emit_rr`` (``pna_emit_rr``)
      - A request held high is served after at most Width - 1 takes of other requests, and Width - 2 is too
        few. Every pick was requested in the previous cycle and is in range. Assumes a take only of a valid
@@ -1277,15 +1350,29 @@ Each proof was run once against at least one planted fault in a scratch copy of 
 pointer wrap, a missing forward of the skid entry, of the deferred write, of the grant word or of the
 scheduler's last state write, a scheduler hold that drops its completion, a drain test on the live version
 instead of the old one, a round-robin pointer that does not move), and every fault failed the proof.
-``tb_formal`` also failed on the missing grant forward. The depth of ``credit_grant`` is set by run time: an
-unbounded attempt and a 24-step bounded one did not finish within four minutes.
+``tb_formal`` also failed on the missing grant forward. The k-induction proofs were run the same way, and
+each fault left the proof short of PASS: ``credit_grant`` without the grant word's forward,
+``repl_ring`` with a discard that does not rewind the head, a copy engine that frees a frame after its
+first copy, and a Replicate start that takes no space, and ``tbl_version`` with the match reading the live
+mask instead of the tag's, a drain test on the live version, and an add that ignores the pending mask.
+``abc pdr`` did not finish ``credit_grant`` or ``repl_ring`` within five minutes, even with the invariants.
 
-In the last run of ``taskset -c 0,1 make formal`` from an empty build folder, on a machine shared with
-other builds, every line passed and the whole target took 3 minutes 6 seconds, the Verilator build of
-``tb_formal`` included. Tasks run two at a time, so the seconds of tasks that ran side by side overlap.
-``emit_sched`` sets the total. It took 75 to 85 seconds in runs of its own and up to 210 seconds in full
-runs on the loaded machine, against its time-out of 240 seconds. Each ``credit_grant`` task takes 21 to 37 seconds alone,
-and every other proof a few seconds.
+Every property of ``repl_ring`` and ``tbl_version`` is also an assertion of the RTL, so every unit and
+top-level test checks it: ``pna_repl`` checks the space, and with its own count of the recorded lines the
+writes and reads against them, ``pna_repl_copy`` that a frame is freed only after lines x copies reads,
+``pna_tblmgr`` that no table command meets a commit, that a commit returns drained and that no lookup or
+local aggregate takes the old version after it, ``pna_acl`` that the live mask is never written and that
+a lookup's mask holds still up to its match stage, and ``pna_acl_upd`` that an add rewrites only a free
+rule and only that rule's bit. ``pna_credit_grant`` checks the job flags and G reads of every queue that
+has had no update for three cycles against a per-queue model at its ports.
+
+In the last run of ``make formal`` from an empty build folder (``BUILD`` set to a new folder, ``JOBS=2``),
+on the shared machine without a core limit, every line passed and the whole target took 2 minutes 28
+seconds, the Verilator build of ``tb_formal`` included. Tasks run two at a time, so the seconds of tasks
+that ran side by side overlap. ``repl_ring`` sets the total, against its time-out of 300 seconds.
+``emit_sched`` took 75 to 85 seconds in earlier runs of its own and up to 210 seconds in full runs on a
+loaded machine, against its time-out of 240 seconds. Every other proof takes under 20 seconds. The miter
+of planted fault M03 (see Planted faults) is not one of these tasks: ``make mutants`` runs it.
 
 .. list-table::
    :header-rows: 1
@@ -1300,80 +1387,99 @@ and every other proof a few seconds.
      - prove
      - unbounded
      - PASS
-     - 1.4
+     - 0.5
+   * - ``credit_grant_queues4_slots256_batch128``
+     - prove
+     - k=3
+     - PASS
+     - 3.5
+   * - ``credit_grant_slots3_batch1``
+     - prove
+     - k=3
+     - PASS
+     - 1.7
    * - ``credit_grant_slots4_batch2``
-     - bmc
-     - 18
+     - prove
+     - k=3
      - PASS
-     - 72.8
+     - 1.5
    * - ``credit_grant_slots6_batch3``
-     - bmc
-     - 18
+     - prove
+     - k=3
      - PASS
-     - 67.6
+     - 2.1
    * - ``credit_rr_width4``
      - prove
      - unbounded
      - PASS
-     - 1.3
+     - 0.5
    * - ``credit_rr_width5``
      - prove
      - unbounded
      - PASS
-     - 1.7
+     - 0.6
    * - ``emit_rr_width4``
      - prove
      - unbounded
      - PASS
-     - 1.2
+     - 0.5
    * - ``emit_rr_width5``
      - prove
      - unbounded
      - PASS
-     - 1.7
+     - 0.5
    * - ``emit_sched``
      - prove
      - unbounded
      - PASS
-     - 158.8
+     - 45.9
    * - ``fifo_depth3``
      - prove
      - unbounded
      - PASS
-     - 1.5
+     - 0.6
    * - ``fifo_depth4``
      - prove
      - unbounded
      - PASS
-     - 2.1
+     - 0.9
+   * - ``repl_ring``
+     - prove
+     - k=2
+     - PASS
+     - 135.3
    * - ``skid``
      - prove
      - unbounded
      - PASS
-     - 1.4
+     - 0.4
+   * - ``tbl_version``
+     - prove
+     - k=3
+     - PASS
+     - 17.9
    * - ``tblmgr_ver``
      - prove
      - unbounded
      - PASS
-     - 8.0
+     - 2.0
    * - ``tb_formal``
      - Verilator
      - 2 x 40,000 cycles
      - PASS
-     - 25.3
+     - 12.5
 
 The six properties of ``emit_sched`` on the holds, the claims and the counts are also assertions of
 ``pna_emit_sched`` itself, so every unit and top-level test checks them. Three invariants that the harnesses
 prove on internal state are not yet assertions of the units, so those tests do not check them: the ring
 invariant of ``pna_fifo``, the skid entry behind the output register in ``pna_skid``, and the empty old
-count during reclaim in ``pna_tblmgr_ver``. The properties against reference models run in Verilator only
-in ``tb_formal``.
+count during reclaim in ``pna_tblmgr_ver``. The other properties against reference models (``fifo``,
+``skid``, ``accum_bank``, the round robins and the model checks of ``emit_sched``) run in Verilator only in
+``tb_formal``.
 
-Two candidates were not proved. The replica buffer of ``pna_repl`` is a ring of whole frames with a count
-of free lines, not a line free list, and its accounting is checked only by simulation. The slot order of a
-queue's aggregates is proved only in part: ``emit_sched`` shows that a claim read back from the pool names
-the next slot that the last start set, but the order also depends on ``pna_emit_ctl`` and on the
-accumulator's completion order, which the top-level scoreboard checks.
+The slot order of a queue's aggregates is proved only in part: ``emit_sched`` shows that a claim read back
+from the pool names the next slot that the last start set, but the order also depends on ``pna_emit_ctl``
+and on the accumulator's completion order, which the top-level scoreboard checks.
 
 Coverage
 --------
@@ -1640,8 +1746,7 @@ Not yet done
   seed 71 lost 0.62 % with the batch and 0.37 % without it. ``acl_shapes`` ran on seed 71 and, with
   ``+hosts_only=1``, on seed 72, and passed. On the design with the ACL source trie, ``acl_shapes`` failed
   with TABLE_FULL on the first /64 hosts of the /58 racks.
-- Planted fault M03 survives and is listed as open.
 - ``make coverage`` fails on one RTL cover point that no run hits (see Coverage), and it is not part of CI.
-- The one-deferred-write bound of the accumulator is not proved, and the grant-count proof of
-  ``pna_credit`` is bounded at 18 steps.
+- The one-deferred-write bound of the accumulator is not proved. The SID trie's side of the table
+  versions is not proved: ``tbl_version`` covers ``pna_tblmgr_ver`` and ``pna_acl`` only.
 - Layout, and a gate-level test of the synthesized netlist started from X, have not been run.

@@ -63,7 +63,7 @@ run_task() {
   [ $status -ne 124 ] || result=TIMEOUT
   [ -n "$result" ] || result=ERROR
   seconds=$(awk -v s="$start" -v e="$end" 'BEGIN {printf "%.1f", e - s}')
-  printf '%-28s %-6s %-10s %-8s %s\n' "$id" "${mode:-?}" "${depth:--}" "$result" "$seconds" \
+  printf '%-40s %-6s %-10s %-8s %s\n' "$id" "${mode:-?}" "${depth:--}" "$result" "$seconds" \
     >"$out/$id.line"
 }
 
@@ -85,13 +85,13 @@ for file in "${files[@]}"; do
 done
 wait
 
-printf '%-28s %-6s %-10s %-8s %s\n' proof mode depth result seconds
+printf '%-40s %-6s %-10s %-8s %s\n' proof mode depth result seconds
 failed=0
 count=0
 for id in $(printf '%s\n' "${ids[@]}" | sort); do
   count=$((count + 1))
   if [ ! -f "$out/$id.line" ]; then
-    printf '%-28s %-6s %-10s %-8s %s\n' "$id" ? - ERROR -
+    printf '%-40s %-6s %-10s %-8s %s\n' "$id" ? - ERROR -
     failed=$((failed + 1))
     continue
   fi
@@ -119,7 +119,7 @@ else
 fi
 end=$(date +%s.%N)
 seconds=$(awk -v s="$start" -v e="$end" 'BEGIN {printf "%.1f", e - s}')
-printf '%-28s %-6s %-10s %-8s %s\n' tb_formal sim random "$result" "$seconds"
+printf '%-40s %-6s %-10s %-8s %s\n' tb_formal sim random "$result" "$seconds"
 count=$((count + 1))
 if [ "$result" != PASS ]; then
   failed=$((failed + 1))

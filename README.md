@@ -128,15 +128,12 @@ Each line is a missing feature, a failing test or a weakness, with its reason.
 - The SID table guarantees 58 prefixes of any plan from /40 to /64. Measured before TABLE_FULL: all 4,096 of
   the benchmark, 3,644 of 4,096 random /64 prefixes, and 1,913 /40 prefixes spread over the /24 block
   (`make unit UNIT=sid_lpm`, test `capacity`).
-- Planted fault M03 survives and is listed as open in `dv/mutants/survivors.txt`: eqy cannot decide it on the
-  guard memory, and no test can show a difference.
 - `make coverage` is outside CI, because it takes about 80 minutes on two cores. It fails today on one cover
   point that no test reaches (`cover_cut_done_before_cmpl` in `pna_emit_ctl`), with 99.9% of lines and
   99.4% of branches covered, measured before the last changes to `pna_repl`, `pna_tblmgr` and the walk of
   `pna_sid_lpm`. The unhit lines are listed in the verification notes.
-- The formal proof of `pna_credit`'s grant counts is bounded (18 steps), and the replica buffer's space,
-  the slot order of a queue's aggregates and the credit invariant across `pna_ctx` and `pna_credit` are not
-  proved formally.
+- The slot order of a queue's aggregates, the credit invariant across `pna_ctx` and `pna_credit`, and the
+  SID trie's side of the table versions are not proved formally.
 - With no table update at all, the hitless test's traffic (input valid in every cycle, mostly 64-byte
   contributions, output about 28% busy) sees the input stalled in 0.4% to 1.2% of cycles, depending on the
   seed. The intake target, at 512-byte contributions, is met at 100%.
