@@ -16,6 +16,13 @@ rtl/credit/pna_credit_rr.sv
 rtl/ctx/pna_ctx_pkg.sv
 rtl/ctx/pna_ctx_lookup.sv
 rtl/ctx/pna_ctx_decide.sv
+rtl/repl/pna_repl_pkg.sv
+rtl/repl/pna_repl_wr.sv
+rtl/repl/pna_repl_copy.sv
+rtl/acl/pna_acl_pkg.sv
+rtl/acl/pna_acl_match.sv
+rtl/acl/pna_acl_upd.sv
+rtl/pna_acl.sv
 dv/formal/fifo/pna_fifo_formal.sv
 dv/formal/skid/pna_skid_formal.sv
 dv/formal/accum_bank/pna_accum_bank_formal.sv
@@ -27,4 +34,6 @@ dv/formal/emit_sched/pna_emit_sched_formal.sv
 dv/formal/ctx_slot/pna_ctx_slot_formal.sv
 dv/formal/ctx_credit/pna_ctx_credit_formal.sv
 dv/formal/emit_order/pna_emit_order_formal.sv
+dv/formal/repl_ring/pna_repl_ring_formal.sv
+dv/formal/tbl_version/pna_tbl_version_formal.sv
 dv/formal/tb_formal.sv

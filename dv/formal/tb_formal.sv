@@ -2,6 +2,8 @@
 module tb_formal;
 
   import pna_pkg::*;
+  import pna_repl_pkg::*;
+  import pna_acl_pkg::*;
 
   localparam int unsigned Cycles = 40000;
 
@@ -359,6 +361,86 @@ module tb_formal;
   );
 
   // ---------------------------------------------------------------------------
+  // REPLICA RING
+  // ---------------------------------------------------------------------------
+  logic                 ring_rpl_valid;
+  pna_rpl_beat_t        ring_rpl;
+  logic                 ring_resv_valid;
+  logic           [5:0] ring_resv_lines;
+  logic                 ring_cancel_valid;
+  logic           [5:0] ring_cancel_lines;
+  logic                 ring_lagg_valid;
+  pna_lagg_beat_t       ring_lagg;
+  logic                 ring_live_ver;
+  logic                 ring_grp_ready;
+  pna_grp_t             ring_grp;
+  logic                 ring_out_ready;
+  int unsigned          ring_rpl_beats;  // beats planned for the frame in progress
+  int unsigned          ring_lagg_beats;
+
+  pna_repl_ring_formal u_ring (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rpl_valid_i        (ring_rpl_valid),
+      .rpl_i              (ring_rpl),
+      .lagg_resv_valid_i  (ring_resv_valid),
+      .lagg_resv_lines_i  (ring_resv_lines),
+      .lagg_cancel_valid_i(ring_cancel_valid),
+      .lagg_cancel_lines_i(ring_cancel_lines),
+      .lagg_valid_i       (ring_lagg_valid),
+      .lagg_i             (ring_lagg),
+      .live_ver_i         (ring_live_ver),
+      .grp_rd_ready_i     (ring_grp_ready),
+      .grp_rd_i           (ring_grp),
+      .out_ready_i        (ring_out_ready),
+      .child_sid_i        ('0),
+      .watch_i            (ReplLineW'(1))
+  );
+
+  // ---------------------------------------------------------------------------
+  // TABLE VERSIONS
+  // ---------------------------------------------------------------------------
+  // One rule is watched and every lookup carries one key, as in the proof.
+  localparam logic [RuleW-1:0] TvRule = RuleW'(37);
+  localparam logic [LocFuncW-1:0] TvKeySa = 64'h2001_0db8_0000_4123;
+  localparam logic [QidW-1:0] TvKeyQid = QidW'(17);
+  localparam logic [PidW-1:0] TvKeyPid = PidW'(5);
+
+  logic         tv_commit_start;
+  logic         tv_issue_valid;
+  logic         tv_issue_ver;
+  logic         tv_take_valid;
+  logic         tv_take_ver;
+  logic         tv_retire_parse_valid;
+  logic         tv_retire_parse_ver;
+  logic         tv_retire_repl_valid;
+  logic         tv_retire_repl_ver;
+  logic         tv_sid_done;
+  logic         tv_cmd_valid;
+  pna_acl_cmd_t tv_cmd;
+
+  pna_tbl_version_formal u_tv (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .commit_start_i      (tv_commit_start),
+      .issue_valid_i       (tv_issue_valid),
+      .issue_ver_i         (tv_issue_ver),
+      .take_lagg_valid_i   (tv_take_valid),
+      .take_lagg_ver_i     (tv_take_ver),
+      .retire_parse_valid_i(tv_retire_parse_valid),
+      .retire_parse_ver_i  (tv_retire_parse_ver),
+      .retire_repl_valid_i (tv_retire_repl_valid),
+      .retire_repl_ver_i   (tv_retire_repl_ver),
+      .sid_reclaim_done_i  (tv_sid_done),
+      .cmd_valid_i         (tv_cmd_valid),
+      .cmd_i               (tv_cmd),
+      .rule_i              (TvRule),
+      .key_sa_i            (TvKeySa),
+      .key_qid_i           (TvKeyQid),
+      .key_pid_i           (TvKeyPid)
+  );
+
+  // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
   // Inputs change on the falling edge, from the state the rising edge left. Outputs that follow
@@ -538,6 +620,77 @@ module tb_formal;
     eo_cmd_kind = !u_eo.open_q[eo_cmd_qid] ? QcmdOpen : (chance(20) ? QcmdClose : QcmdReplay);
     eo_cmd_valid = !u_eo.open_q[eo_cmd_qid] ?
         chance(20) : (!u_eo.active_q[eo_cmd_qid] ? chance(10) : chance(1));
+
+    // Replicate frames of 2 to 12 lines and now and then one of up to 512, a tenth of them one
+    // beat too long or too short and so discarded; beats are held while stalled
+    if (!u_ring.rpl_stall_q) begin
+      if (!u_ring.rpl_busy_q) begin
+        int unsigned lines;
+        lines = chance(3) ? $urandom_range(2, 512) : $urandom_range(2, 12);
+        ring_rpl_beats = lines;
+        if (chance(10)) ring_rpl_beats = chance(50) ? lines + 1 : lines - 1;
+        if (ring_rpl_beats < 2) ring_rpl_beats = 2;
+        ring_rpl = '0;
+        ring_rpl.frame_bytes = LenW'(lines * BeatBytes - $urandom_range(0, BeatBytes - 1));
+        ring_rpl.grp.count = ChildCntW'($urandom_range(0, 3));
+        ring_rpl.ver = 1'($urandom);
+        ring_rpl_valid = chance(busy ? 60 : 20);
+      end else begin
+        ring_rpl_valid = chance(90);
+      end
+      ring_rpl.beat.last = u_ring.rpl_busy_q && (32'(u_ring.rpl_beats_q) + 1 >= ring_rpl_beats);
+      ring_rpl.len_err = ring_rpl.beat.last && ((32'(u_ring.rpl_beats_q) + 1 !=
+          32'(u_ring.rpl_lines_q)) || chance(5));
+    end
+
+    // Local aggregates of 2 to 8 beats, each beat reserved in an earlier cycle, and reservations
+    // that are returned now and then
+    ring_resv_lines = 6'($urandom_range(2, 10));
+    ring_resv_valid = chance(busy ? 20 : 5) && (SpaceW'(ring_resv_lines) <= u_ring.lagg_space);
+    if (!u_ring.lagg_stall_q) begin
+      if (!u_ring.lagg_busy_q) begin
+        ring_lagg_beats = $urandom_range(2, 8);
+        ring_lagg = '0;
+        ring_lagg.gid = GidW'($urandom);
+      end
+      ring_lagg_valid = chance(busy ? 50 : 20) && (u_ring.resv_q != '0);
+      ring_lagg.beat.last = u_ring.lagg_busy_q && (32'(u_ring.lagg_beats_q) + 1 >= ring_lagg_beats);
+    end
+    ring_cancel_lines = 6'($urandom_range(1, 4));
+    ring_cancel_valid = chance(3) &&
+        ((32'(ring_cancel_lines) + 32'(ring_lagg_valid)) <= 32'(u_ring.resv_q));
+    ring_live_ver = 1'($urandom);
+    ring_grp_ready = chance(60);
+    ring_grp = '{base: ChildW'($urandom), count: ChildCntW'($urandom_range(0, 3))};
+    ring_out_ready = chance(busy ? 50 : 90);
+
+    // Lookups and local aggregates with the live tag, or with either tag in the window after a
+    // flip; retires only of frames whose results are out; rule commands and commits when the
+    // manager would send them
+    tv_issue_ver = (u_tv.window_q != '0) ? 1'($urandom) : u_tv.live_ver;
+    tv_issue_valid = chance(busy ? 50 : 20) && !u_tv.pipe_valid_q[0] && !u_tv.init_busy &&
+        (u_tv.m_cnt_q[tv_issue_ver] < 5'd9);
+    tv_take_ver = (u_tv.window_q != '0) ? 1'($urandom) : u_tv.live_ver;
+    tv_take_valid = chance(5) && (u_tv.m_cnt_q[tv_take_ver] < 5'd9);
+    tv_retire_parse_ver = 1'($urandom);
+    tv_retire_parse_valid = chance(40) && (u_tv.m_done_q[tv_retire_parse_ver] != '0);
+    tv_retire_repl_ver = !tv_retire_parse_ver;
+    tv_retire_repl_valid = chance(20) && (u_tv.m_done_q[tv_retire_repl_ver] != '0);
+    tv_sid_done = u_tv.sid_open && ((u_tv.sid_age_q >= 3'd3) || chance(40));
+    tv_cmd_valid = !u_tv.cmd_open_q && !u_tv.commit_busy && !u_tv.init_busy && chance(3);
+    tv_cmd = '0;
+    tv_cmd.rule = chance(60) ? TvRule : RuleW'($urandom_range(30, 45));
+    tv_cmd.del = chance(40);
+    tv_cmd.permit = 1'($urandom);
+    tv_cmd.plen = PlenW'($urandom_range(0, 64));
+    tv_cmd.prefix = (chance(80) ? TvKeySa :
+                     64'($urandom) << 32) & ~({LocFuncW{1'b1}} >> tv_cmd.plen);
+    tv_cmd.qid_lo = chance(80) ? TvKeyQid - QidW'($urandom_range(0, 3)) : TvKeyQid + 1'b1;
+    tv_cmd.qid_hi = TvKeyQid + QidW'($urandom_range(0, 3));
+    tv_cmd.pid_lo = PidW'($urandom_range(0, 5));
+    tv_cmd.pid_hi = chance(90) ? PidW'($urandom_range(5, 63)) : PidW'(4);
+    tv_commit_start = !u_tv.commit_busy && !tv_cmd_valid && !u_tv.cmd_open_q && !u_tv.init_busy &&
+        chance(2);
   endtask
 
   // ACTIVITY
@@ -558,6 +711,14 @@ module tb_formal;
   int unsigned cut_starts;
   int unsigned back_starts;
   int unsigned staged_drops;
+  int unsigned ring_frees;
+  int unsigned ring_discards;
+  int unsigned ring_wraps;
+  int unsigned ring_space_waits;
+  int unsigned ring_lagg_frames;
+  int unsigned tv_old_hits;
+  int unsigned tv_commits;
+  int unsigned tv_rule_changes;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -580,6 +741,16 @@ module tb_formal;
       back_starts <= back_starts + 32'(u_eo.commit_valid && u_eo.commit_readback);
       staged_drops <= staged_drops + 32'(u_eo.drop_valid);
       credit_batches <= credit_batches + 32'(u_cc.d2_valid_q && (32'(u_cc.m_pend_q[u_cc.d2_qid_q]) == 2));
+      ring_frees <= ring_frees + 32'(u_ring.m_pop && (32'(u_ring.m_count_q[0]) >= 2) &&
+          (SpaceW'(1) < u_ring.m_lines_q[0]));
+      ring_discards <= ring_discards + 32'(u_ring.discard);
+      ring_wraps <= ring_wraps + 32'(u_ring.wr_valid && (u_ring.wr_line == '1));
+      ring_space_waits <= ring_space_waits + 32'(u_ring.u_wr.hold_q && !u_ring.u_wr.fits);
+      ring_lagg_frames <= ring_lagg_frames + 32'(u_ring.m_push && u_ring.u_wr.src_lagg);
+      tv_old_hits <= tv_old_hits + 32'(u_tv.u_acl.rd_valid_q && (u_tv.pipe_ver_q[1] !=
+          u_tv.live_ver) && (u_tv.m_live_q[0] != u_tv.m_live_q[1]));
+      tv_commits <= tv_commits + 32'(u_tv.commit_done);
+      tv_rule_changes <= tv_rule_changes + 32'(u_tv.m_add || u_tv.m_del);
     end
   end
 
@@ -600,6 +771,20 @@ module tb_formal;
     cut_starts = 0;
     back_starts = 0;
     staged_drops = 0;
+    ring_frees = 0;
+    ring_discards = 0;
+    ring_wraps = 0;
+    ring_space_waits = 0;
+    ring_lagg_frames = 0;
+    tv_old_hits = 0;
+    tv_commits = 0;
+    tv_rule_changes = 0;
+    tv_cmd_valid = 1'b0;
+    tv_issue_valid = 1'b0;
+    ring_rpl_valid = 1'b0;
+    ring_lagg_valid = 1'b0;
+    ring_rpl = '0;
+    ring_lagg = '0;
     rst_ni = 1'b0;
     busy = 1'b0;
     rr_req = '0;
@@ -634,10 +819,18 @@ module tb_formal;
              " decisions without credit %0d, batches granted %0d,", credit_waits, credit_batches,
              " aggregate starts cut through %0d and read back %0d, staged drops %0d", cut_starts,
              back_starts, staged_drops);
+    $display("activity: replica frames freed after two or more copies %0d, discarded %0d,",
+             ring_frees, ring_discards, " ring wraps %0d, Replicate starts held for space %0d,",
+             ring_wraps, ring_space_waits, " local aggregates recorded %0d", ring_lagg_frames);
+    $display("activity: old-tag lookups while the versions differ on the watched rule %0d,",
+             tv_old_hits, " commits with rule tables %0d, watched rule added or deleted %0d",
+             tv_commits, tv_rule_changes);
     if (fifo_full == 0 || bank_deferred == 0 || commits == 0 || grant_settled_jobs == 0 ||
         rr_waits == 0 || crr_waits == 0 || back_claims == 0 || slot_wraps == 0 ||
         ctx_forwards == 0 || ctx_held == 0 || queue_clears == 0 || credit_waits == 0 ||
-        credit_batches == 0 || cut_starts == 0 || back_starts == 0 || staged_drops == 0) begin
+        credit_batches == 0 || cut_starts == 0 || back_starts == 0 || staged_drops == 0 ||
+        ring_frees == 0 || ring_discards == 0 || ring_wraps == 0 || ring_space_waits == 0 ||
+        ring_lagg_frames == 0 || tv_old_hits == 0 || tv_commits == 0 || tv_rule_changes == 0) begin
       $display("FAIL formal_sim: a harness was never exercised");
       $fatal(1);
     end

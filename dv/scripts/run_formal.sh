@@ -29,6 +29,8 @@ files=()
 while read -r _ file; do
   files+=("$file")
 done < <(for file in "$root"/dv/formal/*/*.sby; do
+  # A miter against a planted fault needs the mutated copy, so make mutants runs it
+  grep -q '_mutant\.sv' "$file" && continue
   echo "$(option "$file" - timeout) $file"
 done | sort -k1,1nr -k2,2)
 if [ ${#files[@]} -eq 0 ]; then
@@ -45,7 +47,7 @@ run_task() {
   [ "$task" = - ] || args=("$task")
   mode=$(option "$file" "$task" mode)
   depth=$(option "$file" "$task" depth)
-  # abc pdr needs no depth; k-induction proves every depth from an induction of k steps
+  # A pdr proof has no depth; a k-induction proof is unbounded and shows its number of steps
   if [ "$mode" = prove ] && grep -q '^abc pdr' "$file"; then
     depth=unbounded
   elif [ "$mode" = prove ] && grep -q '^smtbmc' "$file"; then
@@ -61,7 +63,7 @@ run_task() {
   [ $status -ne 124 ] || result=TIMEOUT
   [ -n "$result" ] || result=ERROR
   seconds=$(awk -v s="$start" -v e="$end" 'BEGIN {printf "%.1f", e - s}')
-  printf '%-28s %-6s %-10s %-8s %s\n' "$id" "${mode:-?}" "${depth:--}" "$result" "$seconds" \
+  printf '%-40s %-6s %-10s %-8s %s\n' "$id" "${mode:-?}" "${depth:--}" "$result" "$seconds" \
     >"$out/$id.line"
 }
 
@@ -83,13 +85,13 @@ for file in "${files[@]}"; do
 done
 wait
 
-printf '%-28s %-6s %-10s %-8s %s\n' proof mode depth result seconds
+printf '%-40s %-6s %-10s %-8s %s\n' proof mode depth result seconds
 failed=0
 count=0
 for id in $(printf '%s\n' "${ids[@]}" | sort); do
   count=$((count + 1))
   if [ ! -f "$out/$id.line" ]; then
-    printf '%-28s %-6s %-10s %-8s %s\n' "$id" ? - ERROR -
+    printf '%-40s %-6s %-10s %-8s %s\n' "$id" ? - ERROR -
     failed=$((failed + 1))
     continue
   fi
@@ -117,7 +119,7 @@ else
 fi
 end=$(date +%s.%N)
 seconds=$(awk -v s="$start" -v e="$end" 'BEGIN {printf "%.1f", e - s}')
-printf '%-28s %-6s %-10s %-8s %s\n' tb_formal sim random "$result" "$seconds"
+printf '%-40s %-6s %-10s %-8s %s\n' tb_formal sim random "$result" "$seconds"
 count=$((count + 1))
 if [ "$result" != PASS ]; then
   failed=$((failed + 1))
