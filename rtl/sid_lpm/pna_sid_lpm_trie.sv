@@ -706,6 +706,26 @@ module pna_sid_lpm_trie #(
   end
 
   `PNA_ASSERT(result_latency, res_valid_o == issued_q[Levels+3])
+
+  // VERSION CHECKS
+  // After the reset clear, a root entry changes only in the half of the version that is not live,
+  // and never while a lookup of that half's tag is in the pipeline.
+  logic [Levels+3:0] issued_tag_q;
+  logic              root_write;
+  logic              root_half;
+  logic              root_half_in_use;
+
+  always_ff @(posedge clk_i) begin
+    issued_tag_q <= {issued_tag_q[Levels+2:0], lkup_ver_i};
+  end
+
+  assign root_write = u_root.acc_req_o && u_root.acc_we_o && (u_root.acc_bank_o == '0) && !init_busy_o;
+  assign root_half = u_root.acc_addr_o[RootBits];
+  assign root_half_in_use = (lkup_valid_i && (lkup_ver_i == root_half)) ||
+      ((issued_q & ~(issued_tag_q ^ {(Levels + 4){root_half}})) != '0);
+
+  `PNA_ASSERT(root_write_pending_half, root_write |-> (root_half != live_ver_i))
+  `PNA_ASSERT(root_write_not_in_use, root_write |-> !root_half_in_use)
 `endif
   `PNA_ASSERT(counts_in_range, 32'(prefix_count) <= MaxPrefixes && 32'(defer_count) <= DeferDepth)
   `PNA_ASSERT(command_length, cmd_valid_i |-> 32'(cmd_len_i) + 1 > MinLen && 32'(cmd_len_i) <= KeyW)
