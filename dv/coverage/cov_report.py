@@ -88,19 +88,35 @@ def read_points(path):
     return points
 
 
-def read_exclusions(path):
+def read_exclusions(path, root):
+    """Rules of the exclusion file. A rule names its lines by number, or by a quoted text that must be
+    found on exactly one line of the files that its path (a glob) matches, so that it follows the line
+    when the code around it moves."""
     rules = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
         text = raw.strip()
         if not text or text.startswith("#"):
             continue
-        match = re.fullmatch(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(branch|line|all)\s+(.*\S)", text)
-        if not match or len(match.group(5).split()) < 3:
-            fail(f"{path}:{number}: expected 'file first[-last] branch|line|all reason', got '{raw}'")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
-        rules.append({"file": match.group(1), "first": first, "last": last, "kind": match.group(4),
-                      "reason": match.group(5), "where": f"{path}:{number}", "hits": 0})
+        where = f"{path}:{number}"
+        match = re.fullmatch(r'(\S+)\s+(?:(\d+)(?:-(\d+))?|"([^"]+)")\s+(branch|line|all)\s+(.*\S)', text)
+        if not match or len(match.group(6).split()) < 3:
+            fail(f"{where}: expected 'file first[-last]|\"text\" branch|line|all reason', got '{raw}'")
+        file = match.group(1)
+        if match.group(4) is None:
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+        else:
+            found = []
+            for source in sorted(root.glob(file)):
+                for line, content in enumerate(source.read_text().splitlines(), start=1):
+                    if match.group(4) in content:
+                        found.append((source.relative_to(root).as_posix(), line))
+            if len(found) != 1:
+                fail(f"{where}: '{match.group(4)}' is on {len(found)} lines of {file}, not on one")
+            file, first = found[0]
+            last = first
+        rules.append({"file": file, "first": first, "last": last, "kind": match.group(5),
+                      "reason": match.group(6), "where": where, "hits": 0})
     return rules
 
 
@@ -167,7 +183,7 @@ def main():
     if not args.merged or not args.exclusions:
         fail("--merged and --exclusions are needed for the report")
     points = read_points(args.merged)
-    rules = read_exclusions(args.exclusions)
+    rules = read_exclusions(args.exclusions, root)
 
     # SOURCE POINTS
     # Instances of one module are merged, so a line or branch counts as hit when any instance hits it.

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Builds the top-level testbench in each build named by dv/top/tests.txt and runs the tests.
 # Usage: run_top.sh [test-name-pattern]
+# RUN_STEP=build stops after the builds, and RUN_STEP=run runs the lines on the builds that are there.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${BUILD:-$root/build}/top
@@ -9,25 +10,32 @@ python=${PYTHON:-python3}
 pattern=${1:-.}
 # extra Verilator options, for example the coverage build's
 vflags_extra=${VFLAGS_EXTRA:-}
+step=${RUN_STEP:-all}
+# The model's fast files build at -O1, which is quicker than Verilator's -Os and, with coverage on, runs
+# about six times faster than -O0. The constructors stay at -O0: they take minutes to optimize and run once.
+opt="-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1"
 cd "$root" || exit 1
 mkdir -p "$out"
 
 tests=$(grep -v '^\s*#' dv/top/tests.txt | grep -v '^\s*$' | grep -E -- "^[^ ]*($pattern)")
 builds=$(echo "$tests" | awk '{print $2}' | sort -u)
+[ "$step" != run ] || builds=
 
 for build in $builds; do
   mkdir -p "$out/$build/obj"
   define=PNA_BUILD_$(echo "$build" | tr a-z A-Z)
-  echo "build $build"
+  built=$(date +%s)
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j "$jobs" --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style rtl/verilator.vlt -f rtl/pna.f -f dv/top/tb.f $vflags_extra --top-module tb_top \
+      -Wno-fatal -Wno-lint -Wno-style $opt rtl/verilator.vlt -f rtl/pna.f -f dv/top/tb.f $vflags_extra --top-module tb_top \
       +define+"$define" -Mdir "$out/$build/obj" -o ../sim >"$out/$build.build.log" 2>&1; then
     tail -30 "$out/$build.build.log"
     echo "FAIL build $build"
     exit 1
   fi
+  echo "build $build ($(( $(date +%s) - built ))s)"
 done
+[ "$step" != build ] || exit 0
 
 # Tests listed in dv/top/known_failures.txt (name build reason) are reported but do not fail the run.
 known=dv/top/known_failures.txt

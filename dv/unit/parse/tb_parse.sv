@@ -401,7 +401,8 @@ module tb_parse;
       k      = acc_pos - hb;
       exp_wr = (k < int'(f.dec.lines)) && (64 * k < f.pay_bytes);
       if (acc.hdr) fail($sformatf("frame %0d data beat %0d marked header", f.id, k));
-      if (int'(acc.idx_data) != (k % 64))
+      // Past the slot's lines a beat is never written, and nothing reads its index
+      if (k < int'(f.dec.lines) && int'(acc.idx_data) != k)
         fail($sformatf("frame %0d idx_data %0d", f.id, acc.idx_data));
       if (acc.line != LineW'(int'(f.dec.slot_line) + HdrLines + k)) begin
         fail($sformatf("frame %0d data beat %0d line %0d", f.id, k, acc.line));
@@ -811,6 +812,32 @@ module tb_parse;
     wait_done(50);
   endtask
 
+  // The release's data-line index saturates on a contribution with a 140-line tail, and the intake's
+  // beat index on frames of more than 2,048 beats
+  task automatic test_long();
+    FrameCfg c;
+    Frame    f;
+    c = new();
+    c.set_segments(1, 0);
+    c.pay_len   = 64;
+    c.len_delta = 64 * 140 + 5;
+    f = make(build_frame(c));
+    set_dec(f, SteerAccum);
+    send(f);
+    f = make(build_other(0, 64 * 2100 + 9));
+    set_dec(f, SteerPass);
+    send(f);
+    c = new();
+    c.set_segments(2, 0);
+    c.pay_len   = 128;
+    c.len_delta = 64 * 2100;
+    f = make(build_frame(c));
+    set_dec(f, SteerRepl);
+    send(f);
+    repeat (4) send(contribution($urandom_range(8, 1), 0, $urandom_range(4, 1), SteerAccum));
+    wait_done(50);
+  endtask
+
   task automatic test_passthru();
     for (int len = 1; len <= 64; len++) begin
       FrameCfg c;
@@ -1070,6 +1097,7 @@ module tb_parse;
     unique case (test_name)
       "malformed":    test_malformed();
       "length":       test_length();
+      "long":         test_long();
       "passthru":     test_passthru();
       "hdrbeats":     test_hdrbeats();
       "realign":      test_realign();

@@ -1117,6 +1117,18 @@ module tb_repl;
     finish_test();
   endtask
 
+  // The copy writer's beat count saturates on a frame of more than 2,047 beats, all but two of them past
+  // its stated length, between whole frames
+  task automatic test_long();
+    setup_groups(4, 1'b0);
+    out_ready_pct = 80;
+    queue_rpl(make_rpl(pick_gid(), 5 * 64));
+    queue_rpl(make_rpl(pick_gid(), 2100 * 64 + 17, 2 * 64, 1'b1));
+    queue_rpl(make_rpl(pick_gid(), 7 * 64));
+    wait_drained();
+    finish_test();
+  endtask
+
   // Return SID reads every cycle under copy traffic that reads the child table every other cycle
   task automatic test_child_rd();
     int start;
@@ -1429,6 +1441,7 @@ module tb_repl;
       "lagg": test_lagg();
       "version": test_version();
       "len_err": test_len_err();
+      "long": test_long();
       "child_rd": test_child_rd();
       "throughput": test_throughput();
       "random": test_random();
