@@ -51,6 +51,7 @@ ci:
 	  tail -n 1 $(BUILD)/ci.log; \
 	done; \
 	echo "ci summary:"; cat $(BUILD)/ci.log; \
+	echo "ci: $$(grep -c ': PASS in' $(BUILD)/ci.log) passed, $$(grep -c ': FAIL in' $(BUILD)/ci.log) failed"; \
 	exit $$status
 
 # ---------------------------------------------------------------------------

@@ -31,48 +31,60 @@ Running the checks
      - Yosys reads the whole design at each build and fails on a latch, a combinational loop, a multiply
        driven net or an undriven connection
      - CI
-   * - ``make test-units``
-     - ``make unit`` for every testbench in ``dv/unit``
+   * - ``make coverage``
+     - every unit test line and every top-level line once, on builds instrumented for coverage, with the
+       line, branch and cover-point check against 90 % (see Coverage below)
      - CI
-   * - ``make unit UNIT=<unit>``
-     - builds ``tb_<unit>`` from the unit's file list and runs every line of ``dv/unit/<unit>/tests.txt``.
-       A line passes only with exit status 0 and a ``PASS`` line.
-     - by hand
-   * - ``make test-top``
-     - ``dv/scripts/run_top.sh``, which builds the top-level testbench at each build named in
-       ``dv/top/tests.txt``, runs the lines, and runs the pcap checker on lines with a stimulus file
-     - CI
-   * - ``make test``
-     - ``test-units`` and ``test-top``
-     - by hand
    * - ``make mutants``
      - every row of the planted-fault table against its unit's tests
      - CI
-   * - ``make model``
-     - both protocol models, each with a five-minute limit
-     - outside CI
    * - ``make formal``
      - every SymbiYosys proof in ``dv/formal`` and the same properties in Verilator (``tb_formal``)
      - CI
-   * - ``make coverage``
-     - every unit test line and every top-level line on instrumented builds, with line, branch and cover-point
-       figures against 90 % (see Coverage below)
+   * - ``make test``
+     - the same lines as ``make coverage`` on plain builds, with no coverage check
+     - by hand
+   * - ``make unit UNIT=<unit>``
+     - ``dv/scripts/run_unit.sh``, which builds ``tb_<unit>`` from the unit's file list and runs every line
+       of ``dv/unit/<unit>/tests.txt`` in turn, stopping at the first failure
+     - by hand, and for each planted fault
+   * - ``make test-units``
+     - ``make unit`` for every testbench in ``dv/unit``
+     - by hand
+   * - ``make test-top``
+     - ``dv/scripts/run_top.sh``, which builds the top-level testbench at each build named in
+       ``dv/top/tests.txt``, runs the lines in turn, and runs the pcap checker on lines with a stimulus file
+     - by hand
+   * - ``make model``
+     - both protocol models, each with a five-minute limit
      - outside CI
 
-``make ci`` runs ``lint`` and ``elab``, the unit testbenches in parallel, the top-level suite, the
-planted faults and the formal proofs. ``BUILD`` names the output folder (default ``build``) and ``JOBS`` the Verilator build
-threads (default 2). The CI entry point installs rumur, tshark and Scapy first.
+A test line passes only with exit status 0 and a ``PASS`` line. ``make test`` and ``make coverage`` make
+every line of both test lists a target of its own. They build the three top-level builds and the ten unit
+testbenches first, ``PAR`` at a time, and then run the lines ``PAR`` at a time, the longest first, so that
+the units and the top level share the cores. Every line runs even after a failure, each prints its result
+and seconds, and the target closes with the counts of passed and failed lines.
+
+``make ci`` runs ``lint``, ``elab``, ``coverage``, ``mutants`` and ``formal`` in that order. The unit and
+top-level tests therefore run once, on the instrumented builds. Every stage runs even when an earlier one
+failed, each prints its result and its time, and ``make ci`` fails if any stage failed. CI sets ``PAR`` for
+the coverage and planted-fault runs, and the number of proofs at once, to the number of cores. ``BUILD``
+names the output folder (default ``build``), ``JOBS`` the Verilator build threads (default 2) and ``PAR``
+the simulations at once (default half the cores). The CI entry point installs rumur, tshark and Scapy
+first.
 
 A top-level test that is listed in ``dv/top/known_failures.txt`` (name, build and reason) is still run and
 reported, but its failure does not fail the suite. A known failure that passes is reported too, and its
 entry can then be removed. Unit tests listed in ``dv/unit/known_failures.txt`` (unit, test and reason) are
-treated the same way.
+treated the same way. A failing run stops at ``$fatal``, and Verilator then writes no coverage data. A
+listed known failure therefore adds nothing to the coverage figures, and the coverage check names it and
+does not count its missing data file as an error.
 
 Unit testbenches
 ----------------
 
 Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
-knobs. In the last CI run all 125 lines of the unit test lists passed, and no unit test is a listed known
+knobs. In the last CI run all 127 lines of the unit test lists passed, and no unit test is a listed known
 failure.
 
 pna_parse
@@ -101,6 +113,11 @@ and replica frames byte for byte, the credit record, retire versions, length-err
      - accumulator, credit and replicate frames 1, 63, 64 and 100 bytes longer and 1, 63, 64 and 200 bytes
        shorter than stated, a 20-line tail, a stated length over 65,535. Every beat past the stated length
        is not written (design review, finding 9)
+     - byte model
+   * - long
+     - a contribution with a 140-line tail past its stated length, and a pass-through frame and a
+       Replicate frame of more than 2,048 beats, so that the saturating beat and data-line indices reach
+       their limits. Past the slot's lines a beat is not written, and its data-line index is not checked
      - byte model
    * - passthru, passthru_full
      - SRH frames of 1 to 64 bytes and non-SRH frames of 1 to 400 bytes (EtherType, version, next header,
@@ -559,6 +576,10 @@ commit) and computes every copy of a frame.
    * - len_err
      - a failing frame is discarded before any copy and its space released, including beats past the
        allocation (second review, case 4)
+     - model
+   * - long
+     - a frame of 2,100 beats that states two, between two whole frames. Its beat count saturates, it is
+       discarded at its last beat and its space is released
      - model
    * - child_rd
      - return SID reads every cycle under copy traffic and child writes. Values, the 2-cycle response, no
@@ -1378,15 +1399,14 @@ accumulator's completion order, which the top-level scoreboard checks.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL and counts the test plan's cover points. It
-builds every unit testbench, and the top-level testbench at each of its three builds, with Verilator's
-``--coverage-line`` and ``--coverage-user``. It runs every line of the unit test lists through the
-``unit`` rule and every line of ``dv/top/tests.txt`` through ``run_top.sh``, each run writing its own data
-file. The files are merged with ``verilator_coverage``, the sources are annotated into
-``build/coverage/annotated``, and ``dv/coverage/cov_report.py`` prints the figures per unit and for the
-whole RTL, writes every unhit line and branch to ``build/coverage/gaps.txt`` and prints the hit count of
-every cover point and covergroup bin. The testbench sources are not instrumented
-(``dv/coverage/coverage.vlt``).
+``make coverage`` runs the tests of CI and measures line and branch coverage of the RTL and the test plan's
+cover points. It builds every unit testbench, and the top-level testbench at each of its three builds,
+with Verilator's ``--coverage-line`` and ``--coverage-user``, and runs every line of the unit test lists and
+of ``dv/top/tests.txt`` once (see Running the checks), each run writing its own data file. The files are
+merged with ``verilator_coverage``, the sources are annotated into ``build/coverage/annotated``, and
+``dv/coverage/cov_report.py`` prints the figures per unit and for the whole RTL, writes every unhit line
+and branch to ``build/coverage/gaps.txt`` and prints the hit count of every cover point and covergroup bin.
+The testbench sources are not instrumented (``dv/coverage/coverage.vlt``).
 
 We count as follows:
 
@@ -1400,24 +1420,50 @@ We count as follows:
 - A unit is ``rtl/pna_<unit>.sv`` with ``rtl/<unit>/``. ``rtl/common`` is counted on its own, and
   ``pna_top.sv`` and ``pna_pkg.sv`` hold no instrumented line.
 
-The target fails when a unit or the whole RTL is below 90 % of its lines or of its branches after the
-exclusions, when a test fails, when a test line leaves no data file, when an exclusion cannot be parsed,
-has no reason or matches nothing, and when a cover point or covergroup bin is never hit. Listed known
-failures are still run, but a failing Verilator run writes no data, so ``dense_node`` and ``wide_node`` of
-``pna_acl`` add nothing.
+The target fails when a test fails, when a unit or the whole RTL is below 90 % of its lines or of its
+branches after the exclusions, when a test line leaves no data file, when an exclusion cannot be parsed,
+has no reason or matches nothing, and when a cover point or covergroup bin is never hit. A listed known
+failure is still run, but its run writes no data (see Running the checks).
 
-The builds skip C++ optimization. At ``-Os`` the instrumented full build had compiled 5 of its 119 files
-after about four minutes on two cores, while the three unoptimized builds take about 11 minutes together.
-The unit half and the top-level half of the target run side by side, because most of each is a
-single-threaded simulation.
+Build flags
+~~~~~~~~~~~
+
+Verilator's C++ is compiled at ``-O1`` where a model's runs are long, and at ``-O0`` elsewhere. The
+constructors and initial blocks (``OPT_SLOW``) stay at ``-O0`` in every build, because they run once and
+take minutes to optimize. We measured each choice on two pinned cores of the shared machine, which
+was loaded by other jobs, so the wall times are only a guide and we compared CPU seconds where we could.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Builds
+     - Flags
+     - Measured
+   * - top level (three builds)
+     - ``OPT_FAST=-O1``, ``OPT_GLOBAL=-O1``
+     - instrumented full build in 28 s at ``-O0`` and 45 s at ``-O1``, and ``intake`` in 58 s against 10 s.
+       ``OPT_SLOW=-O1`` took the build to 394 s. ``OPT_GLOBAL=-O1`` adds about 23 CPU seconds to a build
+       and takes 15 to 20 % off ``intake``. The plain full build at ``-O1`` took 67 CPU seconds against
+       83 at Verilator's default ``-Os``, and ran ``intake`` slightly faster
+   * - unit, ``pna_acl`` and ``pna_sid_lpm``
+     - ``OPT_FAST=-O1``
+     - builds 17 to 20 s longer. ``sid_lpm`` ``storage`` in 15.8 CPU seconds against 70.3, ``acl``
+       ``random`` in 3.7 against 15.6
+   * - other units
+     - ``-O0``
+     - ``-O1`` builds took 10 to 90 s longer (``parse`` 117 s against 27 s) for test lists of a few CPU
+       seconds to about 15 (``accum``, ``credit``)
+
+The top-level builds use these flags in ``make test-top`` and ``make test`` too, and the unit builds in
+``make unit``, so the planted-fault runs of ``pna_acl`` and ``pna_sid_lpm`` use them as well.
 
 Results
 ~~~~~~~
 
-The last run was made on the revision with the ACL's chunk tables, before the last changes to
-``pna_repl``, ``pna_tblmgr`` (the ``group_set`` post that waits for the child writes) and the walk of
-``pna_sid_lpm``. All 125 unit lines and all 63 top-level lines passed on the instrumented builds, and each
-left its data file. The figures below are that run's data with the present exclusion file.
+The last run was part of a run of ``.ci/run`` on a clean clone under ``taskset -c 0,1`` (see Run time).
+All 127 unit lines and all 63 top-level lines passed on the instrumented builds, and each left its data
+file.
 
 .. list-table::
    :header-rows: 1
@@ -1434,9 +1480,9 @@ left its data file. The figures below are that run's data with the present exclu
      - 0
      - 0
    * - pna_acl
-     - 218 / 219 (99.5 %)
+     - 218 / 218 (100.0 %)
      - 68 / 68 (100.0 %)
-     - 0
+     - 1
      - 0
    * - common
      - 53 / 53 (100.0 %)
@@ -1465,38 +1511,41 @@ left its data file. The figures below are that run's data with the present exclu
      - 0
    * - pna_parse
      - 321 / 321 (100.0 %)
-     - 110 / 112 (98.2 %)
+     - 112 / 112 (100.0 %)
      - 0
      - 0
    * - pna_repl
-     - 312 / 312 (100.0 %)
-     - 126 / 128 (98.4 %)
+     - 322 / 322 (100.0 %)
+     - 132 / 132 (100.0 %)
      - 0
-     - 0
+     - 2
    * - pna_sid_lpm
-     - 1,589 / 1,592 (99.8 %)
-     - 425 / 428 (99.3 %)
-     - 7
+     - 1,591 / 1,593 (99.9 %)
+     - 427 / 430 (99.3 %)
+     - 8
      - 2
    * - pna_tblmgr
-     - 312 / 313 (99.7 %)
-     - 123 / 124 (99.2 %)
-     - 0
+     - 319 / 319 (100.0 %)
+     - 126 / 126 (100.0 %)
+     - 1
      - 0
    * - whole RTL
-     - 4,543 / 4,548 (99.9 %)
-     - 1,419 / 1,428 (99.4 %)
-     - 23
-     - 4
+     - 4,562 / 4,564 (100.0 %)
+     - 1,432 / 1,436 (99.7 %)
+     - 26
+     - 6
 
 Every unit is above 90 % of its lines and branches. The target still fails, on one RTL cover point that
-no run hits (below).
+no run hits (below), so ``make ci`` fails at its coverage stage until that point is hit or removed.
 
 Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage/exclusions.txt`` holds one line per excluded region, with the file, the lines, the kind
-(line, branch or both) and the reason. It has three kinds of entry:
+(line, branch or all) and the reason. The lines are given by number, or by a quoted text that must be
+found on exactly one line of the file (the file may then be a glob), so that the entry follows its line when
+the code around it moves. The report fails on an entry whose text is on no line or on several. It has
+these kinds of entry:
 
 - The flush of ``pna_fifo``, which every instance ties low.
 - Arms of functions that end in ``return``. Verilator 5.052 records no hit for such an arm even when it
@@ -1504,6 +1553,12 @@ Exclusions
   ``egress_slot`` in ``pna_csr_cnt``, whose callers run and whose counters read back exactly.
 - ``deepest`` in ``pna_sid_lpm_trie``, a constant function that sizes a localparam and is evaluated only
   at elaboration.
+- Default arms that synthesis keeps for a full case but no reset register can reach: the state cases of
+  ``pna_acl_upd`` (eight states in three bits) and ``pna_sid_lpm_rebuild`` (sixteen states in four bits),
+  and the opcode case of ``pna_tblmgr``'s check state, which only known opcodes other than commit reach.
+- The discard of a Replicate frame on its first beat in ``pna_repl_wr``. ``pna_parse`` looks up no frame
+  shorter than its header, and a well-formed SRH with one segment already makes the header 78 bytes, so a
+  Replicate frame has at least two beats.
 
 No line is excluded only because no test reaches it.
 
@@ -1511,8 +1566,8 @@ Cover points
 ~~~~~~~~~~~~
 
 ``dv/coverage/pna_cov_top.sv`` is bound into ``pna_top`` for the top-level builds. Its cover points and
-covergroups take the corner cases of the specification and of the test plan. The counts are over all 61
-top-level lines.
+covergroups take the corner cases of the specification and of the test plan. The counts are from the last
+run, over all 63 top-level lines.
 
 .. list-table::
    :header-rows: 1
@@ -1523,13 +1578,13 @@ top-level lines.
      - Hits
    * - ``commit_any_lookup_in_flight``
      - a commit while a lookup is between issue and result
-     - 45
+     - 59
    * - ``commit_at_lookup_age_1`` to ``_14``
      - the same, with a lookup issued 1 to 14 cycles earlier (each trie stage)
-     - 4 to 12 each
+     - 6 to 14 each
    * - ``commit_under_replicas``
      - a commit while Replicate copies go out
-     - 27
+     - 30
    * - ``replay_credit_presented``
      - a replay while a credit packet of the queue waits at the emitter
      - 12
@@ -1541,88 +1596,128 @@ top-level lines.
      - 12
    * - ``refill_on_free``
      - a first arrival to a queue decided in the cycle one of its slots is freed
-     - 10,609
+     - 10,703
    * - ``parent_zero_all_full``
      - the completion that fills the last slot of an ``up`` queue with no parent credit
-     - 150
+     - 168
    * - ``all_slots_full``
      - the completion that fills the last slot of any queue
-     - 3,127
+     - 4,300
    * - ``fanin_one``
      - a contribution that is both first and completing
-     - 70,205
+     - 81,819
    * - ``largest_slot``, ``last_of_256_slots``, ``group_of_64``
      - a completion of 32 data lines, a contribution to slot 255, a Replicate to 64 children
      - 32, 4, 6
    * - ``credit_intake``
      - a credit record taken in
-     - 7,181
+     - 6,908
    * - ``input_stalled``, ``output_stalled``
      - backpressure on ``s_axis`` and on ``m_axis``
-     - 187,653, 222,024
+     - 121,730, 170,565
    * - ``replica_buffer_full``, ``local_aggregate_held``
      - a Replicate frame or a local aggregate held for replica buffer space
-     - 153,304, 15,232
+     - 127,303, 13,591
    * - ``cg_completion``
      - completing contributions of every op, lane type and op by lane type (6, 4 and 24 bins)
-     - 134 to 72,968 per bin
+     - 134 to 75,973 per bin
    * - ``cg_saturating``
      - saturating completions of each lane type (4 bins)
-     - 292 to 1,282
+     - 209 to 1,721
    * - ``cg_drop``
      - a drop of every error class (8 bins)
-     - 2 (no credit) to 14,627 (unmatched)
+     - 2 (no credit) to 49,054 (ACL deny)
    * - ``cg_queue_event``
      - open, replay and close events
-     - 655, 203, 67
+     - 685, 199, 67
 
-The counts above are from the run before the ACL's chunk tables, and the last run hit every one of them
-again. The report also prints the 37 cover points written into the RTL (``PNA_COVER``), which count over
-the unit and top-level runs together. All but one are hit, from 3 (``fifo_backlog`` of ``pna_credit_intake``) to
-over 280,000. ``cover_cut_done_before_cmpl`` of ``pna_emit_ctl`` (a cut-through aggregate whose last beat
-has left before its completion arrives) is never hit, in the unit or the top-level runs.
+The report also prints the 38 cover points written into the RTL (``PNA_COVER``), which count over the
+unit and top-level runs together. All but one are hit, from 3 (``fifo_backlog`` of ``pna_credit_intake``)
+to over 210,000. ``cover_cut_done_before_cmpl`` of ``pna_emit_ctl`` (a cut-through aggregate whose last
+beat has left before its completion arrives) is never hit, in the unit or the top-level runs.
 
 Gaps
 ~~~~
 
-Every unhit line and branch after the exclusions, with the line numbers of the measured revision:
+Every unhit line and branch after the exclusions in the last run, with the line numbers of that revision:
 
-- ``pna_acl``: the default arm of the update state machine's full case (``pna_acl_upd`` line 223).
 - ``pna_emit``: a read-back aggregate dropped in its address multiply cycle (``pna_emit_ctl`` line 223).
-- ``pna_parse``: the beat index of the intake and the data-line index of the release reaching their
-  saturation value (``pna_parse_intake`` line 90, ``pna_parse_release`` line 202).
-- ``pna_repl``: the beat count of the copy writer saturating, and a discard on the first beat of a frame
-  (``pna_repl_wr`` lines 330 and 333).
 - ``pna_sid_lpm``: a leaf-block allocation failing while a node is made (``pna_sid_lpm_mknode`` lines 250
-  to 255), the default arm of the rebuild's state machine (``pna_sid_lpm_rebuild`` line 353), the
-  deferred-release list too full for a command (``pna_sid_lpm_update`` line 497) and a rebuild that ends
-  without a leaf update (line 673).
-- ``pna_tblmgr``: the default arm of the opcode case in the dispatch state (``pna_tblmgr`` line 303) and
-  a result waiting for space in the result FIFO (line 378).
+  to 255), the deferred-release list too full for a command (``pna_sid_lpm_update`` line 497) and a
+  rebuild that ends without a leaf update (line 673).
 - The cover point ``cover_cut_done_before_cmpl`` above.
+
+The gaps of the earlier run in ``pna_parse`` (the beat index of the intake and the data-line index of the
+release reaching their saturation value) and the saturating beat count of ``pna_repl_wr`` are now hit by
+the ``long`` tests of both units. The result of ``pna_tblmgr`` waiting for space in the result FIFO was
+hit by the unit tests of the revision measured here. The default arms of ``pna_acl_upd``,
+``pna_sid_lpm_rebuild`` and ``pna_tblmgr`` and the first-beat discard of ``pna_repl_wr`` are excluded
+(see Exclusions). The gaps of ``pna_emit`` and ``pna_sid_lpm`` have neither a test nor an exclusion yet,
+and none of them takes a unit below 90 %.
 
 Run time
 ~~~~~~~~
 
-The last run of ``make coverage`` went in one piece, on the shared machine without a core limit, and took
-about 43 minutes, with ``hitless`` alone taking 14 of them. The first run was made under ``taskset -c 0,1``,
-but not in one piece. The unit half took 57.6 minutes. The top-level half was restarted 17 minutes after the
-start, after a change to the cover points, and ran beside the last 41 minutes of the unit half. It took 67.5
-minutes, reusing part of the first build's objects, and ``hitless`` (26 minutes), ``table_full`` (10 minutes)
-and ``seq_wrap`` (6 minutes) took most of it. Its last 13 lines (about 7 minutes) were run from a second loop
-with the same commands, on the core that the finished unit half had freed. Merging, annotation and the report
-take under a minute. Started together from a clean folder, we therefore expect the target to take about 80
-minutes on two cores. That is too long to add to the present CI of about 60 minutes within 120, and about 40
-of its minutes are the three long top-level lines.
+We ran the whole of ``.ci/run`` on a clean clone of this revision, with ``CI=true`` and under
+``taskset -c 0,1``, on the shared machine while other jobs kept its load average near 15 on eight cores.
+It took 21.4 minutes. The CI before it took 54 minutes on two cores, with the tests run plain and no
+coverage, and ``make coverage`` alone took about 80 minutes with every build at ``-O0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 14 16
+
+   * - Stage
+     - What it ran
+     - Result
+     - Seconds
+   * - ``lint``
+     - Verilator and slang at the three builds
+     - PASS
+     - 10
+   * - ``elab``
+     - Yosys at the three builds
+     - PASS
+     - 21
+   * - ``coverage``
+     - 13 instrumented builds, 127 unit lines and 63 top-level lines, merge and report
+     - FAIL, on ``cover_cut_done_before_cmpl`` only
+     - 625
+   * - ``mutants``
+     - the 34 rows of the planted-fault table, two at a time: 30 killed, M03 open, M08 and M12 waived,
+       M30 proved by eqy
+     - PASS
+     - 568
+   * - ``formal``
+     - 12 SymbiYosys tasks, two at a time (``emit_sched`` 41 s), and ``tb_formal``
+     - PASS
+     - 50
+
+The rest, about 10 seconds, is the Python environment for Scapy. In the coverage stage the builds take
+392 seconds: 87 to 150 each for the three top-level builds and 26 to 66 for the units, two at a time with
+two compiler threads each. The lines add up to 449 seconds of one core (250 for the top level, 199 for the
+units) and ran in 232 seconds on the two cores. The longest are ``hitless`` (83 s), ``table_full`` (43 s),
+``seq_wrap`` (22 s), ``acl_shapes`` (20 s), and ``storage`` (19 s) and ``capacity_all64`` (15 s) of
+``pna_sid_lpm``. At ``-O0`` on the same cores ``hitless`` alone had taken 26 minutes. Merging and the
+report take about a second.
+
+The two cores were busy through the whole coverage stage, so moving the lines forward into the build
+phase would not shorten it there. Nothing had to leave CI to fit in 120 minutes.
+
+We have not timed CI on eight cores, because we keep our runs to two cores of the shared machine. From
+the figures above we expect about ten minutes: the builds eight at a time, then the lines, which cannot
+end before ``hitless`` does, the planted faults eight at a time, and the proofs, which are bounded by
+``emit_sched``.
 
 Not yet done
 ------------
 
-- In the last run of ``.ci/run``, on a clean clone with an empty HOME and two cores (``taskset -c 0,1``),
-  lint, elab, all 125 unit lines, all 63 top-level lines with the capture checks of the Scapy lines, the 34
+- In the last run of ``.ci/run``, on a clean clone and two cores (``taskset -c 0,1``), lint, elab, the 34
   planted-fault rows (30 killed, M03 open, M08 and M12 waived, M30 proved by eqy) and the 12 formal proofs
-  with their Verilator run passed, in 54 minutes. It measured 24 cycles of completion latency at 64 bytes
-  and 17 at 512 bytes, 100.00 % intake, and 0.55 % of lookup slots lost in ``hitless``.
+  with their Verilator run passed. All 127 unit lines and all 63 top-level lines, with the capture checks
+  of the Scapy lines, passed on the instrumented builds, and the coverage stage failed on one cover point
+  (see Coverage), in 21.4 minutes in all. It measured 24 cycles of completion latency at 64 bytes and 17
+  at 512 bytes, 100.00 % intake, and 0.55 % of lookup slots lost in ``hitless``.
 - The hitless batch on the benchmark table (4,077 SID prefixes, 248 live ACL rules), under the traffic
   at the full input rate, lost 0.55 % of lookup slots on seed 23 (186 stalled cycles in the 33,552 cycles
   from the first command to the commit result, 56 of them with the output idle), with no misroute among
@@ -1641,7 +1736,9 @@ Not yet done
   ``+hosts_only=1``, on seed 72, and passed. On the design with the ACL source trie, ``acl_shapes`` failed
   with TABLE_FULL on the first /64 hosts of the /58 racks.
 - Planted fault M03 survives and is listed as open.
-- ``make coverage`` fails on one RTL cover point that no run hits (see Coverage), and it is not part of CI.
+- ``make coverage``, and with it ``make ci``, fails on one RTL cover point that no run hits (see
+  Coverage). Three branches and two lines of ``pna_sid_lpm`` and one branch of ``pna_emit`` are unhit and not
+  excluded (see Gaps).
 - The one-deferred-write bound of the accumulator is not proved, and the grant-count proof of
   ``pna_credit`` is bounded at 18 steps.
 - Layout, and a gate-level test of the synthesized netlist started from X, have not been run.

@@ -49,19 +49,23 @@ configures it over AXI4-Lite through a command FIFO.
 ## Building and testing
 
 ```
-make ci        # lint, elab, unit and top-level tests, planted faults and formal proofs: what CI runs
+make ci        # lint, elab, coverage, planted faults and formal proofs: what CI runs
 make lint      # Verilator -Wall and slang on the small, medium and full builds
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
-make test      # unit testbenches and the top-level suite
+make coverage  # every unit and top-level test once, on instrumented builds, and the coverage check
+make test      # the same tests on plain builds, with no coverage check
+make unit UNIT=<unit>  # one unit testbench
 make mutants   # planted faults against the unit testbenches
 make formal    # SymbiYosys proofs at small sizes, and the same properties in Verilator
-make coverage  # line, branch and cover-point coverage of every unit and top-level test (outside CI)
 make model     # rumur protocol models (outside CI)
 make synth     # ASAP7 synthesis and timing of the full build with the OpenROAD flow (outside CI)
 ```
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Python with Scapy, tshark and rumur. `.ci/run`
-installs the Debian and PyPI packages and runs `make ci`.
+installs the Debian and PyPI packages and runs `make ci`, which runs the unit and top-level tests once, on
+the coverage builds, and fails on a failing test, on less than 90 % of lines or branches in any unit or
+overall, and on any cover point that no test hits. `PAR` sets the simulations run at once (CI uses every
+core).
 
 ## Measured results
 
@@ -130,10 +134,11 @@ Each line is a missing feature, a failing test or a weakness, with its reason.
   (`make unit UNIT=sid_lpm`, test `capacity`).
 - Planted fault M03 survives and is listed as open in `dv/mutants/survivors.txt`: eqy cannot decide it on the
   guard memory, and no test can show a difference.
-- `make coverage` is outside CI, because it takes about 80 minutes on two cores. It fails today on one cover
-  point that no test reaches (`cover_cut_done_before_cmpl` in `pna_emit_ctl`), with 99.9% of lines and
-  99.4% of branches covered, measured before the last changes to `pna_repl`, `pna_tblmgr` and the walk of
-  `pna_sid_lpm`. The unhit lines are listed in the verification notes.
+- `make ci` fails at its coverage stage, on one cover point that no test reaches (`cover_cut_done_before_cmpl`
+  in `pna_emit_ctl`). Every unit is above 90 %, with 99.96 % of lines and 99.7 % of branches covered
+  overall. Three branches and two lines of `pna_sid_lpm` and one branch of `pna_emit` are neither hit nor
+  excluded. The last `.ci/run` took 21.4 minutes on two cores (`taskset -c 0,1`), and nothing was taken out
+  of CI to fit. The verification notes list the gaps and the time of each stage.
 - The formal proof of `pna_credit`'s grant counts is bounded (18 steps), and the replica buffer's space,
   the slot order of a queue's aggregates and the credit invariant across `pna_ctx` and `pna_credit` are not
   proved formally.
