@@ -130,7 +130,11 @@ RUN_LINES  := $(foreach l,$(LONG_LINES),$(filter $(l),$(ALL_LINES))) $(filter-ou
 RESULTS     = $(addprefix $(RUN_BUILD)/,$(addsuffix .result,$(RUN_LINES)))
 SIMS        = $(foreach b,$(TOP_BUILDS),$(RUN_BUILD)/top/$(b)/sim) $(foreach u,$(UNITS),$(RUN_BUILD)/unit/$(u)/sim)
 
+# Two lines with one name, build and seed would share their logs and data
+DUP_LINES   = $(strip $(foreach l,$(sort $(ALL_LINES)),$(if $(word 2,$(filter $(l),$(ALL_LINES))),$(l))))
+
 run-all:
+	@if [ -n "$(DUP_LINES)" ]; then echo "FAIL test lists: more than one line named $(DUP_LINES)"; exit 1; fi
 	@rm -f $(RESULTS)
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(PAR) run-builds RUN_BUILD=$(RUN_BUILD) RUN_COV=$(RUN_COV) RUN_PHASE=build; \

@@ -578,8 +578,8 @@ commit) and computes every copy of a frame.
        allocation (second review, case 4)
      - model
    * - long
-     - a frame of 2,100 beats that states two, between two whole frames. Its beat count saturates, it is
-       discarded at its last beat and its space is released
+     - a frame of 2,100 beats whose stated length is 128 bytes, between two whole frames. Its beat count
+       saturates, it is discarded at its last beat and its space is released
      - model
    * - child_rd
      - return SID reads every cycle under copy traffic and child writes. Values, the 2-cycle response, no
@@ -1658,7 +1658,7 @@ and none of them takes a unit below 90 %.
 Run time
 ~~~~~~~~
 
-We ran the whole of ``.ci/run`` on a clean clone of this revision, with ``CI=true`` and under
+We ran the whole of ``.ci/run`` on a clean clone, with ``CI=true`` and under
 ``taskset -c 0,1``, on the shared machine while other jobs kept its load average near 15 on eight cores.
 It took 21.4 minutes. The CI before it took 54 minutes on two cores, with the tests run plain and no
 coverage, and ``make coverage`` alone took about 80 minutes with every build at ``-O0``.
