@@ -1658,10 +1658,11 @@ and none of them takes a unit below 90 %.
 Run time
 ~~~~~~~~
 
-We ran the whole of ``.ci/run`` on a clean clone, with ``CI=true`` and under
-``taskset -c 0,1``, on the shared machine while other jobs kept its load average near 15 on eight cores.
-It took 21.4 minutes. The CI before it took 54 minutes on two cores, with the tests run plain and no
-coverage, and ``make coverage`` alone took about 80 minutes with every build at ``-O0``.
+We ran the whole of ``.ci/run`` twice on a clean clone, with ``CI=true`` and under ``taskset -c 0,1``, on
+the shared machine while other jobs kept its load average near 15 on eight cores. Each run took 21.4
+minutes. The CI before it took 54 minutes on two cores, with the tests run plain and no coverage, and
+``make coverage`` alone took about 80 minutes with every build at ``-O0``. The table gives the second run,
+with the first in parentheses where it differs.
 
 .. list-table::
    :header-rows: 1
@@ -1678,26 +1679,26 @@ coverage, and ``make coverage`` alone took about 80 minutes with every build at 
    * - ``elab``
      - Yosys at the three builds
      - PASS
-     - 21
+     - 19 (21)
    * - ``coverage``
      - 13 instrumented builds, 127 unit lines and 63 top-level lines, merge and report
      - FAIL, on ``cover_cut_done_before_cmpl`` only
-     - 625
+     - 535 (625)
    * - ``mutants``
      - the 34 rows of the planted-fault table, two at a time: 30 killed, M03 open, M08 and M12 waived,
        M30 proved by eqy
      - PASS
-     - 568
+     - 641 (568)
    * - ``formal``
-     - 12 SymbiYosys tasks, two at a time (``emit_sched`` 41 s), and ``tb_formal``
+     - 12 SymbiYosys tasks, two at a time (``emit_sched`` 60 s), and ``tb_formal``
      - PASS
-     - 50
+     - 72 (50)
 
-The rest, about 10 seconds, is the Python environment for Scapy. In the coverage stage the builds take
-392 seconds: 87 to 150 each for the three top-level builds and 26 to 66 for the units, two at a time with
-two compiler threads each. The lines add up to 449 seconds of one core (250 for the top level, 199 for the
-units) and ran in 232 seconds on the two cores. The longest are ``hitless`` (83 s), ``table_full`` (43 s),
-``seq_wrap`` (22 s), ``acl_shapes`` (20 s), and ``storage`` (19 s) and ``capacity_all64`` (15 s) of
+The rest, about 5 seconds, is the Python environment for Scapy. In the coverage stage the builds take 314
+seconds (392): 99 to 108 each for the three top-level builds and 26 to 46 for the units, two at a time with
+two compiler threads each. The lines add up to 432 seconds of one core (265 for the top level, 167 for the
+units) and ran in 219 seconds on the two cores. The longest are ``hitless`` (85 s), ``table_full`` (37 s),
+``seq_wrap`` (24 s), ``acl_shapes`` (23 s), and ``storage`` (20 s) and ``capacity_all64`` (19 s) of
 ``pna_sid_lpm``. At ``-O0`` on the same cores ``hitless`` alone had taken 26 minutes. Merging and the
 report take about a second.
 
