@@ -49,19 +49,23 @@ configures it over AXI4-Lite through a command FIFO.
 ## Building and testing
 
 ```
-make ci        # lint, elab, unit and top-level tests, planted faults and formal proofs: what CI runs
+make ci        # lint, elab, coverage, planted faults and formal proofs: what CI runs
 make lint      # Verilator -Wall and slang on the small, medium and full builds
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
-make test      # unit testbenches and the top-level suite
+make coverage  # every unit and top-level test once, on instrumented builds, and the coverage check
+make test      # the same tests on plain builds, with no coverage check
+make unit UNIT=<unit>  # one unit testbench
 make mutants   # planted faults against the unit testbenches
 make formal    # SymbiYosys proofs at small sizes, and the same properties in Verilator
-make coverage  # line, branch and cover-point coverage of every unit and top-level test (outside CI)
 make model     # rumur protocol models (outside CI)
 make synth     # ASAP7 synthesis and timing of the full build with the OpenROAD flow (outside CI)
 ```
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the bitwuzla solver, Python with
-Scapy, tshark and rumur. `.ci/run` installs the Debian and PyPI packages and runs `make ci`.
+Scapy, tshark and rumur. `.ci/run` installs the Debian and PyPI packages and runs `make ci`, which runs the
+unit and top-level tests once, on the coverage builds, and fails on a failing test, on less than 90 % of
+lines or branches in any unit or overall, and on any cover point that no test hits. `PAR` sets the
+simulations run at once (CI uses every core).
 
 ## Measured results
 
@@ -128,10 +132,6 @@ Each line is a missing feature, a failing test or a weakness, with its reason.
 - The SID table guarantees 58 prefixes of any plan from /40 to /64. Measured before TABLE_FULL: all 4,096 of
   the benchmark, 3,644 of 4,096 random /64 prefixes, and 1,913 /40 prefixes spread over the /24 block
   (`make unit UNIT=sid_lpm`, test `capacity`).
-- `make coverage` is outside CI, because it takes about 80 minutes on two cores. It fails today on one cover
-  point that no test reaches (`cover_cut_done_before_cmpl` in `pna_emit_ctl`), with 99.9% of lines and
-  99.4% of branches covered, measured before the last changes to `pna_repl`, `pna_tblmgr` and the walk of
-  `pna_sid_lpm`. The unhit lines are listed in the verification notes.
 - The SID trie's side of the table versions is not proved formally (its root writes are checked by
   assertions in simulation). The proofs of the slot and credit invariants and of the slot order of a
   queue's aggregates each cover one or two units at small sizes, with the neighbours abstracted by stated
