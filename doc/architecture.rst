@@ -104,9 +104,10 @@ looked up:
   ``pna_emit``.
 - A dropped frame is discarded.
 
-The output buffer (32 beats in a 1R1W RAM, then a two-entry skid) keeps pass-through and Replicate frames in
-release order. A frame that waits there for the output arbiter or for replica space does not hold the frames
-behind it in the ingress FIFO. This matters at full input rate: the input then never leaves a gap in which
+The output buffer (32 beats in a 1R1W RAM, the RAM's read register and a two-entry skid, 35 beats in all)
+keeps pass-through and Replicate frames in release order behind one head. A frame that waits there for the
+output arbiter or for replica space holds the frames behind it in the buffer, but not those behind it in
+the ingress FIFO while the buffer has room. This matters at full input rate: the input then never leaves a gap in which
 the ingress FIFO could drain, so without the buffer every cycle that its head waits for a target becomes an
 input stall sooner or later.
 
@@ -846,8 +847,8 @@ from flops.
    * - ``pna_parse``
      - output buffer (pass-through and Replicate beats with their frame fields)
      - 1R1W
-     - 32 x 564
-     - 18,048
+     - 32 x 565
+     - 18,080
    * - ``pna_sid_lpm``
      - root table, one half per version
      - SP
@@ -954,7 +955,7 @@ from flops.
      - 18 x 48, 2,048 x 48, 1,024 x 48
      - 148,320
 
-Together these hold 4,169,504 bits, of which the slot pool is 50 %. The larger flop structures are:
+Together these hold 4,169,536 bits, of which the slot pool is 50 %. The larger flop structures are:
 
 - The parse queues (frame queue 32 x 32, decision queue 32 x 81, verdict queue 34 x 1).
 - The ``pna_ctx`` record, header and SID-result queues of 12 entries and its 12-entry forwarding history.
@@ -1034,14 +1035,17 @@ Versions
 Every lookup carries a one-bit version tag, stamped by ``pna_parse`` from ``live_ver`` at issue. A commit
 pulses for one cycle, and ``live_ver`` toggles and the version number increments in the next. The SID root
 half and the group entries switch with it. ``pna_tblmgr`` keeps a 16-bit in-flight count per tag (+1 per
-issue, +1 per local aggregate that ``pna_repl`` takes in, -1 per retire from ``pna_parse`` and from
-``pna_repl``, all four possibly in one cycle). After the flip it waits two cycles for a lookup or local
+issue, +1 per local aggregate that ``pna_repl`` takes in, -1 per retire from ``pna_parse``, ``pna_repl``
+and ``pna_emit``, all five possibly in one cycle). After the flip it waits two cycles for a lookup or local
 aggregate stamped before the flip, then until the old count is zero. It then starts the reclaim of
 ``pna_sid_lpm`` (replaced blocks) and of ``pna_acl`` (indices of deleted rules) in the same cycle, and posts the result once both have reported done, in either order.
 
-A frame retires when its last beat leaves the FIFO, or, for a Replicate frame or a local aggregate, when the
-last beat of its last replica is handed to the emitter, when it is discarded at ``tlast``, or when its empty
-group frees it.
+A frame that is dropped, accumulated or taken in as a credit retires in ``pna_parse`` when its last beat
+leaves the FIFO. A looked-up pass-through frame carries its tag on its last beat through the output buffer
+and the ``m_axis`` register of ``pna_emit``, and retires in the cycle after that beat is taken on ``m_axis``.
+Retiring it any earlier would let a commit post its result while a frame of the old version still waits for
+a stopped output. A Replicate frame or a local aggregate retires when the last beat of its last replica is
+handed to the emitter, when it is discarded at ``tlast``, or when its empty group frees it.
 
 The group table keeps two entries per group and three flags per group (live entry, written since the last
 commit, switched by the last commit). A read with the live tag, or of a group that the last commit did not

@@ -17,10 +17,12 @@ module pna_emit
     output logic                 m_axis_tvalid_o,
     input  logic                 m_axis_tready_i,
 
-    // Pass-through frames (pna_parse)
+    // Pass-through frames, with the version of a looked-up frame on its last beat (pna_parse)
     input  logic      pass_valid_i,
     output logic      pass_ready_o,
     input  pna_beat_t pass_i,
+    input  logic      pass_retire_i,
+    input  logic      pass_ver_i,
 
     // Replicas (pna_repl)
     input  logic      rpl_valid_i,
@@ -73,6 +75,10 @@ module pna_emit
     output logic                         lagg_valid_o,
     input  logic                         lagg_ready_i,
     output pna_lagg_beat_t               lagg_o,
+
+    // Version retirement of looked-up pass-through frames that have left
+    output logic retire_valid_o,
+    output logic retire_ver_o,
 
     // Statistics
     output logic         stat_valid_o,
@@ -324,13 +330,17 @@ module pna_emit
       .pass_valid_i   (pass_valid_i),
       .pass_ready_o   (pass_ready_o),
       .pass_i         (pass_i),
+      .pass_retire_i  (pass_retire_i),
+      .pass_ver_i     (pass_ver_i),
       .m_axis_tdata_o (m_axis_tdata_o),
       .m_axis_tkeep_o (m_axis_tkeep_o),
       .m_axis_tlast_o (m_axis_tlast_o),
       .m_axis_tvalid_o(m_axis_tvalid_o),
       .m_axis_tready_i(m_axis_tready_i),
       .end_valid_o    (end_valid),
-      .end_src_o      (end_src)
+      .end_src_o      (end_src),
+      .retire_valid_o (retire_valid_o),
+      .retire_ver_o   (retire_ver_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -32,10 +32,12 @@ module pna_parse
     output logic          cmpl_len_valid_o,
     output logic          cmpl_len_ok_o,
 
-    // Release to pass-through
+    // Release to pass-through, with the version of a looked-up frame on its last beat
     output logic      pass_valid_o,
     input  logic      pass_ready_i,
     output pna_beat_t pass_o,
+    output logic      pass_retire_o,
+    output logic      pass_ver_o,
 
     // Release to the replica buffer
     output logic          rpl_valid_o,
@@ -46,7 +48,7 @@ module pna_parse
     output logic     cin_valid_o,
     output pna_cin_t cin_o,
 
-    // Version retirement
+    // Version retirement of frames dropped or consumed
     output logic retire_valid_o,
     output logic retire_ver_o,
 
@@ -286,6 +288,8 @@ module pna_parse
       .pass_valid_o     (pass_valid_o),
       .pass_ready_i     (pass_ready_i),
       .pass_o           (pass_o),
+      .pass_retire_o    (pass_retire_o),
+      .pass_ver_o       (pass_ver_o),
       .rpl_valid_o      (rpl_valid_o),
       .rpl_ready_i      (rpl_ready_i),
       .rpl_o            (rpl_o),

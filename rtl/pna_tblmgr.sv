@@ -31,6 +31,8 @@ module pna_tblmgr
     input  logic        retire_parse_ver_i,
     input  logic        retire_repl_valid_i,
     input  logic        retire_repl_ver_i,
+    input  logic        retire_emit_valid_i,
+    input  logic        retire_emit_ver_i,
 
     // SID table (pna_sid_lpm)
     output logic         sid_cmd_valid_o,
@@ -215,6 +217,8 @@ module pna_tblmgr
       .retire_parse_ver_i  (retire_parse_ver_i),
       .retire_repl_valid_i (retire_repl_valid_i),
       .retire_repl_ver_i   (retire_repl_ver_i),
+      .retire_emit_valid_i (retire_emit_valid_i),
+      .retire_emit_ver_i   (retire_emit_ver_i),
       .sid_reclaim_o       (sid_reclaim_o),
       .sid_reclaim_done_i  (sid_reclaim_done_i),
       .acl_reclaim_o       (acl_reclaim_o),

@@ -91,6 +91,8 @@ module pna_top
   logic pass_valid;
   logic pass_ready;
   pna_beat_t pass_beat;
+  logic pass_retire;
+  logic pass_ver;
   logic rpl_in_valid;
   logic rpl_in_ready;
   pna_rpl_beat_t rpl_in_beat;
@@ -100,6 +102,8 @@ module pna_top
   logic retire_parse_ver;
   logic retire_repl_valid;
   logic retire_repl_ver;
+  logic retire_emit_valid;
+  logic retire_emit_ver;
 
   logic fwd_valid;
   pna_acc_fwd_t fwd;
@@ -224,6 +228,8 @@ module pna_top
       .pass_valid_o    (pass_valid),
       .pass_ready_i    (pass_ready),
       .pass_o          (pass_beat),
+      .pass_retire_o   (pass_retire),
+      .pass_ver_o      (pass_ver),
       .rpl_valid_o     (rpl_in_valid),
       .rpl_ready_i     (rpl_in_ready),
       .rpl_o           (rpl_in_beat),
@@ -433,6 +439,8 @@ module pna_top
       .pass_valid_i       (pass_valid),
       .pass_ready_o       (pass_ready),
       .pass_i             (pass_beat),
+      .pass_retire_i      (pass_retire),
+      .pass_ver_i         (pass_ver),
       .rpl_valid_i        (rpl_out_valid),
       .rpl_ready_o        (rpl_out_ready),
       .rpl_i              (rpl_out_beat),
@@ -471,6 +479,8 @@ module pna_top
       .lagg_valid_o       (lagg_valid),
       .lagg_ready_i       (lagg_ready),
       .lagg_o             (lagg_beat),
+      .retire_valid_o     (retire_emit_valid),
+      .retire_ver_o       (retire_emit_ver),
       .stat_valid_o       (stat_valid[3]),
       .stat_o             (stat[3])
   );
@@ -504,6 +514,8 @@ module pna_top
       .retire_parse_ver_i  (retire_parse_ver),
       .retire_repl_valid_i (retire_repl_valid),
       .retire_repl_ver_i   (retire_repl_ver),
+      .retire_emit_valid_i (retire_emit_valid),
+      .retire_emit_ver_i   (retire_emit_ver),
       .sid_cmd_valid_o     (sid_cmd_valid),
       .sid_cmd_ready_i     (sid_cmd_ready),
       .sid_cmd_o           (sid_cmd),

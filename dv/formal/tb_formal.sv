@@ -103,6 +103,8 @@ module tb_formal;
   logic ver_retire_parse;
   logic ver_retire_repl_valid;
   logic ver_retire_repl;
+  logic ver_retire_emit_valid;
+  logic ver_retire_emit;
   logic ver_sid_done;
   logic ver_acl_done;
 
@@ -118,6 +120,8 @@ module tb_formal;
       .retire_parse_ver_i  (ver_retire_parse),
       .retire_repl_valid_i (ver_retire_repl_valid),
       .retire_repl_ver_i   (ver_retire_repl),
+      .retire_emit_valid_i (ver_retire_emit_valid),
+      .retire_emit_ver_i   (ver_retire_emit),
       .sid_reclaim_done_i  (ver_sid_done),
       .acl_reclaim_done_i  (ver_acl_done)
   );
@@ -405,6 +409,12 @@ module tb_formal;
         2'(u_ver.model_cnt_q[ver_retire_repl]);
     used = 2'(ver_retire_parse_valid && (ver_retire_parse == ver_retire_repl));
     ver_retire_repl_valid = chance(40) && (held > used);
+    ver_retire_emit = 1'($urandom);
+    held = (u_ver.model_cnt_q[ver_retire_emit] > 5'd2) ? 2'd3 :
+        2'(u_ver.model_cnt_q[ver_retire_emit]);
+    used = 2'(ver_retire_parse_valid && (ver_retire_parse == ver_retire_emit)) +
+        2'(ver_retire_repl_valid && (ver_retire_repl == ver_retire_emit));
+    ver_retire_emit_valid = chance(40) && (held > used);
     ver_sid_done = u_ver.sid_open && ((32'(u_ver.sid_age_q) >= 3) || chance(30));
     ver_acl_done = u_ver.acl_open && ((32'(u_ver.acl_age_q) >= 3) || chance(30));
 

@@ -13,7 +13,7 @@ module pna_emit_arb
     output logic      cred_ready_o,
     input  pna_beat_t cred_i,
     input  logic      agg_valid_i,
-    input  logic      agg_later_i,   // a beat after beat 0 is offered, from flops only
+    input  logic      agg_later_i,    // a beat after beat 0 is offered, from flops only
     output logic      agg_ready_o,
     input  pna_beat_t agg_i,
     input  logic      rpl_valid_i,
@@ -22,6 +22,8 @@ module pna_emit_arb
     input  logic      pass_valid_i,
     output logic      pass_ready_o,
     input  pna_beat_t pass_i,
+    input  logic      pass_retire_i,
+    input  logic      pass_ver_i,
 
     // Switch egress
     output logic [    DataW-1:0] m_axis_tdata_o,
@@ -32,7 +34,11 @@ module pna_emit_arb
 
     // Frame handed to the output stage
     output logic          end_valid_o,
-    output pna_emit_src_e end_src_o
+    output pna_emit_src_e end_src_o,
+
+    // Looked-up pass-through frame that has left
+    output logic retire_valid_o,
+    output logic retire_ver_o
 );
 
   `include "pna_assert.svh"
@@ -43,7 +49,9 @@ module pna_emit_arb
   logic skid_ready;
   logic skid_valid;
   pna_beat_t skid_beat;
+  pna_emit_out_t skid_in;
   logic out_valid;
+  pna_emit_out_t out;
   pna_beat_t out_beat;
   logic [3:0] grant;
   pna_emit_src_e grant_src;
@@ -123,18 +131,24 @@ module pna_emit_arb
   // ---------------------------------------------------------------------------
   // OUTPUT REGISTER
   // ---------------------------------------------------------------------------
+  // The retire tag rides with the beat, so a looked-up pass-through frame counts as in flight until
+  // its last beat has been taken on m_axis.
+  assign skid_in = '{beat: skid_beat, retire: grant[SrcPass] && pass_retire_i, ver: pass_ver_i};
+
   pna_skid #(
-      .Width($bits(pna_beat_t))
+      .Width($bits(pna_emit_out_t))
   ) u_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (skid_valid),
       .in_ready_o (skid_ready),
-      .in_data_i  (skid_beat),
+      .in_data_i  (skid_in),
       .out_valid_o(out_valid),
       .out_ready_i(m_axis_tready_i),
-      .out_data_o (out_beat)
+      .out_data_o (out)
   );
+
+  assign out_beat = out.beat;
 
   always_comb begin
     for (int unsigned i = 0; i < BeatBytes; i++) begin
@@ -147,8 +161,38 @@ module pna_emit_arb
   assign m_axis_tvalid_o = out_valid;
 
   // ---------------------------------------------------------------------------
+  // RETIREMENT
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_o <= 1'b0;
+      retire_ver_o   <= 1'b0;
+    end else begin
+      retire_valid_o <= out_valid && m_axis_tready_i && out.retire;
+      retire_ver_o   <= out.ver;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  // Retire tags in the output register, so that each one taken from pass-through is reported once
+  logic [1:0] tags_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tags_q <= '0;
+    end else begin
+      tags_q <= tags_q + 2'(skid_valid && skid_in.retire) -
+          2'(out_valid && m_axis_tready_i && out.retire);
+    end
+  end
+
+  `PNA_ASSERT(retire_on_pass_last, (pass_valid_i && pass_retire_i) |-> pass_i.last)
+  `PNA_ASSERT(retire_tag_held, (out_valid && m_axis_tready_i && out.retire) |-> (tags_q != '0))
+  `PNA_ASSERT(retire_tag_kept, !out_valid |-> (tags_q == '0))
+  `PNA_ASSERT(retire_tags_in_register, tags_q <= 2'd2)
+
   // Generated frames have no gaps; pass-through frames follow their input.
   `PNA_ASSERT(one_grant, $onehot0(grant))
   `PNA_ASSERT(end_is_last_taken, end_valid_o == (take && skid_beat.last))
@@ -162,6 +206,7 @@ module pna_emit_arb
                            (m_axis_tdata_o) && $stable(m_axis_tlast_o)))
   `PNA_ASSERT_KNOWN(m_axis_ready_known, m_axis_tready_i)
   `PNA_ASSERT_KNOWN(pass_valid_known, pass_valid_i)
+  `PNA_ASSERT_KNOWN(pass_retire_known, pass_valid_i && pass_retire_i)
   `PNA_ASSERT_KNOWN(rpl_valid_known, rpl_valid_i)
   `PNA_COVER(cover_credit_over_pass, grant[SrcCredit] && pass_valid_i)
   `PNA_COVER(cover_agg_over_replica, grant[SrcAgg] && rpl_valid_i)

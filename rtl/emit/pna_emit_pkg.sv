@@ -51,6 +51,13 @@ package pna_emit_pkg;
     logic len_ok;
   } pna_emit_claim_t;
 
+  // Beat in the m_axis register, with the version tag of a pass-through frame that retires there
+  typedef struct packed {
+    pna_beat_t beat;
+    logic retire;  // last beat of a looked-up pass-through frame
+    logic ver;
+  } pna_emit_out_t;
+
   // Output sources, in priority order
   typedef enum logic [1:0] {
     SrcCredit = 2'd0,

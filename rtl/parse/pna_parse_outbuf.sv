@@ -100,6 +100,21 @@ module pna_parse_outbuf
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  // Retire tags held, so that none is lost or made up on the way through
+  logic [OutCountW:0] tags_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tags_q <= '0;
+    end else begin
+      tags_q <= tags_q + (OutCountW + 1)'(in_valid_i && in_i.retire) -
+          (OutCountW + 1)'(out_valid_o && out_ready_i && out_o.retire);
+    end
+  end
+
+  `PNA_ASSERT(retire_on_pass_last, (in_valid_i && in_i.retire) |-> (in_i.beat.last && !in_i.repl))
+  `PNA_ASSERT(retire_tag_held, (out_valid_o && out_ready_i && out_o.retire) |-> (tags_q != '0))
+  `PNA_ASSERT(retire_tag_kept, (empty && !out_valid_o) |-> (tags_q == '0))
   `PNA_ASSERT(in_has_room, in_valid_i |-> in_ready_o)
   `PNA_ASSERT(count_in_range, 32'(count_q) <= OutDepth)
   `PNA_ASSERT(count_matches_pointers, wr_ptr_q == rd_ptr_q + OutPtrW'(count_q))

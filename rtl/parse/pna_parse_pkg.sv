@@ -91,6 +91,7 @@ package pna_parse_pkg;
   typedef struct packed {
     logic            repl;
     pna_beat_t       beat;
+    logic            retire;       // last beat of a looked-up pass-through frame
     logic            ver;
     logic [GidW-1:0] gid;
     pna_grp_t        grp;

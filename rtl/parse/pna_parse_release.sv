@@ -37,10 +37,12 @@ module pna_parse_release
     output logic          cmpl_len_valid_o,
     output logic          cmpl_len_ok_o,
 
-    // Pass-through
+    // Pass-through, with the version of a looked-up frame on its last beat
     output logic      pass_valid_o,
     input  logic      pass_ready_i,
     output pna_beat_t pass_o,
+    output logic      pass_retire_o,
+    output logic      pass_ver_o,
 
     // Replica buffer
     output logic          rpl_valid_o,
@@ -363,6 +365,7 @@ module pna_parse_release
   always_comb begin
     out_in.repl        = (steer == SteerRepl);
     out_in.beat        = head_i.beat;
+    out_in.retire      = last && frame.lkup && (steer == SteerPass);
     out_in.ver         = frame.ver;
     out_in.gid         = dec.gid;
     out_in.grp         = dec.grp;
@@ -381,10 +384,12 @@ module pna_parse_release
       .out_o      (out_head)
   );
 
-  assign out_ready    = out_head.repl ? rpl_ready_i : pass_ready_i;
-  assign pass_valid_o = out_valid && !out_head.repl;
-  assign pass_o       = out_head.beat;
-  assign rpl_valid_o  = out_valid && out_head.repl;
+  assign out_ready     = out_head.repl ? rpl_ready_i : pass_ready_i;
+  assign pass_valid_o  = out_valid && !out_head.repl;
+  assign pass_o        = out_head.beat;
+  assign pass_retire_o = out_head.retire;
+  assign pass_ver_o    = out_head.ver;
+  assign rpl_valid_o   = out_valid && out_head.repl;
 
   always_comb begin
     rpl_o.beat        = out_head.beat;
@@ -398,11 +403,12 @@ module pna_parse_release
   // ---------------------------------------------------------------------------
   // RETIREMENT AND STATISTICS
   // ---------------------------------------------------------------------------
-  // Replicate frames retire in the replica buffer after their last copy.
+  // A Replicate frame retires in the replica buffer after its last copy, and a pass-through frame in
+  // pna_emit when its last beat leaves on m_axis, so neither retires here.
   logic retire_fire;
   logic late_len_err;
 
-  assign retire_fire = fire && last && frame.lkup && (steer != SteerRepl);
+  assign retire_fire = fire && last && frame.lkup && !to_out;
   assign late_len_err = fire && last && head_i.len_err &&
                         ((steer == SteerAccum) || (steer == SteerCredit) || (steer == SteerRepl));
 
@@ -436,6 +442,8 @@ module pna_parse_release
   `PNA_ASSERT(
       steer_legal,
       (fire && first && frame_i.lkup) |-> (head_dec.steer inside {SteerDrop, SteerPass, SteerAccum, SteerRepl, SteerCredit}))
+  `PNA_ASSERT(retire_one_way, (fire && last && frame.lkup) |-> $onehot({retire_fire, out_in.retire,
+                                                                        steer == SteerRepl}))
   `PNA_ASSERT(verdict_by_last,
               (fire && last && frame.lkup) |-> (verdict_pop_o || (!first && verdict_taken_q)))
   `PNA_ASSERT(accum_header_whole, (acc_fire && first) |-> (frame_i.hdr_bytes[7:6] != 2'd0))

@@ -19,6 +19,8 @@ module pna_tblmgr_ver #(
     input  logic        retire_parse_ver_i,
     input  logic        retire_repl_valid_i,
     input  logic        retire_repl_ver_i,
+    input  logic        retire_emit_valid_i,
+    input  logic        retire_emit_ver_i,
     output logic        sid_reclaim_o,
     input  logic        sid_reclaim_done_i,
     output logic        acl_reclaim_o,
@@ -49,7 +51,7 @@ module pna_tblmgr_ver #(
   // ---------------------------------------------------------------------------
   // IN-FLIGHT COUNTS
   // ---------------------------------------------------------------------------
-  // A lookup, a local aggregate and both retires can land on one version in the same cycle.
+  // A lookup, a local aggregate and all three retires can land on one version in the same cycle.
   logic [1:0][InflightW-1:0] inflight_q;
   logic [1:0][InflightW-1:0] inflight_d;
   logic [1:0] issue_hit;
@@ -63,7 +65,8 @@ module pna_tblmgr_ver #(
       take_hit[v] = take_lagg_valid_i && (take_lagg_ver_i == 1'(v));
       enter_hits[v] = 2'(issue_hit[v]) + 2'(take_hit[v]);
       retire_hits[v] = 2'(retire_parse_valid_i && (retire_parse_ver_i == 1'(v)))
-          + 2'(retire_repl_valid_i && (retire_repl_ver_i == 1'(v)));
+          + 2'(retire_repl_valid_i && (retire_repl_ver_i == 1'(v)))
+          + 2'(retire_emit_valid_i && (retire_emit_ver_i == 1'(v)));
       inflight_d[v] = inflight_q[v] + InflightW'(enter_hits[v]) - InflightW'(retire_hits[v]);
     end
   end
@@ -175,5 +178,6 @@ module pna_tblmgr_ver #(
   `PNA_ASSERT_KNOWN(issue_known, issue_valid_i)
   `PNA_ASSERT_KNOWN(retire_parse_known, retire_parse_valid_i)
   `PNA_ASSERT_KNOWN(retire_repl_known, retire_repl_valid_i)
+  `PNA_ASSERT_KNOWN(retire_emit_known, retire_emit_valid_i)
 
 endmodule

@@ -21,6 +21,8 @@ module pna_tblmgr_ver_formal #(
     input logic retire_parse_ver_i,
     input logic retire_repl_valid_i,
     input logic retire_repl_ver_i,
+    input logic retire_emit_valid_i,
+    input logic retire_emit_ver_i,
     input logic sid_reclaim_done_i,
     input logic acl_reclaim_done_i
 );
@@ -55,6 +57,8 @@ module pna_tblmgr_ver_formal #(
       .retire_parse_ver_i  (retire_parse_ver_i),
       .retire_repl_valid_i (retire_repl_valid_i),
       .retire_repl_ver_i   (retire_repl_ver_i),
+      .retire_emit_valid_i (retire_emit_valid_i),
+      .retire_emit_ver_i   (retire_emit_ver_i),
       .sid_reclaim_o       (sid_reclaim),
       .sid_reclaim_done_i  (sid_reclaim_done_i),
       .acl_reclaim_o       (acl_reclaim),
@@ -73,7 +77,8 @@ module pna_tblmgr_ver_formal #(
       model_enter[v] = ModelW'(issue_valid_i && (issue_ver_i == 1'(v))) +
           ModelW'(take_lagg_valid_i && (take_lagg_ver_i == 1'(v)));
       model_retire[v] = ModelW'(retire_parse_valid_i && (retire_parse_ver_i == 1'(v))) +
-          ModelW'(retire_repl_valid_i && (retire_repl_ver_i == 1'(v)));
+          ModelW'(retire_repl_valid_i && (retire_repl_ver_i == 1'(v))) +
+          ModelW'(retire_emit_valid_i && (retire_emit_ver_i == 1'(v)));
     end
   end
 
@@ -164,7 +169,7 @@ module pna_tblmgr_ver_formal #(
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
-  // Counted exactly, also when a lookup, a local aggregate and both retires meet in one cycle
+  // Counted exactly, also when a lookup, a local aggregate and all three retires meet in one cycle
   for (genvar v = 0; v < 2; v++) begin : g_count_checks
     `PNA_ASSERT(ver_count_exact, ModelW'(u_ver.inflight_q[v]) == model_cnt_q[v])
   end

@@ -23,6 +23,8 @@ module tb_emit;
   logic pass_valid;
   logic pass_ready;
   pna_beat_t pass_beat;
+  logic pass_retire;
+  logic pass_ver;
   logic rpl_valid;
   logic rpl_ready;
   pna_beat_t rpl_beat;
@@ -61,6 +63,8 @@ module tb_emit;
   logic lagg_valid;
   logic lagg_ready;
   pna_lagg_beat_t lagg;
+  logic retire_valid;
+  logic retire_ver;
   logic stat_valid;
   pna_stat_ev_t stat;
 
@@ -79,6 +83,8 @@ module tb_emit;
       .pass_valid_i       (pass_valid),
       .pass_ready_o       (pass_ready),
       .pass_i             (pass_beat),
+      .pass_retire_i      (pass_retire),
+      .pass_ver_i         (pass_ver),
       .rpl_valid_i        (rpl_valid),
       .rpl_ready_o        (rpl_ready),
       .rpl_i              (rpl_beat),
@@ -117,6 +123,8 @@ module tb_emit;
       .lagg_valid_o       (lagg_valid),
       .lagg_ready_i       (lagg_ready),
       .lagg_o             (lagg),
+      .retire_valid_o     (retire_valid),
+      .retire_ver_o       (retire_ver),
       .stat_valid_o       (stat_valid),
       .stat_o             (stat)
   );
@@ -177,6 +185,7 @@ module tb_emit;
   exp_frame agg_exp[NQ][$];
   exp_frame lagg_exp[NQ][$];
   bytes_t pass_exp[$];
+  int pass_tag_exp[$];  // version of a looked-up pass-through frame, -1 for one not looked up
   bytes_t rpl_exp[$];
   pna_cpkt_t cpkt_exp[$];
 
@@ -185,6 +194,8 @@ module tb_emit;
   int takes[NQ];
   int frees[NQ];
   int pass_sent;
+  int pass_lkup_sent;  // looked-up pass-through frames that left
+  int pass_retired;
   int rpl_sent;
   int cpkt_sent;
   int stat_cnt[NumCnt][NQ + 1];  // index NQ holds events without a queue
@@ -579,6 +590,7 @@ module tb_emit;
   // SOURCES
   // ---------------------------------------------------------------------------
   bytes_t pass_q[$];
+  int pass_tag_q[$];
   bytes_t rpl_q[$];
   pna_cpkt_t cpkt_q[$];
   int pass_idx;
@@ -593,13 +605,19 @@ module tb_emit;
         pass_idx++;
         if (pass_beat.last) begin
           void'(pass_q.pop_front());
+          void'(pass_tag_q.pop_front());
           pass_idx = 0;
         end
       end
       if (!(pass_valid && !pass_ready)) begin
         if (pass_q.size() > 0 && ($urandom_range(0, 99) < pass_valid_pct)) begin
-          pass_valid <= 1'b1;
-          pass_beat  <= beat_of(pass_q[0], pass_idx);
+          pna_beat_t b;
+          b = beat_of(pass_q[0], pass_idx);
+          pass_valid  <= 1'b1;
+          pass_beat   <= b;
+          // The version is only meaningful with the retire tag
+          pass_retire <= b.last && (pass_tag_q[0] >= 0);
+          pass_ver    <= (b.last && (pass_tag_q[0] >= 0)) ? 1'(pass_tag_q[0]) : 1'($urandom);
         end else begin
           pass_valid <= 1'b0;
         end
@@ -645,11 +663,15 @@ module tb_emit;
 
   task automatic add_pass(int len = -1);
     bytes_t f;
+    int tag;
     if (len < 0) len = $urandom_range(14, 300);
     f = rand_bytes(len);
     f[6] = MarkPass;
+    tag = ($urandom_range(0, 1) != 0) ? $urandom_range(0, 1) : -1;
     pass_q.push_back(f);
+    pass_tag_q.push_back(tag);
     pass_exp.push_back(f);
+    pass_tag_exp.push_back(tag);
   endtask
 
   task automatic add_rpl(int len = -1);
@@ -678,12 +700,23 @@ module tb_emit;
   bit mon_started;
   int mon_first_cycle;
 
+  // A looked-up pass-through frame retires in the cycle after its last beat is taken on m_axis.
+  bit retire_exp;
+  bit retire_exp_ver;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mon_frame.delete();
       mon_started = 1'b0;
+      retire_exp = 1'b0;
       m_tready <= 1'b0;
     end else begin
+      if (retire_valid != retire_exp) begin
+        fail($sformatf("retire %0d, expected %0d after the last m_axis beat", retire_valid, retire_exp));
+      end
+      if (retire_valid && (retire_ver != retire_exp_ver)) fail("retire version");
+      if (retire_valid) pass_retired++;
+      retire_exp = 1'b0;
       if (m_tvalid && !mon_started) begin
         mon_started = 1'b1;
         mon_first_cycle = cyc;
@@ -758,6 +791,12 @@ module tb_emit;
         d = first_diff(f, pass_exp.pop_front());
         if (d >= 0) fail($sformatf("pass-through frame differs at byte %0d", d));
         pass_sent++;
+        if (pass_tag_exp[0] >= 0) begin
+          retire_exp = 1'b1;
+          retire_exp_ver = 1'(pass_tag_exp[0]);
+          pass_lkup_sent++;
+        end
+        void'(pass_tag_exp.pop_front());
       end
       MarkRepl: begin
         if (rpl_exp.size() == 0) fail("unexpected replica");
@@ -948,6 +987,9 @@ module tb_emit;
         fail($sformatf("queue %0d without parent took credit", q));
     end
     if (stat_q(CntPassThrough, NQ) != pass_sent) fail("PassThrough count differs");
+    if (pass_retired != pass_lkup_sent)
+      fail($sformatf("%0d retires for %0d looked-up pass-through frames", pass_retired,
+                     pass_lkup_sent));
     if (stat_q(CntReplicaSent, NQ) != rpl_sent) fail("ReplicaSent count differs");
     if (lagg_resv_out != 0) fail($sformatf("%0d replica lines still reserved", lagg_resv_out));
     begin
@@ -979,12 +1021,16 @@ module tb_emit;
     end
     for (int i = 0; i < NumCnt; i++) for (int q = 0; q <= NQ; q++) stat_cnt[i][q] = 0;
     pass_exp.delete();
+    pass_tag_exp.delete();
     rpl_exp.delete();
     cpkt_exp.delete();
     pass_q.delete();
+    pass_tag_q.delete();
     rpl_q.delete();
     cpkt_q.delete();
     pass_sent = 0;
+    pass_lkup_sent = 0;
+    pass_retired = 0;
     rpl_sent  = 0;
     cpkt_sent = 0;
     rel_at.delete();
@@ -1042,8 +1088,9 @@ module tb_emit;
     check_counts();
     $display("COVER cut_through=%0d read_back=%0d order_block=%0d drop=%0d stall_in_frame=%0d",
              n_cut, n_back, n_order_block, n_drop, n_stall_in_frame);
-    $display("PASS %s (%0d cycles, %0d aggregates, %0d local, %0d pass, %0d replicas, %0d credits)",
-             test_name, cyc, sum(agg_sent), sum(lagg_sent), pass_sent, rpl_sent, cpkt_sent);
+    $display(
+        "PASS %s (%0d cycles, %0d aggregates, %0d local, %0d pass, %0d of them retired, %0d replicas, %0d credits)",
+        test_name, cyc, sum(agg_sent), sum(lagg_sent), pass_sent, pass_retired, rpl_sent, cpkt_sent);
     $finish;
   end
 

@@ -34,6 +34,8 @@ module tb_parse;
   logic                          pass_valid;
   logic                          pass_ready;
   pna_beat_t                     pass_beat;
+  logic                          pass_retire;
+  logic                          pass_ver;
   logic                          rpl_valid;
   logic                          rpl_ready;
   pna_rpl_beat_t                 rpl_beat;
@@ -71,6 +73,8 @@ module tb_parse;
       .pass_valid_o    (pass_valid),
       .pass_ready_i    (pass_ready),
       .pass_o          (pass_beat),
+      .pass_retire_o   (pass_retire),
+      .pass_ver_o      (pass_ver),
       .rpl_valid_o     (rpl_valid),
       .rpl_ready_i     (rpl_ready),
       .rpl_o           (rpl_beat),
@@ -152,6 +156,7 @@ module tb_parse;
   int    hdr_delay_max;  // header's last beat accepted to header report
   int    fifo_max;  // ingress FIFO occupancy
   int    outbuf_max;  // output buffer RAM occupancy
+  int    outbuf_beats_max;  // beats in the output buffer: RAM, its read register and the skid
   int    outbuf_full_cycle;  // last cycle in which the output buffer had no room
   int    stall_lag_max;  // cycles from a full output buffer to a stall
   bit    check_stall_cause;
@@ -210,7 +215,8 @@ module tb_parse;
       SteerCredit: cin_q.push_back(f);
       default: ;
     endcase
-    if (f.lkup && f.steer != SteerRepl) retire_q.push_back(f);
+    // Looked-up pass-through frames retire downstream, from the version on their last beat
+    if (f.lkup && !(f.steer inside {SteerPass, SteerRepl})) retire_q.push_back(f);
     if (f.lkup && f.len_err && (f.steer inside {SteerAccum, SteerCredit, SteerRepl})) begin
       stat_q.push_back(f);
     end
@@ -509,6 +515,9 @@ module tb_parse;
       if (pass_q.size() == 0) fail("pass-through beat without a frame");
       f = pass_q[0];
       check_raw(f, pass_beat, pass_pos, "pass");
+      if (pass_retire != (pass_beat.last && f.lkup))
+        fail($sformatf("frame %0d pass retire tag on beat %0d", f.id, pass_pos));
+      if (pass_retire && pass_ver != f.ver) fail($sformatf("frame %0d pass retire version", f.id));
       pass_pos++;
       if (pass_beat.last) begin
         void'(pass_q.pop_front());
@@ -593,6 +602,12 @@ module tb_parse;
     if (int'(dut.count_q) > fifo_max) fifo_max = int'(dut.count_q);
     if (int'(dut.u_release.u_out.count_q) > outbuf_max)
       outbuf_max = int'(dut.u_release.u_out.count_q);
+    begin
+      int beats;
+      beats = int'(dut.u_release.u_out.count_q) + int'(dut.u_release.u_out.head_valid_q) +
+          int'(dut.u_release.u_out.u_skid.out_valid_q) + int'(dut.u_release.u_out.u_skid.skid_valid_q);
+      if (beats > outbuf_beats_max) outbuf_beats_max = beats;
+    end
     if (!dut.u_release.u_out.in_ready_o) outbuf_full_cycle = cycle;
     cycle++;
     if (cycle > max_cycles) fail("watchdog expired");
@@ -950,6 +965,9 @@ module tb_parse;
       fail($sformatf("ingress FIFO filled to %0d beats only", fifo_max));
     if (outbuf_max != int'(pna_parse_pkg::OutDepth))
       fail($sformatf("output buffer filled to %0d beats only", outbuf_max));
+    // 32 beats in the RAM, one in its read register and two in the skid
+    if (outbuf_beats_max != 35)
+      fail($sformatf("output buffer held at most %0d beats, not 35", outbuf_beats_max));
     stalls_before  = stall_cycles;
     pass_ready_pct = 100;
     wait_done(20);
@@ -1012,8 +1030,9 @@ module tb_parse;
     rpl_ready_pct  = 40;
     repeat (frame_count) send(random_frame());
     wait_done(50);
-    $display("OUTBUF stall_cycles=%0d stall_lag_max=%0d outbuf_max=%0d fifo_max=%0d", stall_cycles,
-             stall_lag_max, outbuf_max, fifo_max);
+    $display(
+        "OUTBUF stall_cycles=%0d stall_lag_max=%0d outbuf_max=%0d outbuf_beats_max=%0d fifo_max=%0d",
+        stall_cycles, stall_lag_max, outbuf_max, outbuf_beats_max, fifo_max);
   endtask
 
   task automatic test_spacing();
@@ -1103,6 +1122,7 @@ module tb_parse;
     hdr_delay_max     = 0;
     fifo_max          = 0;
     outbuf_max        = 0;
+    outbuf_beats_max  = 0;
     outbuf_full_cycle = -1000;
     stall_lag_max     = 0;
     check_stall_cause = 1'b0;

@@ -34,6 +34,8 @@ module tb_tblmgr;
   logic retire_parse_ver;
   logic retire_repl_valid;
   logic retire_repl_ver;
+  logic retire_emit_valid;
+  logic retire_emit_ver;
   logic sid_cmd_valid;
   logic sid_cmd_ready;
   pna_sid_cmd_t sid_cmd;
@@ -97,6 +99,8 @@ module tb_tblmgr;
       .retire_parse_ver_i  (retire_parse_ver),
       .retire_repl_valid_i (retire_repl_valid),
       .retire_repl_ver_i   (retire_repl_ver),
+      .retire_emit_valid_i (retire_emit_valid),
+      .retire_emit_ver_i   (retire_emit_ver),
       .sid_cmd_valid_o     (sid_cmd_valid),
       .sid_cmd_ready_i     (sid_cmd_ready),
       .sid_cmd_o           (sid_cmd),
@@ -682,14 +686,22 @@ module tb_tblmgr;
   // ---------------------------------------------------------------------------
   // LOOKUP TRAFFIC AND VERSIONS
   // ---------------------------------------------------------------------------
+  // Retire sources: a frame dropped or consumed in parse, a Replicate frame or local aggregate after
+  // its last copy, and a pass-through frame that left on m_axis
+  typedef enum int {
+    ByParse,
+    ByRepl,
+    ByEmit
+  } retire_src_e;
+
   typedef struct {
     bit ver;
     int unsigned retire_at;
-    bit by_repl;
+    retire_src_e by;
   } frame_t;
 
   frame_t frames[$];
-  int unsigned coincident = 0;  // cycles with an issue and both retires on one version
+  int unsigned coincident = 0;  // cycles with an issue and all three retires on one version
   int old_zero_cyc = -1;
   int unsigned flip_cyc = 0;
   bit draining = 1'b0;
@@ -715,6 +727,7 @@ module tb_tblmgr;
       take_lagg_valid <= 1'b0;
       retire_parse_valid <= 1'b0;
       retire_repl_valid <= 1'b0;
+      retire_emit_valid <= 1'b0;
       sid_reclaim_done <= 1'b0;
       acl_reclaim_done <= 1'b0;
       frames.delete();
@@ -728,8 +741,9 @@ module tb_tblmgr;
       if (draining && !commit_busy) fail("commit not busy while draining");
 
       // Frames of the cycle that ended
-      if (issue_valid && retire_parse_valid && retire_repl_valid
-          && (retire_parse_ver == issue_ver) && (retire_repl_ver == issue_ver)) begin
+      if (issue_valid && retire_parse_valid && retire_repl_valid && retire_emit_valid
+          && (retire_parse_ver == issue_ver) && (retire_repl_ver == issue_ver)
+          && (retire_emit_ver == issue_ver)) begin
         coincident++;
       end
       for (int i = frames.size() - 1; i >= 0; i--) begin
@@ -738,7 +752,7 @@ module tb_tblmgr;
       if (issue_valid) begin
         frame_t f;
         f.ver = issue_ver;
-        f.by_repl = 1'($urandom_range(1));
+        f.by = retire_src_e'($urandom_range(2));
         f.retire_at = cyc + 1 +
             (($urandom_range(99) < long_life_pct) ? long_life : $urandom_range(life_max));
         frames.push_back(f);
@@ -746,7 +760,7 @@ module tb_tblmgr;
       if (take_lagg_valid) begin
         frame_t f;
         f.ver = take_lagg_ver;
-        f.by_repl = 1'b1;
+        f.by = ByRepl;
         f.retire_at = cyc + 1 +
             (($urandom_range(99) < long_life_pct) ? long_life : $urandom_range(life_max));
         frames.push_back(f);
@@ -823,21 +837,28 @@ module tb_tblmgr;
       take_lagg_valid <= init_done && ($urandom_range(99) < take_pct);
       retire_parse_valid <= 1'b0;
       retire_repl_valid <= 1'b0;
+      retire_emit_valid <= 1'b0;
       begin
-        bit took_parse, took_repl;
+        bit took_parse, took_repl, took_emit;
         took_parse = 1'b0;
         took_repl  = 1'b0;
+        took_emit  = 1'b0;
         foreach (frames[i]) begin
           if ((frames[i].retire_at != 0) && (frames[i].retire_at <= cyc)) begin
-            if (!frames[i].by_repl && !took_parse) begin
+            if ((frames[i].by == ByParse) && !took_parse) begin
               took_parse = 1'b1;
               retire_parse_valid <= 1'b1;
               retire_parse_ver   <= frames[i].ver;
               frames[i].retire_at = 0;
-            end else if (frames[i].by_repl && !took_repl) begin
+            end else if ((frames[i].by == ByRepl) && !took_repl) begin
               took_repl = 1'b1;
               retire_repl_valid <= 1'b1;
               retire_repl_ver   <= frames[i].ver;
+              frames[i].retire_at = 0;
+            end else if ((frames[i].by == ByEmit) && !took_emit) begin
+              took_emit = 1'b1;
+              retire_emit_valid <= 1'b1;
+              retire_emit_ver   <= frames[i].ver;
               frames[i].retire_at = 0;
             end
           end
@@ -1393,7 +1414,7 @@ module tb_tblmgr;
     done = 1'b1;
 
     if (word_q.size() != 0) fail($sformatf("%0d command words left unread", word_q.size()));
-    if ((mode == "commit") && (coincident == 0)) fail("no issue coincided with both retires");
+    if ((mode == "commit") && (coincident == 0)) fail("no issue coincided with all three retires");
     if (mode == "acl") begin
       if (takes == 0) fail("no local aggregate taken in");
       if ((reclaim_acl_first == 0) || (reclaim_sid_first == 0)) begin
