@@ -441,23 +441,28 @@ queue holds it:
   at most 18 cycles after the frame's beat 0 is accepted, and the FIFO covers this at full rate.
 - Contributions, CREDIT frames and dropped frames then leave the FIFO at one beat per cycle and never wait.
 
-Pass-through and Replicate frames leave the ingress FIFO, in arrival order, into an output buffer of 32
-beats. There each waits for its target, and the frames behind it keep moving:
+Pass-through and Replicate frames leave the ingress FIFO, in arrival order, into an output buffer. It holds
+at most 35 beats: 32 in its RAM, one in the RAM's read register and two in the skid behind it. Frames leave
+the buffer in release order, one head at a time, and a frame behind a waiting head waits too:
 
-- A pass-through frame waits for the output arbiter, which starts it only when no credit packet, aggregate
-  or replica is due (see Output ordering) and sends it as ``m_axis_tready_i`` allows.
-- A Replicate frame waits for the replica buffer, which takes it once it has room for the whole frame and
-  is not writing a ``local`` aggregate. Its first beat is taken one cycle after it is offered, and its other
-  beats at one per cycle, each delayed by one cycle when a copy is read from the same bank of the replica
-  buffer in that cycle.
+- A pass-through frame at the head waits for the output arbiter, which starts it only when no credit
+  packet, aggregate or replica is due (see Output ordering) and sends it as ``m_axis_tready_i`` allows.
+- A Replicate frame at the head waits for the replica buffer, which takes it once it has room for the whole
+  frame and is not writing a ``local`` aggregate. Its first beat is taken one cycle after it is offered,
+  and its other beats at one per cycle, each delayed by one cycle when a copy is read from the same bank of
+  the replica buffer in that cycle.
 
-The input is held only when the output buffer is full. After the walk, ``s_axis_tready_o`` is low only in
-a cycle in which, or within two cycles after which, 32 beats of pass-through and Replicate frames wait in
-the output buffer. At the ports this means that at least 32 beats of pass-through and Replicate frames have
-been accepted and have not yet left. A pass-through beat leaves by appearing on ``m_axis``, and a Replicate
-frame by its first copy or by its discard at a failed length check. The input therefore stalls only when
-the output, or the replica buffer, cannot keep up with the pass-through and Replicate frames together with
-the credit packets, aggregates and replicas that go ahead of them.
+While the buffer has room, a waiting frame does not hold the frames behind it in the ingress FIFO, so
+contributions, CREDIT frames and dropped frames keep leaving the FIFO, and pass-through and Replicate frames
+queue up behind the head.
+
+The input is held only when the buffer's RAM is full. After the walk, ``s_axis_tready_o`` is low only in a
+cycle in which, or within two cycles after which, 32 beats of pass-through and Replicate frames wait in the
+RAM. At the ports this means that at least 32 beats of pass-through and Replicate frames have been accepted
+and have not yet left. A pass-through beat leaves by appearing on ``m_axis``, and a Replicate frame by its
+first copy or by its discard at a failed length check. The input therefore stalls only when the output, or
+the replica buffer, cannot keep up with the pass-through and Replicate frames together with the credit
+packets, aggregates and replicas that go ahead of them.
 
 Commands
 --------
@@ -622,11 +627,12 @@ lookup is issued, and its SID result, ACL result and group entry come from that 
 ``commit`` makes the pending version live in one cycle for every lookup issued after it. It then waits until
 every frame looked up under the previous version, and every ``local`` aggregate that took the previous
 version's group entry, has left the engine (dropped, consumed into a slot, passed through, taken in as a
-credit, or its last replica sent). A pass-through frame counts as passed through once its last beat has
-entered the output buffer. It then reclaims the old version's nodes and source prefixes, frees the
-indices of the rules deleted in the batch, and posts its result with the new version number. The version number is 0 after reset, and each commit returns the
-previous number plus one. Commands after a commit wait until its result is posted, so at most two versions
-are live.
+credit, or its last replica sent). A pass-through frame has passed through once its last beat has been
+taken on ``m_axis``, so a commit waits as long as such a frame waits for the output. The commit then
+reclaims the old version's nodes and source prefixes, frees the indices of the rules deleted in the batch,
+and posts its result with the new version number. The version number is 0 after reset, and each commit
+returns the previous number plus one. Commands after a commit wait until its result is posted, so at most
+two versions are live.
 
 Queue commands are not versioned: they take effect in command order.
 
