@@ -2891,6 +2891,95 @@ class tb_tests;
     e.finish();
   endtask
 
+  // Transit frame whose DA lies in a prefix that the pending version adds; the ARG names queue qid
+  static function bytes_t transit_frame(tb_env e, bit [127:0] pfx, int qid, int mark);
+    tb_srv6 s = new;
+    bit [127:0] d = pfx;
+    int bytes = e.rng.range(0, 200);
+    d[63:56] = 8'(qid);
+    d[31:0]  = 32'(mark);
+    s.segs.push_back(128'h2001_0db8_00ee_0000_0000_0000_0000_0001);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    s.tag = 16'd1;
+    for (int i = 0; i < bytes; i++) s.payload.push_back(e.rng.next8());
+    return s.build();
+  endfunction
+
+  // A commit waits for every frame looked up under the old version to leave the engine. Per round, a
+  // sid_add makes a REDUCE prefix pending, and frames to it are looked up under the live version, miss
+  // and pass through, while m_axis_tready is held low for thousands of cycles. The commit issued meanwhile
+  // must post no result until the last of them has left on m_axis. The frames of a round fit in the
+  // output buffer, so none waits at the input.
+  static task automatic commit_passthrough(tb_env e);
+    int rounds = 4;
+    bit [127:0] pfx[$];
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    for (int r = 0; r < rounds; r++) begin
+      int n = e.rng.range(1, 6);
+      int plain = r % 2;
+      int base;
+      longint unsigned stop;
+      longint unsigned left_cycle = 0;
+      tb_cmd c;
+      bit got = 0;
+      pfx.push_back(128'hfc00_000a_0002_0020_0000_0000_0000_0000 + (128'(r) << 64));
+      e.cmd_($sformatf("sid_add %s/64 behav=REDUCE arg=qid:8,pid:6,seq:16", ip6_str(pfx[r])));
+      e.sync();
+
+      // Frames held inside the engine, a frame that is not looked up ahead of them in odd rounds
+      e.egr.ready_pct = 0;
+      base = e.egr.frames;
+      if (plain) e.send(plain_frame(e.rng, e.rng.range(60, 200), 16'h0800, 100 + r));
+      for (int i = 0; i < n; i++) e.send(transit_frame(e, pfx[r], r, 16 * r + i));
+      wait_sent(e);
+      e.tick(e.rng.range(0, 40));
+
+      // No result while the output is stopped
+      e.cmd("commit", c);
+      stop = e.cycle + e.rng.range(3000, 6000);
+      while (e.cycle < stop && !got) begin
+        e.poll_result(got);
+        if (got)
+          e.error($sformatf(
+                  "round %0d: commit result posted at cycle %0d while %0d frames of the old version wait for m_axis",
+                  r,
+                  e.cycle,
+                  n
+                  ));
+        e.tick(e.rng.range(10, 80));
+      end
+      if (e.egr.frames != base) e.error("a frame left on m_axis while tready was low");
+
+      // Output released: the result only after the last old frame's tlast handshake
+      e.egr.ready_pct = 100;
+      stop = e.cycle + 20000;
+      while (!got && e.cycle < stop) begin
+        longint unsigned asked = e.cycle;
+        if (left_cycle == 0 && e.egr.frames == base + n + plain) left_cycle = e.egr.last_beat_cycle;
+        e.poll_result(got);
+        if (got && (left_cycle == 0 || asked <= left_cycle))
+          e.error($sformatf(
+                  "round %0d: commit result read by a request at cycle %0d, the last old frame left at cycle %0d",
+                  r,
+                  asked,
+                  left_cycle
+                  ));
+      end
+      if (!got) e.finish_fail($sformatf("round %0d: no commit result", r));
+      e.note($sformatf("round %0d: %0d frames, last left at cycle %0d, result read from cycle %0d", r,
+                       n, left_cycle, e.cycle));
+    end
+
+    // Under the new versions the prefixes are REDUCE, and their queues are closed
+    e.egr.ready_pct = 70;
+    foreach (pfx[r]) e.send(transit_frame(e, pfx[r], r, 1000 + r));
+    for (int i = 0; i < 4; i++)
+      e.send(transit_frame(e, 128'hfc00_000a_0002_0030_0000_0000_0000_0000, 0, 2000 + i));
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -2944,6 +3033,7 @@ class tb_tests;
       "init_cmds": init_cmds(e);
       "local_empty": local_empty(e);
       "intake_wide": intake_wide(e);
+      "commit_passthrough": commit_passthrough(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
