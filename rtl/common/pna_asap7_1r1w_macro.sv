@@ -14,6 +14,12 @@ module pna_asap7_1r1w_macro #(
     output logic [Width-1:0] rdata_o
 );
 
+  // The write mask follows the write enable instead of a constant. Tied high, each macro needs one tie
+  // cell per mask pin along its pin edge, and that many cells there cannot be legalized.
+  logic [Width-1:0] wmask;
+
+  assign wmask = {Width{we_i}};
+
   // Kind order matches the table in pna_ram_1r1w
   case (Kind)
     0: begin : g_128x64
@@ -26,7 +32,7 @@ module pna_asap7_1r1w_macro #(
           .wen_in   (we_i),
           .waddr_in (waddr_i),
           .wdata_in (wdata_i),
-          .wmask_in ('1)
+          .wmask_in (wmask)
       );
     end
     1: begin : g_64x64
@@ -39,7 +45,7 @@ module pna_asap7_1r1w_macro #(
           .wen_in   (we_i),
           .waddr_in (waddr_i),
           .wdata_in (wdata_i),
-          .wmask_in ('1)
+          .wmask_in (wmask)
       );
     end
     default:
@@ -53,7 +59,7 @@ module pna_asap7_1r1w_macro #(
           .wen_in   (we_i),
           .waddr_in (waddr_i),
           .wdata_in (wdata_i),
-          .wmask_in ('1)
+          .wmask_in (wmask)
       );
     end
   endcase
