@@ -66,10 +66,13 @@ module pna_ram_1r1w #(
     logic [RowW-1:0] wrow;
     logic [RowW-1:0] rrow;
     logic [RowW-1:0] rrow_q;
+    localparam int unsigned PadCopies = (Cols * MacroWidth + Width - 1) / Width;
     logic [Cols*MacroWidth-1:0] wdata_pad;
-    logic [Cols*MacroWidth-1:0] rdata_row[Rows];
+    logic [Cols*MacroWidth-1:0] rdata_row [Rows];
 
-    assign wdata_pad = (Cols * MacroWidth)'(wdata_i);
+    // Spare columns take copies of the data rather than constants, so that no tie cell is placed at
+    // each spare pin of a macro.
+    assign wdata_pad = (Cols * MacroWidth)'({PadCopies{wdata_i}});
     if (Rows > 1) begin : g_row
       assign wrow = waddr_i[AddrW-1-:RowW];
       assign rrow = raddr_i[AddrW-1-:RowW];

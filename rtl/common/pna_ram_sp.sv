@@ -77,10 +77,13 @@ module pna_ram_sp #(
     logic [RowW-1:0] row;
     logic [RowW-1:0] row_q;
     logic [MacroAddrW-1:0] macro_addr;
+    localparam int unsigned PadCopies = (Cols * MacroWidth + Width - 1) / Width;
     logic [Cols*MacroWidth-1:0] wdata_pad;
-    logic [Cols*MacroWidth-1:0] rdata_row[Rows];
+    logic [Cols*MacroWidth-1:0] rdata_row [Rows];
 
-    assign wdata_pad  = (Cols * MacroWidth)'(wdata_i);
+    // Spare columns take copies of the data rather than constants, so that no tie cell is placed at
+    // each spare pin of a macro.
+    assign wdata_pad  = (Cols * MacroWidth)'({PadCopies{wdata_i}});
     assign macro_addr = MacroAddrW'(addr_i);
     if (Rows > 1) begin : g_row
       assign row = addr_i[AddrW-1-:RowW];
