@@ -6,6 +6,9 @@ behaviors of packet-carried collective programs (Collectives Are Network Program
 receiver-driven credits to producers, and passes every other frame through untouched. The fabric manager
 configures it over AXI4-Lite through a command FIFO.
 
+This is release 1.0 of the RTL, and the ID register reads 0x504E4110. The release is held, for the reasons in
+Release status below.
+
 ```
  s_axis ──► pna_parse ──lookup─┬► pna_sid_lpm ───┐
               │  ▲            └► pna_acl ────────┤
@@ -13,24 +16,28 @@ configures it over AXI4-Lite through a command FIFO.
               │  └────────── decisions ◄─────────┴───────────────────────┘
               │ ingress FIFO, released per frame
               ├──► pna_accum (REDUCE) ──lines, completions──► pna_emit ──► m_axis
-              ├──► pna_repl (REPLICATE) ──copies────────────► pna_emit
               ├──► pna_credit (CREDIT intake) ──credit packets► pna_emit
-              └──► pass-through ────────────────────────────► pna_emit
+              └──► output buffer ─┬─► pass-through ─────────► pna_emit
+                                  └─► pna_repl (REPLICATE) ──copies──► pna_emit
  s_axil ──► pna_csr ◄──► pna_tblmgr ──► table and queue commands to every unit
+                             ▲
+                             └── frames retired per table version (pna_parse, pna_repl, pna_emit)
 ```
 
 ## Features
 
 - Ethernet II, IPv6 and SRH parsing (up to 8 segments, TLVs skipped) with the malformed-SRH and length checks
-  of the specification, payload realignment to lanes, and a 64-beat ingress FIFO that steers every frame.
+  of the specification, payload realignment to lanes, a 32-beat ingress FIFO that steers every frame, and a
+  32-beat output buffer for pass-through and Replicate frames, so that the input is held only when that
+  buffer is full.
 - Local-SID table: a pipelined multibit trie over address bits 127:64 with copy-on-write updates, one lookup
   every two cycles, and table writes in the cycles that lookups leave idle.
 - Producer ACL: 256 rules by priority, each a source prefix, a qid range, a pid range and permit or deny,
   classified beside the SID lookup by ANDing rule vectors from eleven source-chunk tables (six bits of the
   source prefix each) and the qid and pid tables with the version's rule-live mask. Any 256 rules fit.
 - Table versions: `commit` flips the SID root, the ACL's live mask and the group tables in one cycle, counts
-  frames in flight per version, and reclaims old nodes and frees deleted rule indices after the old version
-  drains.
+  frames in flight per version until each has left the engine (a pass-through frame at its last beat on
+  `m_axis`), and reclaims old nodes and frees deleted rule indices after the old version drains.
 - Reduction: 256 queues, 4,096 producer contexts, a shared slot pool in two single-port banks, per-producer
   slot pointers, arrival counts, and every check of the specification in order, with forwarding for
   back-to-back contributions.
@@ -44,7 +51,7 @@ configures it over AXI4-Lite through a command FIFO.
   replicate at a root (`local` destination), with each local aggregate held to the group version live when
   it enters the replica buffer.
 - Queue open, close and replay with drain, statistics counters held in SRAM, and interrupts.
-- C register header: `include/pna_regs.h`.
+- C register header: `include/pna_regs.h`, with the release in the ID register.
 
 ## Building and testing
 
@@ -59,6 +66,7 @@ make mutants   # planted faults against the unit testbenches
 make formal    # SymbiYosys proofs at small sizes, and the same properties in Verilator
 make model     # rumur protocol models (outside CI)
 make synth     # ASAP7 synthesis and timing of the full build with the OpenROAD flow (outside CI)
+make pnr       # ASAP7 layout of every unit through detailed route, with a checked report (outside CI)
 ```
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the bitwuzla solver, Python with
