@@ -83,20 +83,22 @@ Figures from the full build (256 queues, 4,096 pool lines, fan-in 64) unless a l
 |---|---|---|
 | Completion: at most 24 cycles, last beat in to first aggregate beat out | 24 cycles at 64-byte contributions, 17 at 512 bytes | `make test-top`, test `latency` |
 | Intake: at least 99% of offered beats accepted over 200,000 cycles, 64 queues, fan-in 8, 512 bytes | 100.00% | `make test-top`, test `intake` |
-| Lookup storage: at most 160 bits per prefix on the benchmark | 155.1 bits per prefix | `make unit UNIT=sid_lpm`, test `storage` |
-| Hitless update: 64-command batch under full-rate traffic, no misroute, at most 2% of lookup slots lost | 0 misrouted, 0.55% lost (1.15% for the same traffic without a batch), input valid in every cycle | `make test-top`, test `hitless` |
+| Lookup storage: at most 160 bits per prefix on the benchmark | 157.3 bits per prefix | `make unit UNIT=sid_lpm`, test `storage` |
+| Hitless update: 64-command batch under full-rate traffic, no misroute, at most 2% of lookup slots lost | 0 misrouted, 0.00% lost in the batch window, 0.00% for the same traffic without a batch, so the batch's own share is 0.00% | `make test-top`, test `hitless` |
 | SID and ACL lookup result at most 15 cycles after issue | 15 cycles | assertions in `pna_sid_lpm` and `pna_acl`, every `sid_lpm` and `acl` unit test |
 | Decision at most 18 cycles after beat 0 | 18 cycles (17 after the lookup issue) | assertion in the `ctx` unit testbench |
-| 600 MHz at the ASAP7 slow corner | met before placement: worst slack +28 ps in the whole engine | `make synth` |
+| The input never stalls on one queue's state | no stall outside the specification's rule (input held only while 32 beats of pass-through and Replicate frames wait) in any phase | `make test-top`, test `input_stall` |
 
 The hitless test loads the storage benchmark's table less the room the batch needs (4,077 SID prefixes) and
 248 live ACL rules. Its 64-command batch mixes `sid_add`, `sid_del`, `acl_add`, `acl_del` and `group_set`,
 moves one SID from REDUCE to REPLICATE and one back, and replaces 8 ACL rules at free indices. A frame whose
 lookup falls inside the commit window may take either version, and the scoreboard requires that no frame
 uses the old version after any frame has used the new one. The input offers a beat in every cycle, about
-three fifths of them 64-byte contributions, so the lookups use about 78% of their slots and the output is
-about 28% busy. A lost slot is a cycle in which the input offers a beat that is not taken, whatever the
-cause, from the batch's first command word to its commit result.
+three fifths of them 64-byte contributions, so the lookups use about 79% of their slots and the output is
+about 27% busy. A lost slot is a cycle in which the input offers a beat that is not taken. The test counts
+them over the batch window (from the batch's first command word to its commit result, 33,756 cycles) and,
+for the same traffic without a batch, over a window of the same length, and reports the difference as the
+batch's own share. The 2% limit applies to the batch window's total.
 
 Synthesis by `make synth` (stock OpenROAD flow, ASAP7, slow corner, before placement, no wire load, data
 pins only). Each unit is synthesized and fan-out repaired alone, with 30% of the period given to the outside
