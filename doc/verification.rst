@@ -1324,10 +1324,11 @@ properties are about: a full FIFO, a held deferred write, a completed commit, a 
 job waiting, a serve after a wait in each round robin, a settled claim read back from the pool, a
 completion of a queue's last slot, a decision that takes a producer context from a forwarding entry, a
 held context write-back, a queue cleared by a command, a decision without credit, a batch of grants, an
-aggregate started by cut-through and one read back, and a staged aggregate dropped, a
-replica frame freed after two copies or more, a discarded Replicate frame, a write to the ring's last
-line, a Replicate start held for space, a recorded local aggregate, a lookup with the old tag while the
-two versions differ on the watched ACL rule, a commit, and an add or delete of the watched rule.
+aggregate started by cut-through and one read back, a staged aggregate dropped, a claim of a queue that
+stops in the claim cycle, a replica frame freed after two copies or more, a discarded Replicate frame, a
+write to the ring's last line, a Replicate start held for space, a recorded local aggregate, a lookup
+with the old tag while the two versions differ on the watched ACL rule, a commit, and an add or delete
+of the watched rule.
 
 .. list-table::
    :header-rows: 1
@@ -1503,13 +1504,20 @@ two versions differ on the watched ACL rule, a commit, and an add or delete of t
        and slots freed: a queue's aggregates start in slot order, cut through or read back, the next
        slot after each start is the one after it, each start sends a completed slot that passed its
        length checks and has not been sent, and a slot is freed once, after its aggregate has started.
+       An aggregate starts only if its queue was active in the cycle before, so one claimed in the
+       cycle its queue stops is dropped. The emit buffer is also used as the assertions of
+       ``pna_emit_ctl`` require: a queue event never meets a staged aggregate that has not yet seen its
+       queue inactive, no read-back is dropped in its multiply cycle, and no cut-through aggregate ends
+       before its completion.
        Assumes each queue's completions in slot order (``ctx_slot``), at most two being forwarded, in
        release order, releases three or more cycles apart, verdicts in release order, lines 0 to 3
        forwarded in order from four cycles after the release and the last one after the verdict, the
        completion one cycle after the last line, read-back answers two cycles after they are taken,
        the emit buffer's present lines as ``pna_emit_store`` keeps them, a packer that offers beat 0
-       only while ``go_o`` is high and the last beat only once the last line is in, and queue events
-       only after two inactive cycles with no completion being forwarded and no aggregate on the output.
+       only while ``go_o`` is high and the last beat only once the last line is in, errors that stop a
+       queue in any cycle, the claim cycle included, and queue events only after the queue has been
+       inactive for six cycles (the drain of ``pna_ctx_queue`` takes at least seven), with no completion
+       being forwarded and no aggregate on the output.
      - 2 queues, 2 and 3 slots, one data line per slot
      - prove, k-induction, k=4
      - PASS
@@ -1633,12 +1641,12 @@ The run times of the last full run are in Run time below.
      - prove
      - k-induction, k=4
      - PASS
-     - 15.5
+     - 6.9
    * - ``emit_order_slots3``
      - prove
      - k-induction, k=4
      - PASS
-     - 18.1
+     - 6.7
    * - ``emit_rr_width4``
      - prove
      - unbounded

@@ -721,6 +721,7 @@ module tb_formal;
   int unsigned cut_starts;
   int unsigned back_starts;
   int unsigned staged_drops;
+  int unsigned stopped_claims;
   int unsigned ring_frees;
   int unsigned ring_discards;
   int unsigned ring_wraps;
@@ -750,6 +751,7 @@ module tb_formal;
       cut_starts <= cut_starts + 32'(u_eo.commit_valid && !u_eo.commit_readback);
       back_starts <= back_starts + 32'(u_eo.commit_valid && u_eo.commit_readback);
       staged_drops <= staged_drops + 32'(u_eo.drop_valid);
+      stopped_claims <= stopped_claims + 32'(u_eo.claim_valid && !u_eo.q_active[u_eo.rq]);
       credit_batches <= credit_batches + 32'(u_cc.d2_valid_q && (32'(u_cc.m_pend_q[u_cc.d2_qid_q]) == 2));
       ring_frees <= ring_frees + 32'(u_ring.m_pop && (32'(u_ring.m_count_q[0]) >= 2) &&
           (SpaceW'(1) < u_ring.m_lines_q[0]));
@@ -781,6 +783,7 @@ module tb_formal;
     cut_starts = 0;
     back_starts = 0;
     staged_drops = 0;
+    stopped_claims = 0;
     ring_frees = 0;
     ring_discards = 0;
     ring_wraps = 0;
@@ -827,8 +830,9 @@ module tb_formal;
              " last-slot completions %0d, forwarded contexts %0d, held write-backs %0d,",
              slot_wraps, ctx_forwards, ctx_held, " queue clears %0d,", queue_clears,
              " decisions without credit %0d, batches granted %0d,", credit_waits, credit_batches,
-             " aggregate starts cut through %0d and read back %0d, staged drops %0d", cut_starts,
-             back_starts, staged_drops);
+             " aggregate starts cut through %0d and read back %0d, staged drops %0d,", cut_starts,
+             back_starts, staged_drops, " claims of a queue stopped in the claim cycle %0d",
+             stopped_claims);
     $display("activity: replica frames freed after two or more copies %0d, discarded %0d,",
              ring_frees, ring_discards, " ring wraps %0d, Replicate starts held for space %0d,",
              ring_wraps, ring_space_waits, " local aggregates recorded %0d", ring_lagg_frames);
@@ -839,8 +843,9 @@ module tb_formal;
         rr_waits == 0 || crr_waits == 0 || back_claims == 0 || slot_wraps == 0 ||
         ctx_forwards == 0 || ctx_held == 0 || queue_clears == 0 || credit_waits == 0 ||
         credit_batches == 0 || cut_starts == 0 || back_starts == 0 || staged_drops == 0 ||
-        ring_frees == 0 || ring_discards == 0 || ring_wraps == 0 || ring_space_waits == 0 ||
-        ring_lagg_frames == 0 || tv_old_hits == 0 || tv_commits == 0 || tv_rule_changes == 0) begin
+        stopped_claims == 0 || ring_frees == 0 || ring_discards == 0 || ring_wraps == 0 ||
+        ring_space_waits == 0 || ring_lagg_frames == 0 || tv_old_hits == 0 || tv_commits == 0 ||
+        tv_rule_changes == 0) begin
       $display("FAIL formal_sim: a harness was never exercised");
       $fatal(1);
     end

@@ -14,6 +14,8 @@ module pna_emit_order_formal
     localparam int unsigned Lines = 1,  // data lines per slot
     localparam int unsigned LastIdx = HdrLines + Lines - 1,  // last line of an aggregate
     localparam int unsigned InFlight = 2,  // completions being forwarded
+    localparam int unsigned DrainCycles = 6,  // inactive cycles before a queue event
+    localparam int unsigned IdleW = $clog2(DrainCycles + 1),
     localparam int unsigned QAddrW = (NumQueues > 1) ? $clog2(NumQueues) : 1,
     localparam int unsigned PtrW = (Slots > 1) ? $clog2(Slots) : 1,
     localparam int unsigned CntW = 4  // wrapping model counts
@@ -207,24 +209,26 @@ module pna_emit_order_formal
   // ---------------------------------------------------------------------------
   // As pna_ctx runs them: a queue is active from the cycle after its open or replay until an
   // error latches it or a replay or close starts. The event waits until the queue has been
-  // inactive for two cycles, no completion of it is still being forwarded, no aggregate of it is
-  // on the output and no parent credit of it is being taken.
-  logic           [NumQueues-1:0] open_q;
-  logic           [NumQueues-1:0] active_q;
-  logic           [NumQueues-1:0] inactive_q;  // inactive in the previous cycle as well
-  logic           [NumQueues-1:0] up_q;
-  logic                           cmd_busy_q;
-  pna_qcmd_kind_e                 cmd_kind_q;
-  logic           [   QAddrW-1:0] cmd_qid_q;
-  logic                           cmd_up_q;
-  logic           [NumQueues-1:0] in_flight;  // released and not yet completed
-  logic                           cmd;
-  logic                           cmd_go;
+  // inactive for the DrainCycles cycles before it (pna_ctx_queue takes at least seven),
+  // no completion of it is still being forwarded, no aggregate of it is on the output and no
+  // parent credit of it is being taken.
+  logic           [NumQueues-1:0]            open_q;
+  logic           [NumQueues-1:0]            active_q;
+  logic           [NumQueues-1:0][IdleW-1:0] idle_q;  // cycles in a row inactive before this one
+  logic           [NumQueues-1:0]            inactive_q;  // inactive in the previous cycle as well
+  logic           [NumQueues-1:0]            up_q;
+  logic                                      cmd_busy_q;
+  pna_qcmd_kind_e                            cmd_kind_q;
+  logic           [   QAddrW-1:0]            cmd_qid_q;
+  logic                                      cmd_up_q;
+  logic           [NumQueues-1:0]            in_flight;  // released and not yet completed
+  logic                                      cmd;
+  logic                                      cmd_go;
 
   assign cmd = cmd_valid_i && !cmd_busy_q && (32'(cmd_qid_i) < NumQueues) &&
       ((cmd_kind_i == QcmdOpen) ? !open_q[cmd_qid_i] :
                                   (open_q[cmd_qid_i] && (cmd_kind_i inside {QcmdReplay, QcmdClose})));
-  assign cmd_go = cmd_busy_q && inactive_q[cmd_qid_q] && !active_q[cmd_qid_q] &&
+  assign cmd_go = cmd_busy_q && (32'(idle_q[cmd_qid_q]) == DrainCycles) && !active_q[cmd_qid_q] &&
       !in_flight[cmd_qid_q] && !(agg_tx_busy && (QAddrW'(agg_tx_qid) == cmd_qid_q)) &&
       !(pcred_take_valid && (QAddrW'(pcred_take_qid) == cmd_qid_q));
 
@@ -242,18 +246,28 @@ module pna_emit_order_formal
   assign qev_valid = cmd_go;
   assign q_active  = active_q;
 
+  for (genvar q = 0; q < NumQueues; q++) begin : g_inactive
+    assign inactive_q[q] = (idle_q[q] != '0);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q     <= '0;
       active_q   <= '0;
-      inactive_q <= '1;
+      idle_q     <= {NumQueues{IdleW'(DrainCycles)}};
       up_q       <= '0;
       cmd_busy_q <= 1'b0;
       cmd_kind_q <= QcmdOpen;
       cmd_qid_q  <= '0;
       cmd_up_q   <= 1'b0;
     end else begin
-      inactive_q <= ~active_q;
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (active_q[q]) begin
+          idle_q[q] <= '0;
+        end else if (32'(idle_q[q]) != DrainCycles) begin
+          idle_q[q] <= idle_q[q] + 1'b1;
+        end
+      end
       if (latch_valid_i && (32'(latch_qid_i) < NumQueues)) begin
         active_q[latch_qid_i] <= 1'b0;
       end
@@ -569,6 +583,19 @@ module pna_emit_order_formal
   // A slot is freed once, after its aggregate has started
   `PNA_ASSERT(emit_free_after_start, slot_free_valid -> (m_freed_q[free_q] != m_start_q[free_q]))
 
+  // An aggregate starts only while its queue was active in the cycle before, so one claimed in the
+  // cycle its queue stops is dropped and never sent
+  `PNA_ASSERT(emit_start_active, commit_valid -> !inactive_q[start_q])
+
+  // The emit buffer is used as its own assertions require: a queue event finds a staged aggregate
+  // already seen inactive, no read-back is dropped in its multiply cycle, and no cut-through
+  // aggregate ends before its completion.
+  `PNA_ASSERT(ctl_qev_after_inactive,
+              (u_ctl.qev_hit && !u_ctl.started_q && !u_ctl.held_q) -> !u_ctl.active)
+  `PNA_ASSERT(ctl_no_drop_in_multiply, (u_ctl.rb_state_q == 2'd1) -> !u_ctl.drop)
+  `PNA_ASSERT(ctl_cmpl_before_cut_done,
+              (u_ctl.alloc_q && u_ctl.cut_q && u_ctl.done_q) -> u_ctl.cmpl_seen_q)
+
   // ---------------------------------------------------------------------------
   // INVARIANTS FOR THE INDUCTION
   // ---------------------------------------------------------------------------
@@ -597,6 +624,12 @@ module pna_emit_order_formal
       desc_mem[q]  = u_sched.u_desc.mem_q[q];
     end
   end
+
+  logic [QAddrW-1:0] uq;  // queue of the state update
+  logic [QAddrW-1:0] rq;  // queue under read
+
+  assign uq = QAddrW'(u_sched.upd_qid_q);
+  assign rq = QAddrW'(u_sched.rd_qid_q);
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     localparam logic [QAddrW-1:0] Q = QAddrW'(q);
@@ -630,6 +663,8 @@ module pna_emit_order_formal
         int'(u_sched.inc_hold_valid_q && (u_sched.inc_hold_qid_q == Q)) +
         int'(u_sched.upd_valid_q && u_sched.upd_inc_q && (u_sched.upd_qid_q == Q)) -
         int'(hold_cmt && u_sched.cmt_hold_dec_q) - int'(upd_cmt && u_sched.upd_dec_q);
+
+    `PNA_ASSERT(inv_idle, 32'(idle_q[q]) <= DrainCycles)
 
     // Model
     `PNA_ASSERT(inv_counts,
@@ -695,6 +730,14 @@ module pna_emit_order_formal
 
     // Emit buffer: the started aggregate not yet freed
     `PNA_ASSERT(inv_sending, unfreed == sending)
+
+    // Flags of the queue under read, loaded at their next value in the read cycle
+    `PNA_ASSERT(inv_sel_flags,
+                (u_sched.rd_valid_q && (rq == Q)) -> ((u_sched.sel_waiting_q == u_sched.waiting_q[q]) &&
+                                                       (u_sched.sel_failed_q == u_sched.failed_q[q]) &&
+                                                       (u_sched.sel_known_q == u_sched.known_q[q]) &&
+                                                       (u_sched.sel_dest_q == u_sched.dest_q[q]) &&
+                                                       (u_sched.sel_active_q == !inactive_q[q])))
   end
 
   logic        [QAddrW-1:0] aq;  // queue of the claimed aggregate
@@ -798,12 +841,6 @@ module pna_emit_order_formal
   // Scheduler update port: at most one start and one completion wait, the holds are free again
   // before the next of their kind, and the memory word read for an update or a claim is current
   // unless the previous write is forwarded.
-  logic [QAddrW-1:0] uq;
-  logic [QAddrW-1:0] rq;
-
-  assign uq = QAddrW'(u_sched.upd_qid_q);
-  assign rq = QAddrW'(u_sched.rd_qid_q);
-
   logic [1:0] inc_age_q;  // cycles the completion update has waited
   logic [1:0] cmt_age_q;  // cycles the start update has waited
 
@@ -891,7 +928,34 @@ module pna_emit_order_formal
   `PNA_ASSERT(
       inv_tx_busy,
       (agg_tx_busy == (u_ctl.alloc_q && u_ctl.started_q && !u_ctl.done_q)) && (agg_tx_busy -> (agg_tx_qid == u_ctl.qid_q)))
-  `PNA_ASSERT(inv_ctl_active, u_ctl.active_q == !inactive_q[aq])
+
+  // Buffer state in the cycle after a claim
+  logic claim_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_prev_q <= 1'b0;
+    end else begin
+      claim_prev_q <= claim_valid;
+    end
+  end
+
+  `PNA_ASSERT(
+      inv_claim_prev,
+      claim_prev_q -> (u_ctl.alloc_q && !u_ctl.started_q && !u_ctl.dropped_q && !u_ctl.done_q && !u_ctl.freed_q && !u_ctl.cmpl_seen_q && !u_ctl.stream_q && (u_ctl.rb_req_cnt_q == '0) && (u_ctl.rb_rsp_cnt_q == '0) && (present_q == '0) && (u_ctl.rb_state_q == (u_ctl.cut_q ? 2'd0 : 2'd1))))
+  `PNA_ASSERT(inv_rb_multiply, (u_ctl.rb_state_q == 2'd1) -> claim_prev_q)
+
+  // The claim sets the buffer's activity flag, which otherwise follows the queue a cycle late
+  `PNA_ASSERT(inv_ctl_active, u_ctl.active_q == (claim_prev_q || !inactive_q[aq]))
+
+  // Lines after line 0 are taken only while the staged aggregate's own lines are being forwarded,
+  // and the completion's length error is kept from its cycle on
+  `PNA_ASSERT(
+      inv_stream,
+      u_ctl.alloc_q -> (u_ctl.cut_q ? (u_ctl.dropped_q || (u_ctl.stream_q == (!u_ctl.cmpl_seen_q && (staged_sent != 0) && (staged_sent <= LastIdx)))) : !u_ctl.stream_q))
+  `PNA_ASSERT(
+      inv_cmpl_bad,
+      u_ctl.alloc_q -> (u_ctl.cmpl_bad_q == (u_ctl.cut_q && u_ctl.cmpl_seen_q && !cut_ok_q)))
   `PNA_ASSERT(
       inv_dropped,
       (u_ctl.alloc_q && u_ctl.dropped_q && u_ctl.cut_q && !u_ctl.cmpl_seen_q) -> (!active_q[aq] || !cut_ok_q))
