@@ -111,7 +111,9 @@ if (cd "$root" && verilator --binary --timing --assert -j "${JOBS:-2}" --x-assig
     -Wno-fatal -Wno-lint -Wno-style rtl/verilator.vlt -f dv/formal/tb.f --top-module tb_formal \
     -Mdir "$sim/obj" -o ../sim -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") \
     >"$sim/build.log" 2>&1; then
-  if timeout "$limit" "$sim/sim" +verilator+rand+reset+2 >"$sim/run.log" 2>&1 && grep -q '^PASS' "$sim/run.log"; then
+  # A fixed seed keeps the run the same from one CI run to the next
+  if timeout "$limit" "$sim/sim" +verilator+rand+reset+2 +verilator+seed+"${FORMAL_SEED:-1}" >"$sim/run.log" 2>&1 &&
+    grep -q '^PASS' "$sim/run.log"; then
     result=PASS
   fi
 else
@@ -119,7 +121,7 @@ else
 fi
 end=$(date +%s.%N)
 seconds=$(awk -v s="$start" -v e="$end" 'BEGIN {printf "%.1f", e - s}')
-printf '%-40s %-6s %-10s %-8s %s\n' tb_formal sim random "$result" "$seconds"
+printf '%-40s %-6s %-10s %-8s %s\n' tb_formal sim "seed ${FORMAL_SEED:-1}" "$result" "$seconds"
 count=$((count + 1))
 if [ "$result" != PASS ]; then
   failed=$((failed + 1))

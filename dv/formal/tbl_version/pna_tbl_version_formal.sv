@@ -44,6 +44,8 @@ module pna_tbl_version_formal
   logic        acl_reclaim;
   logic        acl_reclaim_done;
 
+  // Pass-through retires from pna_emit stay at zero here. They count like those of pna_parse, which
+  // this harness drives, and tblmgr_ver proves the counts with all three sources.
   pna_tblmgr_ver #(
       .InflightW(InflightW),
       .FlipGuard(FlipGuard)
@@ -64,6 +66,8 @@ module pna_tbl_version_formal
       .retire_parse_ver_i  (retire_parse_ver_i),
       .retire_repl_valid_i (retire_repl_valid_i),
       .retire_repl_ver_i   (retire_repl_ver_i),
+      .retire_emit_valid_i (1'b0),
+      .retire_emit_ver_i   (1'b0),
       .sid_reclaim_o       (sid_reclaim),
       .sid_reclaim_done_i  (sid_reclaim_done_i),
       .acl_reclaim_o       (acl_reclaim),
