@@ -1,11 +1,32 @@
 # DESIGN
-# PNA_UNIT names one unit (accum, ctx, ...) or top for the whole engine, at the default full size.
-PNA_UNIT ?= top
-PNA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# PNA_UNIT names one unit (accum, ctx, ...) or top for the whole engine. PNA_SIZE picks one of the
+# regression builds (small, medium, full) for the size parameters that the unit has. PNA_BLOCK names a
+# module inside the unit to lay out alone, with its own parameter defaults.
+PNA_UNIT  ?= top
+PNA_SIZE  ?= full
+PNA_BLOCK ?=
+PNA_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM    = asap7
-export DESIGN_NAME = pna_$(PNA_UNIT)
+export DESIGN_NAME = pna_$(if $(PNA_BLOCK),$(PNA_BLOCK),$(PNA_UNIT))
 export SDC_FILE    = $(PNA_ROOT)/syn/constraints.sdc
+ifneq ($(PNA_SIZE),full)
+  export FLOW_VARIANT = $(PNA_SIZE)
+endif
+
+# SIZES
+# NumQueues PoolLines MaxFanin, as in the regression builds
+PNA_SIZE_small  := 16 256 2
+PNA_SIZE_medium := 64 1024 16
+PNA_SIZE_full   := 256 4096 64
+ifeq ($(PNA_SIZE_$(PNA_SIZE)),)
+  $(error unknown PNA_SIZE $(PNA_SIZE))
+endif
+PNA_TOP_FILE := $(PNA_ROOT)/rtl/pna_$(PNA_UNIT).sv
+PNA_HAS      = $(if $(PNA_BLOCK),,$(shell grep -qs 'parameter int unsigned $(1) ' $(PNA_TOP_FILE) && echo y))
+export VERILOG_TOP_PARAMS = $(if $(call PNA_HAS,NumQueues),NumQueues $(word 1,$(PNA_SIZE_$(PNA_SIZE)))) \
+                            $(if $(call PNA_HAS,PoolLines),PoolLines $(word 2,$(PNA_SIZE_$(PNA_SIZE)))) \
+                            $(if $(call PNA_HAS,MaxFanin),MaxFanin $(word 3,$(PNA_SIZE_$(PNA_SIZE))))
 
 ifeq ($(wildcard $(PNA_ROOT)/rtl/pna_$(PNA_UNIT).f)$(filter top,$(PNA_UNIT)),)
   $(error no file list rtl/pna_$(PNA_UNIT).f for unit $(PNA_UNIT))
