@@ -25,7 +25,7 @@ VFLAGS_SIM := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initia
               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VFLAGS_EXTRA ?=
 
-.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model synth formal coverage clean
+.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model synth gls formal coverage clean
 
 all: lint elab test
 
@@ -118,6 +118,11 @@ model:
 # Full build in the OpenROAD flow at $$FLOW_HOME: every unit, then the whole engine, timed before placement
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# Gate-level simulation of the small build: the whole engine synthesized flat in the same flow, one
+# top-level test on the netlist in Verilator, and the reset from an unknown state in Icarus
+gls:
+	JOBS=$(JOBS) dv/gls/gls.sh $(BUILD)/gls
 
 # ---------------------------------------------------------------------------
 # FORMAL PROOFS

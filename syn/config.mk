@@ -47,8 +47,16 @@ export VERILOG_DEFINES      = $(addprefix -D ,$(patsubst +define+%,%,$(filter +d
 # WHOLE ENGINE
 # Each unit is synthesized once. pna_top is synthesized with every unit as a black box, and its joined
 # variant reads that netlist together with the units' own netlists (PNA_UNIT_NETLISTS).
+# PNA_WHOLE=1 instead maps pna_top with every unit inside it, as one flat netlist for gate-level
+# simulation.
 PNA_UNITS := $(sort $(patsubst $(PNA_ROOT)/rtl/pna_%.f,%,$(wildcard $(PNA_ROOT)/rtl/pna_*.f)))
-ifeq ($(PNA_UNIT),top)
+PNA_WHOLE ?= 0
+ifeq ($(PNA_WHOLE),1)
+  ifneq ($(PNA_UNIT),top)
+    $(error PNA_WHOLE=1 needs PNA_UNIT=top)
+  endif
+  export FLOW_VARIANT = $(PNA_SIZE)_whole
+else ifeq ($(PNA_UNIT),top)
   export SYNTH_BLACKBOXES       = $(addprefix pna_,$(PNA_UNITS))
   export SYNTH_CANONICALIZE_TCL = $(PNA_ROOT)/syn/glue.tcl
   ifneq ($(PNA_UNIT_NETLISTS),)
