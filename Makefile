@@ -28,8 +28,8 @@ VFLAGS_SIM := --binary --timing --assert --x-assign unique --x-initial unique \
               -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 VFLAGS_EXTRA ?=
 
-.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model synth pnr formal coverage \
-        clean run-all run-builds run-lines FORCE
+.PHONY: all ci lint lint-one elab test test-units test-top unit mutants model synth pnr gls formal \
+        coverage clean run-all run-builds run-lines FORCE
 
 all: lint elab test
 
@@ -213,6 +213,11 @@ model:
 # Full build in the OpenROAD flow at $$FLOW_HOME: every unit, then the whole engine, timed before placement
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# Gate-level simulation of the small build: the whole engine synthesized flat in the same flow, one
+# top-level test on the netlist in Verilator, and the reset from an unknown state in Icarus
+gls:
+	JOBS=$(JOBS) dv/gls/gls.sh $(BUILD)/gls
 
 # ---------------------------------------------------------------------------
 # LAYOUT (outside CI)
