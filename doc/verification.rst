@@ -2069,6 +2069,37 @@ the figures above we expect about ten minutes: the builds eight at a time, then 
 end before ``hitless`` does, the planted faults eight at a time, and the proofs, which are bounded by
 ``emit_sched``.
 
+Gate-level test
+---------------
+
+``make gls`` (outside CI) synthesizes the whole engine at the small build, flat, in the same OpenROAD flow
+as ``make synth``, and checks the netlist twice. ``dv/gls/gates.tcl`` turns the ASAP7 cells into Yosys
+primitives built from their Liberty functions (the platform's own cell models use UDPs, which Verilator
+does not take), and ``dv/gls/pna_gls_macros.v`` holds our behavioral models of the memory macros, because
+the platform's macro models write by OR, drive X when idle or do not compile.
+
+- Verilator runs ``reduce_basic`` (small build, seed 3) on the netlist, under the unchanged class-based
+  testbench and scoreboard, from random initial values and again from zeros. It reduces, emits and
+  returns credit packets.
+- Icarus starts every register, memory and input at X, holds reset, and checks on every cycle from the
+  second cycle of reset that the control outputs are known: ``s_axis_tready``, ``m_axis_tvalid``, the
+  AXI4-Lite ready and valid signals and ``irq_o``, all low in reset. After the release it reads ID and
+  STATUS, waits for the initialization walk, and checks PARAM and the interrupt through ``IRQ_ENABLE`` and
+  ``IRQ_STATUS``.
+
+The script fails on a missing tool or file, on a failing step and on a missing count. The figures of the
+last run are in the README. The initialization walk took 1,202 cycles at the small build, set by
+``pna_sid_lpm``'s clear of its root table and banks.
+
+Two facts that the netlist showed:
+
+- The RTL relies on the 1R1W register files holding their read data between reads (the ingress FIFO of
+  ``pna_parse`` and the store of ``pna_emit`` state it in their comments). Our models hold it, as the RTL's
+  own behavioral model does. With models that change the output on cycles without a read, ``reduce_basic``
+  fails on an RTL-level netlist of the small build. The platform's Liberty views do not define the idle
+  output, so a real macro must be checked for it, or the wrapper given a hold register.
+- The flow replaces undefined values with zeros during synthesis, and the netlist has no fan-out repair.
+
 Not yet done
 ------------
 
@@ -2102,4 +2133,3 @@ Not yet done
   or two units, with their neighbours abstracted by the assumptions listed in their rows, and they are
   joined by argument, not by one proof of the whole path. They leave out larger fan-in, local
   destinations and the activation wait of a reopened queue.
-- Layout, and a gate-level test of the synthesized netlist started from X, have not been run.
