@@ -1820,9 +1820,9 @@ The top-level builds use these flags in ``make test-top`` and ``make test`` too,
 Results
 ~~~~~~~
 
-The last run was part of a run of ``.ci/run`` on a clean clone under ``taskset -c 0,1`` (see Run time).
-All 127 unit lines and all 63 top-level lines passed on the instrumented builds, and each left its data
-file.
+The last run was the coverage stage of a run of ``.ci/run`` on a clean clone of the release revision (see
+Run time). All 129 unit lines and all 71 top-level lines passed on the instrumented builds, and each left
+its data file.
 
 .. list-table::
    :header-rows: 1
@@ -1839,7 +1839,7 @@ file.
      - 0
      - 0
    * - pna_acl
-     - 218 / 218 (100.0 %)
+     - 221 / 221 (100.0 %)
      - 68 / 68 (100.0 %)
      - 1
      - 0
@@ -1849,8 +1849,8 @@ file.
      - 4
      - 2
    * - pna_credit
-     - 277 / 277 (100.0 %)
-     - 100 / 100 (100.0 %)
+     - 340 / 340 (100.0 %)
+     - 124 / 124 (100.0 %)
      - 0
      - 0
    * - pna_csr
@@ -1859,43 +1859,43 @@ file.
      - 12
      - 0
    * - pna_ctx
-     - 525 / 525 (100.0 %)
-     - 128 / 128 (100.0 %)
+     - 574 / 574 (100.0 %)
+     - 148 / 148 (100.0 %)
      - 0
      - 0
    * - pna_emit
-     - 506 / 506 (100.0 %)
-     - 163 / 164 (99.4 %)
+     - 576 / 584 (98.6 %)
+     - 183 / 188 (97.3 %)
      - 0
      - 0
    * - pna_parse
-     - 321 / 321 (100.0 %)
-     - 112 / 112 (100.0 %)
+     - 343 / 343 (100.0 %)
+     - 124 / 124 (100.0 %)
      - 0
      - 0
    * - pna_repl
-     - 322 / 322 (100.0 %)
-     - 132 / 132 (100.0 %)
+     - 338 / 338 (100.0 %)
+     - 136 / 136 (100.0 %)
      - 0
      - 2
    * - pna_sid_lpm
-     - 1,591 / 1,593 (99.9 %)
-     - 427 / 430 (99.3 %)
+     - 1,709 / 1,712 (99.8 %)
+     - 472 / 474 (99.6 %)
      - 8
      - 2
    * - pna_tblmgr
-     - 319 / 319 (100.0 %)
+     - 320 / 320 (100.0 %)
      - 126 / 126 (100.0 %)
      - 1
      - 0
    * - whole RTL
-     - 4,562 / 4,564 (100.0 %)
-     - 1,432 / 1,436 (99.7 %)
+     - 4,904 / 4,915 (99.8 %)
+     - 1,557 / 1,564 (99.6 %)
      - 26
      - 6
 
-Every unit is above 90 % of its lines and branches. The target still fails, on one RTL cover point that
-no run hits (below), so ``make ci`` fails at its coverage stage until that point is hit or removed.
+Every unit is above 90 % of its lines and branches, every cover point of the test plan is hit, and the
+target passes.
 
 Exclusions
 ~~~~~~~~~~
@@ -1990,29 +1990,31 @@ run, over all 63 top-level lines.
      - open, replay and close events
      - 685, 199, 67
 
-The report also prints the 38 cover points written into the RTL (``PNA_COVER``), which count over the
-unit and top-level runs together. All but one are hit, from 3 (``fifo_backlog`` of ``pna_credit_intake``)
-to over 210,000. ``cover_cut_done_before_cmpl`` of ``pna_emit_ctl`` (a cut-through aggregate whose last
-beat has left before its completion arrives) is never hit, in the unit or the top-level runs.
+The report also prints the cover points written into the RTL (``PNA_COVER``), which count over the unit and
+top-level runs together. Every one is hit in the last run.
 
 Gaps
 ~~~~
 
-Every unhit line and branch after the exclusions in the last run, with the line numbers of that revision:
+Every unhit line and branch after the exclusions in the last run, with the line numbers of the release
+revision:
 
-- ``pna_emit``: a read-back aggregate dropped in its address multiply cycle (``pna_emit_ctl`` line 223).
-- ``pna_sid_lpm``: a leaf-block allocation failing while a node is made (``pna_sid_lpm_mknode`` lines 250
-  to 255), the deferred-release list too full for a command (``pna_sid_lpm_update`` line 497) and a
-  rebuild that ends without a leaf update (line 673).
-- The cover point ``cover_cut_done_before_cmpl`` above.
+- ``pna_emit``: the bodies of the next-value functions of the scheduler's per-queue flags
+  (``pna_emit_sched`` lines 221 to 247). They are called for every queue, and Verilator counts the lines of
+  a function inlined into such a loop against none of its calls. One branch of the slot-order shadow in
+  ``pna_emit.sv`` (line 459), a simulation-only block, is unhit too.
+- ``pna_sid_lpm``: a leaf-block allocation failing while a node is made (``pna_sid_lpm_mknode`` lines 246 to
+  251), the default arm of the gather's state machine (``pna_sid_lpm_gather`` line 223) and the deferred-release list too full for
+  a command (``pna_sid_lpm_update`` line 498). No test fills the leaf banks while a node is being made.
 
 The gaps of the earlier run in ``pna_parse`` (the beat index of the intake and the data-line index of the
-release reaching their saturation value) and the saturating beat count of ``pna_repl_wr`` are now hit by
-the ``long`` tests of both units. The result of ``pna_tblmgr`` waiting for space in the result FIFO was
-hit by the unit tests of the revision measured here. The default arms of ``pna_acl_upd``,
-``pna_sid_lpm_rebuild`` and ``pna_tblmgr`` and the first-beat discard of ``pna_repl_wr`` are excluded
-(see Exclusions). The gaps of ``pna_emit`` and ``pna_sid_lpm`` have neither a test nor an exclusion yet,
-and none of them takes a unit below 90 %.
+release reaching their saturation value) and the saturating beat count of ``pna_repl_wr`` are hit by the
+``long`` tests of both units. The default arms of ``pna_acl_upd``, ``pna_sid_lpm_rebuild`` and ``pna_tblmgr``
+and the first-beat discard of ``pna_repl_wr`` are excluded (see Exclusions). The cover point
+``cover_cut_done_before_cmpl`` of ``pna_emit_ctl`` is gone: the ``emit_ctl`` proof shows the case cannot
+happen, and the assertion ``cmpl_before_cut_done`` stands in its place. The read-back aggregate dropped in
+its address multiply cycle is gone with the drop check that the add cycle makes redundant, and
+``ctl_no_drop_in_multiply`` is proved and asserted. None of the gaps takes a unit below 90 %.
 
 Run time
 ~~~~~~~~

@@ -67,6 +67,7 @@ make formal    # SymbiYosys proofs at small sizes, and the same properties in Ve
 make model     # rumur protocol models (outside CI)
 make synth     # ASAP7 synthesis and timing of the full build with the OpenROAD flow (outside CI)
 make pnr       # ASAP7 layout of every unit through detailed route, with a checked report (outside CI)
+make gls       # the synthesized small build in Verilator and from X in Icarus (outside CI)
 ```
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the bitwuzla solver, Python with
@@ -125,30 +126,47 @@ worst path between units (`pna_emit` to `pna_repl`) has +426 ps. `pna_accum`, `p
 `pna_ctx` and `pna_parse` were synthesized on an earlier revision whose RTL differs from this one only in
 assertions, which synthesis ignores.
 
+## Release status
+
+Release 1.0 is held, because `make pnr` has not passed. Every other check of the release passes: `make ci`
+(lint, elab, the tests once on coverage builds with the coverage check, the planted faults and the formal
+proofs) and `make gls`. The layouts that ran, and what stopped the others, are in Layout above and in the
+known issues.
+
 ## Known issues
 
-Each line is a missing feature, a failing test or a weakness, with its reason.
+Each line is a missing feature, a failing check or a weakness, with its reason.
 
+- `make pnr` does not pass, so the release is held. Of the planned runs, `pna_tblmgr` and `pna_credit` are
+  routed clean. The clock tree that the stock flow builds puts the macros and the flops on two trees whose
+  insertion delays differ by 180 to 610 ps (`pna_repl`, `pna_ctx`, `pna_acl`), so thousands of macro pins
+  fail hold and the hold buffers crowd the macro edges. `pna_repl` failed detailed placement at clock tree
+  synthesis in both attempts. `pna_ctx` was stopped once by running out of memory in detailed routing (13 GB)
+  and then failed detailed placement beside its slot-count macros. `pna_accum` and the blocks of
+  `pna_sid_lpm` have not been laid out: the flow routes about 10,000 cells an hour on the shared machine,
+  and they did not fit in the time. Layout above gives each run's figures.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
   (design review R1). The chunk tables hold any 256 rules in 262,144 bits.
-- Timing is met only before placement, with +28 ps in `pna_sid_lpm` and +66 ps in `pna_emit` as the thinnest
-  margins, which placement and wires will reduce. The whole engine is timed without a second fan-out repair
-  of its own nets, and `make pnr` does not exist.
 - `pna_credit` keeps its 256 parent-credit counters and a copy of G and the slot counts for the decision's
-  read in flop arrays (the wrappers build arrays of 4,096 bits or less from flops). A take and a
-  parent-credit add of two queues can meet in one cycle, which no single-port or 1R1W memory can serve.
+  read in flop arrays. A take and a parent-credit add of two queues can meet in one cycle, which no
+  single-port or 1R1W memory can serve.
 - The SID table guarantees 58 prefixes of any plan from /40 to /64. Measured before TABLE_FULL: all 4,096 of
   the benchmark, 3,644 of 4,096 random /64 prefixes, and 1,913 /40 prefixes spread over the /24 block
   (`make unit UNIT=sid_lpm`, test `capacity`).
+- The RTL relies on the 1R1W register files holding their read data between reads (the ingress FIFO of
+  `pna_parse` and the store of `pna_emit`). The platform's macro views do not define the idle output, and
+  `make gls` runs with our own models, which hold it.
+- A stream of two-beat Replicate frames to one child at the full input rate is limited to about two thirds
+  of the input rate, because the replica writer spends one cycle at each frame's first beat setting its
+  space aside. The input is then held once the output buffer is full, as the specification allows.
 - The SID trie's side of the table versions is not proved formally (its root writes are checked by
   assertions in simulation). The proofs of the slot and credit invariants and of the slot order of a
   queue's aggregates each cover one or two units at small sizes, with the neighbours abstracted by stated
   assumptions, and they leave out larger fan-in and local destinations.
-- With no table update at all, the hitless test's traffic (input valid in every cycle, mostly 64-byte
-  contributions, output about 28% busy) sees the input stalled in 0.4% to 1.2% of cycles, depending on the
-  seed. The intake target, at 512-byte contributions, is met at 100%.
+- Eleven lines and seven branches of `pna_emit` and `pna_sid_lpm` are unhit by the tests and not excluded
+  (listed in the verification notes). Every unit is above 97 % of lines and branches.
 - The engine rejects a replay to the queue's current epoch, but a reopen after a close, or a later reuse of an
   epoch, is checked by nobody but the fabric manager (a rule of the specification).
 
