@@ -126,6 +126,41 @@ worst path between units (`pna_emit` to `pna_repl`) has +426 ps. `pna_accum`, `p
 `pna_ctx` and `pna_parse` were synthesized on an earlier revision whose RTL differs from this one only in
 assertions, which synthesis ignores.
 
+### Layout
+
+`make pnr` takes each unit through the stock OpenROAD flow (ASAP7, 600 MHz, one config in `syn/config.mk`
+and one SDC in `syn/constraints.sdc`) to detailed route, extracts the routed parasitics, and times setup and
+hold at the slow (WC) and fast (BC) corners. A run passes with every net routed, no router DRC violation and
+no negative setup or hold slack at either corner. `syn/pnr_summary.py` reads each run's reports and fails on
+a missing report, section or line. The port delays are taken from a virtual clock that carries a clock
+tree's insertion delay (200 ps), because a unit's neighbours sit on the same tree (the SDC gives the
+reason).
+
+A unit past about 40,000 cells at the full size runs at the small build (16 queues, 256 pool lines, fan-in
+2), where it has those parameters. `pna_acl`, `pna_parse`, `pna_repl` and `pna_sid_lpm` have no size
+parameter. `pna_sid_lpm` is 70,302 cells at its only size, so it is to run block by block.
+
+| Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| `pna_tblmgr` | full | +488 | +68 | +598 | +15 | 0 | 0 | 0 | 5,183 | 43.6 % | 0 | pass |
+| `pna_credit` | small | +287 | +66 | +686 | +5 | 0 | 0 | 0 | 12,475 | 41.6 % | 5 | pass |
+
+TNS is the total negative slack of setup and hold at both corners. `pna_credit` ran on a revision whose RAM
+wrappers fed the spare macro columns and the register files' write masks with constants. The release feeds
+them copies of the write data and the write enable, so that no tie cells crowd the macro pins, which made
+the first layout of `pna_parse` fail detailed placement. The other runs did not pass or did not finish:
+
+| Unit | Size | Attempts | Outcome |
+|---|---|---|---|
+| `pna_repl` | full | 2 | Clock tree synthesis failed detailed placement both times. The macro tree and the flop tree differ by up to 610 ps of insertion delay at WC, 4,554 endpoints failed hold, and the hold buffers crowded the child table's macros. |
+| `pna_acl` | full | 2 | The first failed detailed placement of its hold buffers at clock tree synthesis (ports still timed against the ideal clock). The second was globally routed with no overflow after 70 minutes and was stopped during its hold repair (220 endpoints) to free memory for the other runs. |
+| `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on the release RTL, failed detailed placement beside its slot-count macros. |
+| `pna_parse` | full | 2 | The first failed detailed placement (the tie cells above). The second was in detailed routing when the figures were taken. |
+| `pna_csr` | full | 1 | In detailed routing when the figures were taken. |
+| `pna_emit` | small | 1 | In detailed routing when the figures were taken, after clock tree synthesis left setup violations. |
+| `pna_accum` | small | 0 | Not run, for lack of time. |
+| `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. |
+
 ## Release status
 
 Release 1.0 is held, because `make pnr` has not passed. Every other check of the release passes: `make ci`
