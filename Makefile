@@ -224,9 +224,10 @@ gls:
 # ---------------------------------------------------------------------------
 # Each unit through detailed route at 600 MHz, at the size named after it (UNIT:SIZE[:BLOCK]). A unit
 # past about 40,000 cells at the full size runs at the small build, and pna_sid_lpm, which has no size
-# parameter, runs block by block. PNR_RUNS picks other runs.
+# parameter, runs block by block. Only its lookup block has the trie's sizes as its own defaults, so the
+# other blocks are not listed yet. PNR_RUNS picks other runs.
 PNR_RUNS ?= tblmgr:full acl:full repl:full credit:small emit:small ctx:full csr:full parse:full \
-            accum:small sid_lpm:full:sid_lpm_lookup sid_lpm:full:sid_lpm_mem
+            accum:small sid_lpm:full:sid_lpm_lookup
 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr $(PNR_RUNS)

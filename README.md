@@ -159,7 +159,7 @@ the first layout of `pna_parse` fail detailed placement. The other runs did not 
 | `pna_csr` | full | 1 | In detailed routing when the figures were taken. |
 | `pna_emit` | small | 1 | In detailed routing when the figures were taken, after clock tree synthesis left setup violations. |
 | `pna_accum` | small | 0 | Not run, for lack of time. |
-| `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. |
+| `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. Only its lookup block has the trie's sizes as its own parameter defaults, so the memory and update blocks need those sizes passed in before they can run alone. |
 
 ## Release status
 
