@@ -155,9 +155,9 @@ the first layout of `pna_parse` fail detailed placement. The other runs did not 
 | `pna_repl` | full | 2 | Clock tree synthesis failed detailed placement both times. The macro tree and the flop tree differ by up to 610 ps of insertion delay at WC, 4,554 endpoints failed hold, and the hold buffers crowded the child table's macros. |
 | `pna_acl` | full | 2 | The first failed detailed placement of its hold buffers at clock tree synthesis (ports still timed against the ideal clock). The second was globally routed with no overflow after 70 minutes and was stopped during its hold repair (220 endpoints) to free memory for the other runs. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on the release RTL, failed detailed placement beside its slot-count macros. |
-| `pna_parse` | full | 2 | The first failed detailed placement (the tie cells above). The second was in detailed routing when the figures were taken. |
+| `pna_parse` | full | 2 | The first failed detailed placement (the tie cells above). The second reached detailed routing with, after global routing, setup WNS 0 ps and hold WNS -17.9 ps (TNS -24 ps), and was stopped there to free memory. |
 | `pna_csr` | full | 1 | In detailed routing when the figures were taken. |
-| `pna_emit` | small | 1 | In detailed routing when the figures were taken, after clock tree synthesis left setup violations. |
+| `pna_emit` | small | 1 | Clock tree synthesis left setup violations, and after global routing the setup WNS was -63.5 ps (TNS -954 ps) at WC. It was stopped in detailed routing to free memory. |
 | `pna_accum` | small | 0 | Not run, for lack of time. |
 | `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. Only its lookup block has the trie's sizes as its own parameter defaults, so the memory and update blocks need those sizes passed in before they can run alone. |
 
