@@ -157,7 +157,7 @@ the first layout of `pna_parse` fail detailed placement. The other runs did not 
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on the release RTL, failed detailed placement beside its slot-count macros. |
 | `pna_parse` | full | 2 | The first failed detailed placement (the tie cells above). The second reached detailed routing with, after global routing, setup WNS 0 ps and hold WNS -17.9 ps (TNS -24 ps), and was stopped there to free memory. |
 | `pna_csr` | full | 1 | In detailed routing when the figures were taken. |
-| `pna_emit` | small | 1 | Clock tree synthesis left setup violations, and after global routing the setup WNS was -63.5 ps (TNS -954 ps) at WC. It was stopped in detailed routing to free memory. |
+| `pna_emit` | small | 1 | Clock tree synthesis left setup violations, and after global routing the setup WNS was -63.5 ps (TNS -954 ps) at WC, on the path from the line count of `pna_emit_ctl` through the packer's ready into the load enable of the output skid, which fans out to its 600 data flops. It was stopped in detailed routing to free memory. The path is to be cut in the RTL. |
 | `pna_accum` | small | 0 | Not run, for lack of time. |
 | `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. Only its lookup block has the trie's sizes as its own parameter defaults, so the memory and update blocks need those sizes passed in before they can run alone. |
 
