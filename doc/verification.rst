@@ -58,6 +58,13 @@ Running the checks
    * - ``make model``
      - both protocol models, each with a five-minute limit
      - outside CI
+   * - ``make gls``
+     - the whole engine synthesized flat at the small build, ``reduce_basic`` on the netlist in Verilator,
+       and the reset from X in Icarus (see Gate-level test)
+     - outside CI
+   * - ``make synth``, ``make pnr``
+     - ASAP7 synthesis and timing of the full build, and the unit layouts (see the README)
+     - outside CI
 
 A test line passes only with exit status 0 and a ``PASS`` line. ``make test`` and ``make coverage`` make
 every line of both test lists a target of its own. They build the three top-level builds and the ten unit
