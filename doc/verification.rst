@@ -1437,7 +1437,20 @@ of the watched rule.
      - prove, 3-step induction
      - PASS
      - The SID trie, whose root halves and copy-on-write nodes carry its versions, is not in the proof.
-       Whether pna_parse tags its lookups as assumed, which the top-level suite checks.
+       Whether pna_parse tags its lookups as assumed, which the top-level suite checks. The pass-through
+       retires of ``pna_emit`` are tied off here (``tblmgr_ver`` proves the counts with all three sources).
+   * - ``emit_ctl`` (``pna_emit_ctl``, ``pna_emit_store``, ``pna_emit_pack``)
+     - With an accumulator model that sends each completion one cycle after its last forwarded line, a
+       cut-through aggregate's last beat never leaves before its completion (``cmpl_before_cut_done``),
+       no read-back aggregate is dropped in its address multiply cycle (``ctl_no_drop_in_multiply``),
+       and no queue event comes while a claimed queue is still active. The proof replaces the cover point
+       ``cover_cut_done_before_cmpl``, which no test could reach. ``emit_ctl_reach`` covers the
+       neighbouring states, so the proof is not vacuous.
+     - 2 queues, 2 slots, 1 and 2 data lines
+     - prove, unbounded, and cover, 20 steps
+     - PASS
+     - The accumulator and the scheduler are models. With the completion three cycles after the last line
+       the proof fails, so the accumulator's timing is the whole reason.
    * - ``emit_rr`` (``pna_emit_rr``)
      - A request held high is served after at most Width - 1 takes of other requests, and Width - 2 is too
        few. Every pick was requested in the previous cycle and is in range. Assumes a take only of a valid
