@@ -2125,29 +2125,9 @@ Two facts that the netlist showed:
 Not yet done
 ------------
 
-- In the last run of ``.ci/run``, on a clean clone and two cores (``taskset -c 0,1``), lint, elab, the 34
-  planted-fault rows (30 killed, M03 open, M08 and M12 waived, M30 proved by eqy) and the 12 formal proofs
-  with their Verilator run passed. All 127 unit lines and all 63 top-level lines, with the capture checks
-  of the Scapy lines, passed on the instrumented builds, and the coverage stage failed on one cover point
-  (see Coverage), in 21.4 minutes in all. It measured 24 cycles of completion latency at 64 bytes and 17
-  at 512 bytes, 100.00 % intake, and 0.55 % of lookup slots lost in ``hitless``.
-- The hitless batch on the benchmark table (4,077 SID prefixes, 248 live ACL rules), under the traffic
-  at the full input rate, lost 0.55 % of lookup slots on seed 23 (186 stalled cycles in the 33,552 cycles
-  from the first command to the commit result, 56 of them with the output idle), with no misroute among
-  740 packets that could tell the two versions apart. The same traffic without a batch lost 1.15 % (about
-  230 of 20,000 cycles, 54 with the output idle), so most of the loss is the output's and the batch's own
-  share is within the noise of that figure. The traffic used 78 % of the lookup slots and kept the output
-  28 % busy. The earlier traffic, two-beat frames only with most of them dropped, lost 1.06 % with the
-  batch and 0.20 % without it, on the design with the ACL source trie.
-- ``hitless`` takes about 2.6 million cycles, most of them loading the SID table (about 500 cycles per
-  ``sid_add``), or about 2 minutes of one core at the full build, as before the full-rate traffic.
-  ``acl_shapes`` takes 586,000 cycles, or about 35 seconds, most of them in its 456 ``acl_add`` commands.
-  ``status_order`` takes about 18,000 cycles, or 1 second.
-- Besides the listed seeds, ``hitless`` ran on seed 71, ``acl_random`` on seeds 62 and 63 and
-  ``local_group_commit`` on seed 67, once by hand, and passed. With the full-rate traffic, ``hitless`` on
-  seed 71 lost 0.62 % with the batch and 0.37 % without it. ``acl_shapes`` ran on seed 71 and, with
-  ``+hosts_only=1``, on seed 72, and passed. On the design with the ACL source trie, ``acl_shapes`` failed
-  with TABLE_FULL on the first /64 hosts of the /58 racks.
+- The layout of every unit (``make pnr``) has not passed. The README gives each run's figures and the runs
+  that did not pass or did not run.
+- ``make gls`` runs one top-level test on the netlist, at the small build only.
 - The one-deferred-write bound of the accumulator is not proved. The SID trie's side of the table
   versions is not proved formally: ``tbl_version`` covers ``pna_tblmgr_ver`` and ``pna_acl`` only, and the
   trie's root writes are checked by assertions in simulation.
@@ -2155,3 +2135,4 @@ Not yet done
   or two units, with their neighbours abstracted by the assumptions listed in their rows, and they are
   joined by argument, not by one proof of the whole path. They leave out larger fan-in, local
   destinations and the activation wait of a reopened queue.
+- The coverage gaps listed above have neither a test nor an exclusion.
