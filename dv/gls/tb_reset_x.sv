@@ -13,7 +13,7 @@ module tb_reset_x;
   localparam logic [11:0] RegStatus = 12'h008;
   localparam logic [11:0] RegIrqStatus = 12'h024;
   localparam logic [11:0] RegIrqEnable = 12'h028;
-  localparam logic [31:0] IdValue = 32'h504e_4101;
+  localparam logic [31:0] IdValue = 32'h504e_4110;  // "PNA", release 1.0
   localparam logic [31:0] ParamSmall = 32'd16 | (32'd8 << 9) | (32'd2 << 13);
   localparam logic [31:0] InitBusy = 32'h1;
   localparam logic [31:0] InitDone = 32'h10;

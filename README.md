@@ -89,6 +89,8 @@ Figures from the full build (256 queues, 4,096 pool lines, fan-in 64) unless a l
 | SID and ACL lookup result at most 15 cycles after issue | 15 cycles | assertions in `pna_sid_lpm` and `pna_acl`, every `sid_lpm` and `acl` unit test |
 | Decision at most 18 cycles after beat 0 | 18 cycles (17 after the lookup issue) | assertion in the `ctx` unit testbench |
 | The input never stalls on one queue's state | no stall outside the specification's rule (input held only while 32 beats of pass-through and Replicate frames wait) in any phase | `make test-top`, test `input_stall` |
+| 600 MHz at the ASAP7 slow corner | met before placement, worst slack +296 ps in the whole engine; not met in layout (see Layout) | `make synth`, `make pnr` |
+| Gate-level: the synthesized netlist passes one top-level test and leaves reset from X with every control output known | passes (small build) | `make gls` |
 
 The hitless test loads the storage benchmark's table less the room the batch needs (4,077 SID prefixes) and
 248 live ACL rules. Its 64-command batch mixes `sid_add`, `sid_del`, `acl_add`, `acl_del` and `group_set`,
@@ -101,30 +103,32 @@ them over the batch window (from the batch's first command word to its commit re
 for the same traffic without a batch, over a window of the same length, and reports the difference as the
 batch's own share. The 2% limit applies to the batch window's total.
 
+### Synthesis
+
 Synthesis by `make synth` (stock OpenROAD flow, ASAP7, slow corner, before placement, no wire load, data
-pins only). Each unit is synthesized and fan-out repaired alone, with 30% of the period given to the outside
-of its ports, and the whole engine is timed on the repaired unit netlists joined by the top level's own nets,
-which are point to point. Cells, area and flops are counted after the repair.
+pins only), on the release RTL. Each unit is synthesized and fan-out repaired alone, with 30% of the period
+given to the outside of its ports, and the whole engine is timed on the repaired unit netlists joined by the
+top level's own nets, which are point to point. Cells, area and flops are counted after the repair.
 
-| Unit | Cells | Flops | Worst slack (ps) | Total negative slack (ps) |
-|---|---:|---:|---:|---:|
-| `pna_accum` | 65,697 | 5,985 | +356 | 0 |
-| `pna_acl` | 26,216 | 2,737 | +375 | 0 |
-| `pna_credit` | 94,875 | 13,540 | +314 | 0 |
-| `pna_csr` | 35,122 | 5,688 | +570 | 0 |
-| `pna_ctx` | 34,999 | 4,701 | +445 | 0 |
-| `pna_emit` | 42,837 | 4,200 | +66 | 0 |
-| `pna_parse` | 43,158 | 7,033 | +310 | 0 |
-| `pna_repl` | 30,108 | 4,160 | +265 | 0 |
-| `pna_sid_lpm` | 153,071 | 23,622 | +28 | 0 |
-| `pna_tblmgr` | 5,358 | 682 | +500 | 0 |
-| whole engine | 531,446 | 72,350 | +28 | 0 |
+| Unit | Cells | Flops | Cell area (um2) | Macros | Worst slack (ps) | Total negative slack (ps) |
+|---|---:|---:|---:|---:|---:|---:|
+| `pna_accum` | 65,697 | 5,985 | 8,546 | 60 | +356 | 0 |
+| `pna_acl` | 26,216 | 2,737 | 3,297 | 13 | +375 | 0 |
+| `pna_credit` | 63,667 | 7,118 | 8,460 | 33 | +314 | 0 |
+| `pna_csr` | 31,891 | 4,776 | 4,541 | 42 | +577 | 0 |
+| `pna_ctx` | 35,173 | 4,701 | 4,815 | 108 | +445 | 0 |
+| `pna_emit` | 45,088 | 4,471 | 5,660 | 24 | +165 | 0 |
+| `pna_parse` | 43,311 | 7,048 | 6,163 | 25 | +354 | 0 |
+| `pna_repl` | 30,118 | 4,160 | 3,983 | 44 | +265 | 0 |
+| `pna_sid_lpm` | 73,507 | 6,868 | 9,575 | 226 | +296 | 0 |
+| `pna_tblmgr` | 5,575 | 682 | 715 | 0 | +501 | 0 |
+| whole engine | 420,248 | 48,548 | 55,755 | 575 | +296 | 0 |
 
-The whole engine has 72,295 um2 of cells and 535 macros (197,996 um2). Its worst path is inside
-`pna_sid_lpm`, from one level's node bank through the child address into the next level's bank, and the
-worst path between units (`pna_emit` to `pna_repl`) has +426 ps. `pna_accum`, `pna_credit`, `pna_csr`,
-`pna_ctx` and `pna_parse` were synthesized on an earlier revision whose RTL differs from this one only in
-assertions, which synthesis ignores.
+The whole engine's 575 macros cover 201,589 um2. Its worst path is inside `pna_sid_lpm`, from one level's
+node bank to the next level's bank address, and the worst path between units (`pna_emit` to `pna_repl`)
+has +414 ps. Against the
+revision before the retimed lookup and the wrappers' area rule, the engine lost 111,000 cells and 23,800
+flops, and its worst slack went from +28 to +296 ps.
 
 ### Layout
 
