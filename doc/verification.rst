@@ -2039,57 +2039,52 @@ its address multiply cycle is gone with the drop check that the add cycle makes 
 Run time
 ~~~~~~~~
 
-We ran the whole of ``.ci/run`` twice on a clean clone, with ``CI=true`` and under ``taskset -c 0,1``, on
-the shared machine while other jobs kept its load average near 15 on eight cores. Each run took 21.4
-minutes. The CI before it took 54 minutes on two cores, with the tests run plain and no coverage, and
-``make coverage`` alone took about 80 minutes with every build at ``-O0``. The table gives the second run,
-with the first in parentheses where it differs.
+We ran the whole of ``.ci/run`` on a clean clone of the release revision, with ``CI=true``, an empty
+``HOME`` and ``taskset -c 0,1``, while layout jobs kept other cores of the shared machine busy. It passed in
+19.7 minutes (1,182 seconds). A run on all eight cores of the same revision, with the machine's load
+average near 14, passed in 18.3 minutes (1,100 seconds). The CI before the coverage change took 54 minutes
+on two cores, with the tests run plain and no coverage, and ``make coverage`` alone about 80 minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 14 16
+   :widths: 14 50 12 12 12
 
    * - Stage
      - What it ran
      - Result
-     - Seconds
+     - Seconds, 2 cores
+     - Seconds, 8 cores
    * - ``lint``
      - Verilator and slang at the three builds
      - PASS
-     - 10
+     - 11
+     - 12
    * - ``elab``
      - Yosys at the three builds
      - PASS
-     - 19 (21)
+     - 17
+     - 26
    * - ``coverage``
-     - 13 instrumented builds, 127 unit lines and 63 top-level lines, merge and report
-     - FAIL, on ``cover_cut_done_before_cmpl`` only
-     - 535 (625)
+     - 13 instrumented builds, 129 unit lines and 71 top-level lines, merge and report
+     - PASS
+     - 489
+     - 586
    * - ``mutants``
-     - the 34 rows of the planted-fault table, two at a time: 30 killed, M03 open, M08 and M12 waived,
-       M30 proved by eqy
+     - the 34 rows of the planted-fault table: 30 killed, M03 proved by the ``accum_miter`` proof, M08 and
+       M12 waived, M30 proved by eqy
      - PASS
-     - 641 (568)
+     - 474
+     - 283
    * - ``formal``
-     - 12 SymbiYosys tasks, two at a time (``emit_sched`` 60 s), and ``tb_formal``
+     - 27 SymbiYosys tasks, two at a time, and ``tb_formal`` (seed 1)
      - PASS
-     - 72 (50)
+     - 185
+     - 185
 
-The rest, about 5 seconds, is the Python environment for Scapy. In the coverage stage the builds take 314
-seconds (392): 99 to 108 each for the three top-level builds and 26 to 46 for the units, two at a time with
-two compiler threads each. The lines add up to 432 seconds of one core (265 for the top level, 167 for the
-units) and ran in 219 seconds on the two cores. The longest are ``hitless`` (85 s), ``table_full`` (37 s),
-``seq_wrap`` (24 s), ``acl_shapes`` (23 s), and ``storage`` (20 s) and ``capacity_all64`` (19 s) of
-``pna_sid_lpm``. At ``-O0`` on the same cores ``hitless`` alone had taken 26 minutes. Merging and the
-report take about a second.
-
-The two cores were busy through the whole coverage stage, so moving the lines forward into the build
-phase would not shorten it there. Nothing had to leave CI to fit in 120 minutes.
-
-We have not timed CI on eight cores, because we keep our runs to two cores of the shared machine. From
-the figures above we expect about ten minutes: the builds eight at a time, then the lines, which cannot
-end before ``hitless`` does, the planted faults eight at a time, and the proofs, which are bounded by
-``emit_sched``.
+The rest is the Python environment for Scapy. The longest test lines are ``hitless`` (210 s on the loaded
+eight-core run), ``table_full`` (101 s), ``seq_wrap`` and ``acl_shapes`` (61 s each), and ``storage`` and
+``capacity_all64`` of ``pna_sid_lpm``. Of the proofs ``repl_ring`` (106 s), ``emit_sched`` (47 s) and
+``emit_ctl`` (33 s) take the longest. Nothing had to leave CI to fit in 120 minutes.
 
 Gate-level test
 ---------------
@@ -2109,9 +2104,12 @@ the platform's macro models write by OR, drive X when idle or do not compile.
   STATUS, waits for the initialization walk, and checks PARAM and the interrupt through ``IRQ_ENABLE`` and
   ``IRQ_STATUS``.
 
-The script fails on a missing tool or file, on a failing step and on a missing count. The figures of the
-last run are in the README. The initialization walk took 1,202 cycles at the small build, set by
-``pna_sid_lpm``'s clear of its root table and banks.
+The script fails on a missing tool or file, on a failing step and on a missing count. In the last run, on
+the release RTL, the netlist had 289,313 cells (450 memory macros, 39,852 flops). ``reduce_basic`` passed
+from both initial states in 7,037 cycles (32 contributions, 16 aggregates, 32 credit packets), and the reset
+test passed with no error over 2,237 checked cycles. The initialization walk took 1,205 cycles at the small
+build, set by ``pna_sid_lpm``'s clear of its root table and banks. Synthesis took 27 minutes, the Verilator
+build 5 minutes and the Icarus build 2 minutes, and no step used more than 4 GB.
 
 Two facts that the netlist showed:
 
