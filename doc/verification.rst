@@ -2109,7 +2109,7 @@ the release RTL, the netlist had 289,313 cells (450 memory macros, 39,852 flops)
 from both initial states in 7,037 cycles (32 contributions, 16 aggregates, 32 credit packets), and the reset
 test passed with no error over 2,237 checked cycles. The initialization walk took 1,205 cycles at the small
 build, set by ``pna_sid_lpm``'s clear of its root table and banks. Synthesis took 27 minutes, the Verilator
-build 5 minutes and the Icarus build 2 minutes, and no step used more than 4 GB.
+build 6 minutes and the Icarus build 2 minutes, and no step used more than 4 GB.
 
 Two facts that the netlist showed:
 
