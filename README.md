@@ -126,9 +126,8 @@ top level's own nets, which are point to point. Cells, area and flops are counte
 
 The whole engine's 575 macros cover 201,589 um2. Its worst path is inside `pna_sid_lpm`, from one level's
 node bank to the next level's bank address, and the worst path between units (`pna_emit` to `pna_repl`)
-has +414 ps. Against the
-revision before the retimed lookup and the wrappers' area rule, the engine lost 111,000 cells and 23,800
-flops, and its worst slack went from +28 to +296 ps.
+has +414 ps. Against the revision before the retimed lookup and the wrappers' area rule, the engine lost
+111,000 cells and 23,800 flops, and its worst slack went from +28 to +296 ps.
 
 ### Layout
 
@@ -142,7 +141,7 @@ reason).
 
 A unit past about 40,000 cells at the full size runs at the small build (16 queues, 256 pool lines, fan-in
 2), where it has those parameters. `pna_acl`, `pna_parse`, `pna_repl` and `pna_sid_lpm` have no size
-parameter. `pna_sid_lpm` is 70,302 cells at its only size, so it is to run block by block.
+parameter. `pna_sid_lpm` is 73,507 cells at its only size (`make synth`), so it is to run block by block.
 
 | Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
