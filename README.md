@@ -180,7 +180,9 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
   insertion delays differ by 180 to 610 ps (`pna_repl`, `pna_ctx`, `pna_acl`), so thousands of macro pins
   fail hold and the hold buffers crowd the macro edges. `pna_repl` failed detailed placement at clock tree
   synthesis in both attempts. `pna_ctx` was stopped once by running out of memory in detailed routing (13 GB)
-  and then failed detailed placement beside its slot-count macros. `pna_accum` and the blocks of
+  and then failed detailed placement beside its slot-count macros. `pna_emit` fails setup by 63.5 ps after
+  global routing at the small build, on a path from its control through the packer into the output skid's
+  load enable, which the RTL must cut. `pna_accum` and the blocks of
   `pna_sid_lpm` have not been laid out: the flow routes about 10,000 cells an hour on the shared machine,
   and they did not fit in the time. Layout above gives each run's figures.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
