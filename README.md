@@ -159,7 +159,7 @@ the first layout of `pna_parse` fail detailed placement. The other runs did not 
 | `pna_acl` | full | 2 | The first failed detailed placement of its hold buffers at clock tree synthesis (ports still timed against the ideal clock). The second was globally routed with no overflow after 70 minutes and was stopped during its hold repair (220 endpoints) to free memory for the other runs. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on the release RTL, failed detailed placement beside its slot-count macros. |
 | `pna_parse` | full | 2 | The first failed detailed placement (the tie cells above). The second reached detailed routing with, after global routing, setup WNS 0 ps and hold WNS -17.9 ps (TNS -24 ps), and was stopped there to free memory. |
-| `pna_csr` | full | 1 | In detailed routing when the figures were taken. |
+| `pna_csr` | full | 1 | Routed with no DRC violation and no unrouted net, and hold met at both corners, but setup fails at WC: WNS -67 ps, TNS -7,300 ps over 10 or more endpoints (34,108 cells, 41.8 %, 42 macros). The worst path runs from the AXI4-Lite write valid at the port into the write enable of the command FIFO's register files, which the RTL must register. |
 | `pna_emit` | small | 1 | Clock tree synthesis left setup violations, and after global routing the setup WNS was -63.5 ps (TNS -954 ps) at WC, on the path from the line count of `pna_emit_ctl` through the packer's ready into the load enable of the output skid, which fans out to its 600 data flops. It was stopped in detailed routing to free memory. The path is to be cut in the RTL. |
 | `pna_accum` | small | 0 | Not run, for lack of time. |
 | `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. Only its lookup block has the trie's sizes as its own parameter defaults, so the memory and update blocks need those sizes passed in before they can run alone. |
@@ -182,7 +182,8 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
   synthesis in both attempts. `pna_ctx` was stopped once by running out of memory in detailed routing (13 GB)
   and then failed detailed placement beside its slot-count macros. `pna_emit` fails setup by 63.5 ps after
   global routing at the small build, on a path from its control through the packer into the output skid's
-  load enable, which the RTL must cut. `pna_accum` and the blocks of
+  load enable, which the RTL must cut. `pna_csr` routes clean but fails setup by 67 ps, from the AXI4-Lite
+  write valid into the command FIFO's write enable. `pna_accum` and the blocks of
   `pna_sid_lpm` have not been laid out: the flow routes about 10,000 cells an hour on the shared machine,
   and they did not fit in the time. Layout above gives each run's figures.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
