@@ -832,6 +832,13 @@ from flops only when its flops take less area than those macros, at about 0.55 u
 for the smallest macro (fakeram7_64x21), which holds for about a hundred bits or fewer. The flow refuses flop
 arrays above 4,096 bits in any case.
 
+Read data of both wrappers is valid only in the cycle after a read (``req_i`` without ``we_i`` on
+``pna_ram_sp``, ``re_i`` on ``pna_ram_1r1w``) and undefined in every other cycle, including the cycle after
+a write or an idle cycle, as on the platform's macros. A user that needs a word for longer keeps it in its
+own flops or reads it again. The behavioral models drive scrambled data in every cycle that follows no
+read (a fresh random word in Verilator, X in other simulators, a free value in the formal proofs), and the
+macro models of the gate-level test do the same, so a user that relies on a held output fails its tests.
+
 .. list-table:: Memories at full size
    :header-rows: 1
    :widths: 14 30 10 26 20

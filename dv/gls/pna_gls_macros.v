@@ -1,9 +1,10 @@
 // Behavioral models of the ASAP7 memory macros for gate-level simulation.
 
 // SINGLE-PORT RAM
-// A read (ce_in and not we_in) loads rd_out one clock later, and rd_out holds its value otherwise. Icarus
-// sees X: an unknown enable or address reads X, and a write that may happen at an unknown address turns
-// the whole array to X. Verilator sees the plain two-state model.
+// A read (ce_in and not we_in) loads rd_out one clock later. After a write or an idle cycle rd_out is
+// scrambled, a fresh random word in Verilator and X in Icarus, because the macros define no held output.
+// In Icarus an unknown enable or address reads X, and a write that may happen at an unknown address
+// turns the whole array to X.
 module pna_gls_ram_sp #(
     parameter Depth = 256,
     parameter Width = 256,
@@ -20,18 +21,26 @@ module pna_gls_ram_sp #(
   reg [Width-1:0] mem[0:Depth-1];
 
 `ifdef VERILATOR
+  function [Width-1:0] pna_gls_scramble(input integer unused);
+    integer chunk;
+    begin
+      pna_gls_scramble = {Width{1'b0}};
+      for (chunk = 0; chunk < (Width + 31) / 32; chunk = chunk + 1) begin
+        pna_gls_scramble = {pna_gls_scramble, $urandom};
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (ce_in && we_in) mem[addr_in] <= wd_in;
-    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    rd_out <= (ce_in && !we_in) ? mem[addr_in] : pna_gls_scramble(0);
   end
 `else
   integer i;
 
   always @(posedge clk) begin
+    rd_out <= (ce_in === 1'b1 && we_in === 1'b0 && ^addr_in !== 1'bx) ? mem[addr_in] : {Width{1'bx}};
     if (ce_in !== 1'b0) begin
-      if (we_in !== 1'b1) begin
-        rd_out <= (ce_in === 1'b1 && we_in === 1'b0 && ^addr_in !== 1'bx) ? mem[addr_in] : {Width{1'bx}};
-      end
       if (we_in !== 1'b0) begin
         if (^addr_in === 1'bx) begin
           for (i = 0; i < Depth; i = i + 1) mem[i] <= {Width{1'bx}};
@@ -47,7 +56,8 @@ endmodule
 
 // TWO-PORT REGISTER FILE
 // One read port and one write port on separate clock pins. A read of the word written in the same cycle
-// returns the old word, and rdata_out holds its value when ren_in is low. The write mask is per bit.
+// returns the old word. After a cycle with ren_in low rdata_out is scrambled as in the single-port RAM.
+// The write mask is per bit.
 module pna_gls_regfile #(
     parameter Depth = 128,
     parameter Width = 64,
@@ -67,12 +77,22 @@ module pna_gls_regfile #(
   reg [Width-1:0] mem[0:Depth-1];
 
 `ifdef VERILATOR
+  function [Width-1:0] pna_gls_scramble(input integer unused);
+    integer chunk;
+    begin
+      pna_gls_scramble = {Width{1'b0}};
+      for (chunk = 0; chunk < (Width + 31) / 32; chunk = chunk + 1) begin
+        pna_gls_scramble = {pna_gls_scramble, $urandom};
+      end
+    end
+  endfunction
+
   always @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end
 
   always @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
+    rdata_out <= ren_in ? mem[raddr_in] : pna_gls_scramble(0);
   end
 `else
   integer i;
@@ -90,11 +110,7 @@ module pna_gls_regfile #(
   end
 
   always @(posedge rclk) begin
-    if (ren_in === 1'b1) begin
-      rdata_out <= (^raddr_in === 1'bx) ? {Width{1'bx}} : mem[raddr_in];
-    end else if (ren_in !== 1'b0) begin
-      rdata_out <= {Width{1'bx}};
-    end
+    rdata_out <= (ren_in === 1'b1 && ^raddr_in !== 1'bx) ? mem[raddr_in] : {Width{1'bx}};
   end
 `endif
 

@@ -117,7 +117,10 @@ module pna_ram_1r1w #(
   end
 `else
   // BEHAVIORAL MODEL
-  // A read of the address written in the same cycle returns the old word.
+  // A read of the address written in the same cycle returns the old word. Read data is valid only in
+  // the cycle after a read. After a cycle without one the model drives scrambled data (a fresh random
+  // word under Verilator, X in other simulators, a free value in formal proofs), so that a user that
+  // relies on the output holding fails.
   logic [Width-1:0] mem_q[Depth];
 
   always_ff @(posedge clk_i) begin
@@ -126,11 +129,42 @@ module pna_ram_1r1w #(
     end
   end
 
+`ifdef FORMAL
+  logic [Width-1:0] rdata_q;
+  logic             read_q;
+  logic [Width-1:0] scramble;  // left undriven, the proof takes it as a free input
+
+  always_ff @(posedge clk_i) begin
+    read_q <= re_i;
+    if (re_i) begin
+      rdata_q <= mem_q[raddr_i];
+    end
+  end
+
+  assign rdata_o = read_q ? rdata_q : scramble;
+`elsif SYNTHESIS
   always_ff @(posedge clk_i) begin
     if (re_i) begin
       rdata_o <= mem_q[raddr_i];
     end
   end
+`elsif VERILATOR
+  function automatic logic [Width-1:0] scramble();
+    logic [Width-1:0] value = '0;
+    for (int unsigned chunk = 0; chunk < (Width + 31) / 32; chunk++) begin
+      value = Width'({value, $urandom()});
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    rdata_o <= re_i ? mem_q[raddr_i] : scramble();
+  end
+`else
+  always_ff @(posedge clk_i) begin
+    rdata_o <= re_i ? mem_q[raddr_i] : 'x;
+  end
+`endif
 `endif
 
   // ASSERTIONS

@@ -126,7 +126,13 @@ module pna_ram_sp #(
   end
 `else
   // BEHAVIORAL MODEL
+  // Read data is valid only in the cycle after a read. After a write or an idle cycle the model drives
+  // scrambled data (a fresh random word under Verilator, X in other simulators, a free value in formal
+  // proofs), so that a user that relies on the output holding fails.
   logic [Width-1:0] mem_q[Depth];
+  logic             read;
+
+  assign read = req_i && !we_i;
 
   always_ff @(posedge clk_i) begin
     if (req_i && we_i) begin
@@ -134,11 +140,42 @@ module pna_ram_sp #(
     end
   end
 
+`ifdef FORMAL
+  logic [Width-1:0] rdata_q;
+  logic             read_q;
+  logic [Width-1:0] scramble;  // left undriven, the proof takes it as a free input
+
   always_ff @(posedge clk_i) begin
-    if (req_i && !we_i) begin
+    read_q <= read;
+    if (read) begin
+      rdata_q <= mem_q[addr_i];
+    end
+  end
+
+  assign rdata_o = read_q ? rdata_q : scramble;
+`elsif SYNTHESIS
+  always_ff @(posedge clk_i) begin
+    if (read) begin
       rdata_o <= mem_q[addr_i];
     end
   end
+`elsif VERILATOR
+  function automatic logic [Width-1:0] scramble();
+    logic [Width-1:0] value = '0;
+    for (int unsigned chunk = 0; chunk < (Width + 31) / 32; chunk++) begin
+      value = Width'({value, $urandom()});
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    rdata_o <= read ? mem_q[addr_i] : scramble();
+  end
+`else
+  always_ff @(posedge clk_i) begin
+    rdata_o <= read ? mem_q[addr_i] : 'x;
+  end
+`endif
 `endif
 
   // ASSERTIONS
