@@ -104,12 +104,12 @@ looked up:
   ``pna_emit``.
 - A dropped frame is discarded.
 
-The output buffer (32 beats in a 1R1W RAM, the RAM's read register and a two-entry skid, 35 beats in all)
-keeps pass-through and Replicate frames in release order behind one head. A frame that waits there for the
-output arbiter or for replica space holds the frames behind it in the buffer, but not those behind it in
-the ingress FIFO while the buffer has room. This matters at full input rate: the input then never leaves a gap in which
-the ingress FIFO could drain, so without the buffer every cycle that its head waits for a target becomes an
-input stall sooner or later.
+The output buffer (32 beats in a 1R1W RAM and a two-entry skid, 34 beats in all) keeps pass-through and
+Replicate frames in release order behind one head. A frame that waits there for the output arbiter or for
+replica space holds the frames behind it in the buffer, but not those behind it in the ingress FIFO while the
+buffer has room. This matters at full input rate: the input then never leaves a gap in which the ingress FIFO
+could drain, so without the buffer every cycle that its head waits for a target becomes an input stall sooner
+or later.
 
 The length of the frame against its IPv6 header is known only at ``tlast``. Because the verdict travels
 with the last beat, a contribution can be released before its tail has arrived (cut-through) and still have
@@ -152,8 +152,8 @@ pna_parse
      - Header report (registered) when the header's last beat was in the register in cycle 1. Earliest
        FIFO read of the beat.
    * - 3
-     - FIFO output register holds the head beat. The release fires it when its frame is decided and the
-       target can take it.
+     - The head beat is on the FIFO RAM's output. The release fires it when its frame is decided and the
+       target can take it. A head that waits is read again in every cycle and keeps its RAM entry.
    * - 4
      - Registered outputs to the accumulator, the credit unit, the emitter and the statistics. Pass-through
        and replica beats leave through the output buffer. An empty buffer passes a beat straight to its

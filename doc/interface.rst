@@ -441,9 +441,9 @@ queue holds it:
   at most 18 cycles after the frame's beat 0 is accepted, and the FIFO covers this at full rate.
 - Contributions, CREDIT frames and dropped frames then leave the FIFO at one beat per cycle and never wait.
 
-Pass-through and Replicate frames leave the ingress FIFO, in arrival order, into an output buffer. It holds
-at most 35 beats: 32 in its RAM, one in the RAM's read register and two in the skid behind it. Frames leave
-the buffer in release order, one head at a time, and a frame behind a waiting head waits too:
+Pass-through and Replicate frames leave the ingress FIFO, in arrival order, into an output buffer. It holds at
+most 34 beats: 32 in its RAM and two in the skid behind it. Frames leave the buffer in release order, one head
+at a time, and a frame behind a waiting head waits too:
 
 - A pass-through frame at the head waits for the output arbiter, which starts it only when no credit
   packet, aggregate or replica is due (see Output ordering) and sends it as ``m_axis_tready_i`` allows.

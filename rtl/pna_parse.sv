@@ -100,17 +100,22 @@ module pna_parse
   // ---------------------------------------------------------------------------
   // INGRESS FIFO
   // ---------------------------------------------------------------------------
-  // The RAM output register is the head stage: it holds the head beat while the
-  // release waits, because a read is only issued when the head moves on.
+  // The head beat is shown on the RAM output. The RAM keeps no output between reads, so the head's
+  // word is read again in every cycle it waits, and it keeps its entry until it is taken. The count
+  // therefore includes the head.
   logic            [  FifoPtrW-1:0] wr_ptr_q;
-  logic            [  FifoPtrW-1:0] rd_ptr_q;
-  logic            [FifoCountW-1:0] count_q;
+  logic            [  FifoPtrW-1:0] rd_ptr_q;  // next word to fetch
+  logic            [FifoCountW-1:0] count_q;  // words written and not taken, head included
   logic                             head_valid_q;
   logic                             head_take;
+  logic                             fetch;
   logic                             read;
+  logic            [  FifoPtrW-1:0] raddr;
   pna_parse_word_t                  head;
 
-  assign read = (count_q != '0) && (!head_valid_q || head_take);
+  assign fetch = (count_q != FifoCountW'(head_valid_q)) && (!head_valid_q || head_take);
+  assign read  = fetch || (head_valid_q && !head_take);
+  assign raddr = fetch ? rd_ptr_q : rd_ptr_q - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,11 +127,11 @@ module pna_parse
       if (word_valid) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
-      if (read) begin
+      if (fetch) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      count_q      <= count_q + FifoCountW'(word_valid) - FifoCountW'(read);
-      head_valid_q <= read || (head_valid_q && !head_take);
+      count_q      <= count_q + FifoCountW'(word_valid) - FifoCountW'(head_take);
+      head_valid_q <= read;
     end
   end
 
@@ -140,7 +145,7 @@ module pna_parse
       .waddr_i(wr_ptr_q),
       .wdata_i(word),
       .re_i   (read),
-      .raddr_i(rd_ptr_q),
+      .raddr_i(raddr),
       .rdata_o(head)
   );
 
@@ -240,7 +245,7 @@ module pna_parse
   // ---------------------------------------------------------------------------
   // Registered. A beat accepted now and one accepted next cycle may still need room,
   // so two words and four frame entries (entry write, input register, this cycle and
-  // the next) are kept in reserve. Reads are not credited, which costs one cycle of
+  // the next) are kept in reserve. Takes are not credited, which costs one cycle of
   // ready when the FIFO runs full.
   logic ready_d;
 
@@ -320,6 +325,9 @@ module pna_parse
 
   `PNA_ASSERT(ready_after_init, s_axis_tready_o |-> init_done_i)
   `PNA_ASSERT(fifo_no_overflow, word_valid |-> (32'(count_q) < FifoDepth))
+  `PNA_ASSERT(fifo_head_read, head_valid_q |-> $past(read))
+  `PNA_ASSERT(fifo_head_in_count, head_valid_q |-> (count_q != '0))
+  `PNA_ASSERT(fifo_head_kept, (head_valid_q && !head_take) |=> (head_valid_q && $stable(head)))
   `PNA_ASSERT(frame_queue_no_overflow, frame_push |-> frame_ready)
   `PNA_ASSERT(dec_queue_no_overflow, (dec_valid_i && !dec_bypass) |-> dec_queue_ready)
   `PNA_ASSERT(verdict_queue_no_overflow, verdict_push |-> verdict_ready)

@@ -22,25 +22,30 @@ module pna_parse_outbuf
   // ---------------------------------------------------------------------------
   // BEAT RAM
   // ---------------------------------------------------------------------------
-  // The RAM output register is the head stage, as in the ingress FIFO. Its read enable and
-  // every select below come from flops, because out_ready_i arrives late from pna_emit and
-  // pna_repl and only reaches the output skid.
+  // The head beat is shown on the RAM output and read again in every cycle it waits, because the RAM
+  // keeps no output between reads. It keeps its entry until the skid takes it, so the count includes
+  // the head. The read enable, the address and every select below come from flops, because
+  // out_ready_i arrives late from pna_emit and pna_repl and only reaches the output skid.
   logic           [  OutPtrW-1:0] wr_ptr_q;
-  logic           [  OutPtrW-1:0] rd_ptr_q;
-  logic           [OutCountW-1:0] count_q;
+  logic           [  OutPtrW-1:0] rd_ptr_q;  // next word to fetch
+  logic           [OutCountW-1:0] count_q;  // words written and not taken, head included
   logic                           head_valid_q;
   pna_parse_out_t                 head;
   logic                           skid_ready;
   logic                           head_take;
+  logic                           fetch;
   logic                           read;
+  logic           [  OutPtrW-1:0] raddr;
   logic                           write;
   logic                           empty;
 
   // An empty buffer hands the beat straight to the skid, so a free path adds no cycle.
-  assign empty      = (count_q == '0) && !head_valid_q;
+  assign empty      = (count_q == '0);
   assign write      = in_valid_i && !(empty && skid_ready);
   assign head_take  = head_valid_q && skid_ready;
-  assign read       = (count_q != '0) && (!head_valid_q || head_take);
+  assign fetch      = (count_q != OutCountW'(head_valid_q)) && (!head_valid_q || head_take);
+  assign read       = fetch || (head_valid_q && !head_take);
+  assign raddr      = fetch ? rd_ptr_q : rd_ptr_q - 1'b1;
   assign in_ready_o = (count_q != OutCountW'(OutDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -53,11 +58,11 @@ module pna_parse_outbuf
       if (write) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
-      if (read) begin
+      if (fetch) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      count_q      <= count_q + OutCountW'(write) - OutCountW'(read);
-      head_valid_q <= read || (head_valid_q && !head_take);
+      count_q      <= count_q + OutCountW'(write) - OutCountW'(head_take);
+      head_valid_q <= read;
     end
   end
 
@@ -71,7 +76,7 @@ module pna_parse_outbuf
       .waddr_i(wr_ptr_q),
       .wdata_i(in_i),
       .re_i   (read),
-      .raddr_i(rd_ptr_q),
+      .raddr_i(raddr),
       .rdata_o(head)
   );
 
@@ -117,8 +122,12 @@ module pna_parse_outbuf
   `PNA_ASSERT(retire_tag_kept, (empty && !out_valid_o) |-> (tags_q == '0))
   `PNA_ASSERT(in_has_room, in_valid_i |-> in_ready_o)
   `PNA_ASSERT(count_in_range, 32'(count_q) <= OutDepth)
-  `PNA_ASSERT(count_matches_pointers, wr_ptr_q == rd_ptr_q + OutPtrW'(count_q))
+  `PNA_ASSERT(count_matches_pointers,
+              wr_ptr_q == rd_ptr_q - OutPtrW'(head_valid_q) + OutPtrW'(count_q))
   `PNA_ASSERT(head_waits_for_skid, (head_valid_q && !skid_ready) |=> head_valid_q)
+  `PNA_ASSERT(head_read, head_valid_q |-> $past(read))
+  `PNA_ASSERT(head_in_count, head_valid_q |-> (count_q != '0))
+  `PNA_ASSERT(head_kept, (head_valid_q && !skid_ready) |=> $stable(head))
   `PNA_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `PNA_COVER(cover_outbuf_full, !in_ready_o)
   `PNA_COVER(cover_outbuf_bypass, in_valid_i && empty && skid_ready)

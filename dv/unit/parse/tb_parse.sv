@@ -156,7 +156,7 @@ module tb_parse;
   int    hdr_delay_max;  // header's last beat accepted to header report
   int    fifo_max;  // ingress FIFO occupancy
   int    outbuf_max;  // output buffer RAM occupancy
-  int    outbuf_beats_max;  // beats in the output buffer: RAM, its read register and the skid
+  int    outbuf_beats_max;  // beats in the output buffer: RAM and skid
   int    outbuf_full_cycle;  // last cycle in which the output buffer had no room
   int    stall_lag_max;  // cycles from a full output buffer to a stall
   bit    check_stall_cause;
@@ -605,8 +605,8 @@ module tb_parse;
       outbuf_max = int'(dut.u_release.u_out.count_q);
     begin
       int beats;
-      beats = int'(dut.u_release.u_out.count_q) + int'(dut.u_release.u_out.head_valid_q) +
-          int'(dut.u_release.u_out.u_skid.out_valid_q) + int'(dut.u_release.u_out.u_skid.skid_valid_q);
+      beats = int'(dut.u_release.u_out.count_q) + int'(dut.u_release.u_out.u_skid.out_valid_q) +
+          int'(dut.u_release.u_out.u_skid.skid_valid_q);
       if (beats > outbuf_beats_max) outbuf_beats_max = beats;
     end
     if (!dut.u_release.u_out.in_ready_o) outbuf_full_cycle = cycle;
@@ -992,9 +992,9 @@ module tb_parse;
       fail($sformatf("ingress FIFO filled to %0d beats only", fifo_max));
     if (outbuf_max != int'(pna_parse_pkg::OutDepth))
       fail($sformatf("output buffer filled to %0d beats only", outbuf_max));
-    // 32 beats in the RAM, one in its read register and two in the skid
-    if (outbuf_beats_max != 35)
-      fail($sformatf("output buffer held at most %0d beats, not 35", outbuf_beats_max));
+    // 32 beats in the RAM and two in the skid
+    if (outbuf_beats_max != 34)
+      fail($sformatf("output buffer held at most %0d beats, not 34", outbuf_beats_max));
     stalls_before  = stall_cycles;
     pass_ready_pct = 100;
     wait_done(20);
