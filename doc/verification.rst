@@ -139,9 +139,11 @@ and replica frames byte for byte, the credit record, retire versions, length-err
    * - credit
      - credit records at every H, including records that straddle two beats, and the 94-byte credit packet
      - byte model
-   * - steer, steer_b, steer_full, steer_slow_out
+   * - steer, steer_b, steer_full, steer_slow_out, stall_random
      - 1,500 random frames, random steers and decision delays of 1 to 17 cycles, input gaps, random
-       readiness (full rate, and 10 % ready), version toggling
+       readiness (full rate, and 10 % ready), version toggling. ``stall_random`` offers a beat in every
+       cycle with both targets ready in half of the cycles at random, so the heads of the ingress FIFO and
+       the output buffer wait often, and each waiting head is read again from its RAM
      - byte model, decisions from the testbench
    * - backpressure
      - pass-through blocked until the FIFO fills and ``tready`` falls, replica output blocked, both at 30 %
@@ -2113,11 +2115,12 @@ build 6 minutes and the Icarus build 2 minutes, and no step used more than 4 GB.
 
 Two facts that the netlist showed:
 
-- The RTL relies on the 1R1W register files holding their read data between reads (the ingress FIFO of
-  ``pna_parse`` and the store of ``pna_emit`` state it in their comments). Our models hold it, as the RTL's
-  own behavioral model does. With models that change the output on cycles without a read, ``reduce_basic``
-  fails on an RTL-level netlist of the small build. The platform's Liberty views do not define the idle
-  output, so a real macro must be checked for it, or the wrapper given a hold register.
+- The release RTL relied on the 1R1W register files holding their read data between reads (the ingress
+  FIFO and the output buffer of ``pna_parse`` and the store of ``pna_emit``), and our macro models then
+  held it. With models that change the output on cycles without a read, ``reduce_basic`` failed on an
+  RTL-level netlist of the small build. The macro models now drive a random word in Verilator and X in
+  Icarus after every cycle without a read, as the wrappers' behavioral models do, and the run above
+  predates that change.
 - The flow replaces undefined values with zeros during synthesis, and the netlist has no fan-out repair.
 
 Not yet done
