@@ -160,16 +160,22 @@ module pna_ram_sp #(
     end
   end
 `elsif VERILATOR
-  function automatic logic [Width-1:0] scramble();
-    logic [Width-1:0] value = '0;
-    for (int unsigned chunk = 0; chunk < (Width + 31) / 32; chunk++) begin
-      value = Width'({value, $urandom()});
-    end
-    return value;
-  endfunction
+  // The noise comes from a generator of the model's own, so that the testbench's random stream is the
+  // same whatever the RAMs do. Its start state is the simulator's random initial value.
+  localparam int unsigned NoiseCopies = (Width + 63) / 64;
+  logic [63:0] noise_q;
+  logic [63:0] noise_next;
+
+  always_comb begin
+    noise_next = (noise_q == '0) ? 64'h9e37_79b9_7f4a_7c15 : noise_q;
+    noise_next = noise_next ^ (noise_next << 13);
+    noise_next = noise_next ^ (noise_next >> 7);
+    noise_next = noise_next ^ (noise_next << 17);
+  end
 
   always_ff @(posedge clk_i) begin
-    rdata_o <= read ? mem_q[addr_i] : scramble();
+    noise_q <= noise_next;
+    rdata_o <= read ? mem_q[addr_i] : Width'({NoiseCopies{noise_next}});
   end
 `else
   always_ff @(posedge clk_i) begin
