@@ -31,9 +31,13 @@ module pna_csr_cmdq
   logic rd_pend_q;
   logic [OutCountW-1:0] out_count;
   logic push;
+  logic write_q;
+  logic [31:0] write_data_q;
   logic pop;
   logic ram_read;
 
+  // A word is counted when it is accepted and written into the RAM one cycle later from a register, so
+  // the RAM write enable comes from a flop while the space and the full flag already include the word.
   assign full_o = (count_q == CountW'(Depth));
   assign count_o = count_q;
   assign push = push_i && !full_o;
@@ -50,13 +54,19 @@ module pna_csr_cmdq
       wr_ptr_q    <= '0;
       rd_ptr_q    <= '0;
       rd_pend_q   <= 1'b0;
+      write_q     <= 1'b0;
     end else begin
       count_q     <= count_q + CountW'(push) - CountW'(pop);
-      ram_count_q <= ram_count_q + CountW'(push) - CountW'(ram_read);
+      ram_count_q <= ram_count_q + CountW'(write_q) - CountW'(ram_read);
       rd_pend_q   <= ram_read;
-      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
+      write_q     <= push;
+      if (write_q) wr_ptr_q <= wr_ptr_q + 1'b1;
       if (ram_read) rd_ptr_q <= rd_ptr_q + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_data_q <= push_data_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -70,9 +80,9 @@ module pna_csr_cmdq
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (push),
+      .we_i   (write_q),
       .waddr_i(wr_ptr_q),
-      .wdata_i(push_data_i),
+      .wdata_i(write_data_q),
       .re_i   (ram_read),
       .raddr_i(rd_ptr_q),
       .rdata_o(ram_rdata)
@@ -103,7 +113,7 @@ module pna_csr_cmdq
   `PNA_ASSERT(count_in_range, 32'(count_q) <= Depth)
   `PNA_ASSERT(ram_count_bounded, ram_count_q <= count_q)
   `PNA_ASSERT(occupancy_consistent,
-              32'(count_q) == (32'(ram_count_q) + 32'(rd_pend_q) + 32'(out_count)))
+              32'(count_q) == (32'(ram_count_q) + 32'(write_q) + 32'(rd_pend_q) + 32'(out_count)))
   `PNA_ASSERT_KNOWN(push_known, push_i)
   `PNA_ASSERT_KNOWN(out_ready_known, out_ready_i)
 
