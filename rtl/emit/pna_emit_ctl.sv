@@ -181,8 +181,9 @@ module pna_emit_ctl
   assign buf_idle_o = !alloc_q;
 
   // The queue's activity is registered, so a start never waits on a 256-way select of an input. The
-  // claim checked it in its own cycle. A fall is seen one cycle late, still long before the queue
-  // event, because a drain outlasts it.
+  // claim checked it as it stood in the read cycle before the claim, and the claim sets the register.
+  // A fall in the claim cycle is therefore seen two cycles after the claim, and a later fall one cycle
+  // late, still long before the queue event, because a drain outlasts it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;

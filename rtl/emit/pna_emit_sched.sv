@@ -438,8 +438,8 @@ module pna_emit_sched
   // 256-way select runs in the claim cycle. The scheduler's own flags are loaded at their next value
   // and equal the flops in the claim cycle. Activity and parent credit are inputs and are a cycle
   // older than the claim. A queue that falls inactive in the claim cycle can still be claimed, and
-  // pna_emit_ctl drops the aggregate a cycle later, long before the queue event that follows the
-  // drain. Only a take lowers a parent credit, and a take reaches pcred_avail_i by the read cycle of
+  // pna_emit_ctl drops the aggregate two cycles after the claim, long before the queue event that
+  // follows the drain. Only a take lowers a parent credit, and a take reaches pcred_avail_i by the read cycle of
   // the next claim.
   logic sel_active_q;
   logic sel_credit_q;
