@@ -142,6 +142,7 @@ module pna_emit
   logic store_clear;
   logic store_wr_valid;
   logic store_wr_live;
+  logic store_wr_open;
   logic [BufIdxW-1:0] store_wr_idx;
   logic [DataW-1:0] store_wr_data;
   logic [AggMaxLines-1:0] present;
@@ -154,6 +155,7 @@ module pna_emit
   logic [LinesW-1:0] lines;
   logic beat_valid;
   logic beat_ready;
+  logic beat_later_ready;
   pna_beat_t beat;
   logic beat_first;
   logic beat_later_valid;
@@ -196,6 +198,7 @@ module pna_emit
       .store_clear_o      (store_clear),
       .store_wr_valid_o   (store_wr_valid),
       .store_wr_live_o    (store_wr_live),
+      .store_wr_open_o    (store_wr_open),
       .store_wr_idx_o     (store_wr_idx),
       .store_wr_data_o    (store_wr_data),
       .present_i          (present),
@@ -236,6 +239,7 @@ module pna_emit
       .wr_idx_i      (store_wr_idx),
       .wr_data_i     (store_wr_data),
       .wr_live_i     (store_wr_live),
+      .wr_open_i     (store_wr_open),
       .rd_en_i       (rd_en),
       .rd_idx_i      (rd_idx),
       .rd_data_o     (rd_data),
@@ -265,6 +269,7 @@ module pna_emit
       .rd_data_i     (rd_data),
       .beat_valid_o  (beat_valid),
       .beat_ready_i  (beat_ready),
+      .later_ready_i (beat_later_ready),
       .beat_o        (beat),
       .first_o       (beat_first),
       .later_valid_o (beat_later_valid)
@@ -278,12 +283,14 @@ module pna_emit
   logic agg_valid;
   logic agg_later_valid;
   logic agg_ready;
+  logic agg_later_ready;
 
   assign agg_valid = beat_valid && !agg_local;
   assign agg_later_valid = beat_later_valid && !agg_local;
   assign lagg_valid_o = agg_local && (beat_first ? lagg_offer : beat_later_valid);
   assign lagg_o = '{beat: beat, gid: agg_gid};
   assign beat_ready = agg_local ? (lagg_ready_i && (!beat_first || lagg_offer)) : agg_ready;
+  assign beat_later_ready = agg_local ? lagg_ready_i : agg_later_ready;
   assign beat_take = beat_valid && beat_ready;
 
   // ---------------------------------------------------------------------------
@@ -313,34 +320,35 @@ module pna_emit
   pna_emit_src_e end_src;
 
   pna_emit_arb u_arb (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_done_i    (init_done_i),
-      .hold_i         (stat_hold_q),
-      .cred_valid_i   (cred_valid),
-      .cred_ready_o   (cred_ready),
-      .cred_i         (cred_beat),
-      .agg_valid_i    (agg_valid),
-      .agg_later_i    (agg_later_valid),
-      .agg_ready_o    (agg_ready),
-      .agg_i          (beat),
-      .rpl_valid_i    (rpl_valid_i),
-      .rpl_ready_o    (rpl_ready_o),
-      .rpl_i          (rpl_i),
-      .pass_valid_i   (pass_valid_i),
-      .pass_ready_o   (pass_ready_o),
-      .pass_i         (pass_i),
-      .pass_retire_i  (pass_retire_i),
-      .pass_ver_i     (pass_ver_i),
-      .m_axis_tdata_o (m_axis_tdata_o),
-      .m_axis_tkeep_o (m_axis_tkeep_o),
-      .m_axis_tlast_o (m_axis_tlast_o),
-      .m_axis_tvalid_o(m_axis_tvalid_o),
-      .m_axis_tready_i(m_axis_tready_i),
-      .end_valid_o    (end_valid),
-      .end_src_o      (end_src),
-      .retire_valid_o (retire_valid_o),
-      .retire_ver_o   (retire_ver_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done_i),
+      .hold_i           (stat_hold_q),
+      .cred_valid_i     (cred_valid),
+      .cred_ready_o     (cred_ready),
+      .cred_i           (cred_beat),
+      .agg_valid_i      (agg_valid),
+      .agg_later_i      (agg_later_valid),
+      .agg_ready_o      (agg_ready),
+      .agg_later_ready_o(agg_later_ready),
+      .agg_i            (beat),
+      .rpl_valid_i      (rpl_valid_i),
+      .rpl_ready_o      (rpl_ready_o),
+      .rpl_i            (rpl_i),
+      .pass_valid_i     (pass_valid_i),
+      .pass_ready_o     (pass_ready_o),
+      .pass_i           (pass_i),
+      .pass_retire_i    (pass_retire_i),
+      .pass_ver_i       (pass_ver_i),
+      .m_axis_tdata_o   (m_axis_tdata_o),
+      .m_axis_tkeep_o   (m_axis_tkeep_o),
+      .m_axis_tlast_o   (m_axis_tlast_o),
+      .m_axis_tvalid_o  (m_axis_tvalid_o),
+      .m_axis_tready_i  (m_axis_tready_i),
+      .end_valid_o      (end_valid),
+      .end_src_o        (end_src),
+      .retire_valid_o   (retire_valid_o),
+      .retire_ver_o     (retire_ver_o)
   );
 
   // ---------------------------------------------------------------------------

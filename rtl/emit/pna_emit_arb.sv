@@ -13,8 +13,9 @@ module pna_emit_arb
     output logic      cred_ready_o,
     input  pna_beat_t cred_i,
     input  logic      agg_valid_i,
-    input  logic      agg_later_i,    // a beat after beat 0 is offered, from flops only
+    input  logic      agg_later_i,        // a beat after beat 0 is offered, from flops only
     output logic      agg_ready_o,
+    output logic      agg_later_ready_o,  // ready for a beat after beat 0, from flops only
     input  pna_beat_t agg_i,
     input  logic      rpl_valid_i,
     output logic      rpl_ready_o,
@@ -46,11 +47,12 @@ module pna_emit_arb
   logic lock_q;
   pna_emit_src_e src_q;
   logic allow;
-  logic skid_ready;
-  logic skid_valid;
-  pna_beat_t skid_beat;
-  pna_emit_out_t skid_in;
+  logic out_room;
+  logic out_load;
+  pna_beat_t mux_beat;
+  pna_emit_out_t out_in;
   logic out_valid;
+  logic out_take;
   pna_emit_out_t out;
   pna_beat_t out_beat;
   logic [3:0] grant;
@@ -69,14 +71,15 @@ module pna_emit_arb
 
   assign allow = init_done_i && !hold_i && !lock_q;
 
-  assign cred_ready_o = skid_ready && (lock_q ? (src_q == SrcCredit) : allow);
-  assign rpl_ready_o = skid_ready &&
+  assign cred_ready_o = out_room && (lock_q ? (src_q == SrcCredit) : allow);
+  assign rpl_ready_o = out_room &&
       (lock_q ? (src_q == SrcRepl) : (allow && !cred_valid_i && !agg_wait_q));
-  assign pass_ready_o = skid_ready &&
+  assign pass_ready_o = out_room &&
       (lock_q ? (src_q == SrcPass) : (allow && !cred_valid_i && !agg_wait_q && !rpl_valid_i));
   assign lower_take = (rpl_valid_i && rpl_ready_o) || (pass_valid_i && pass_ready_o);
-  assign agg_ready_o = skid_ready &&
+  assign agg_ready_o = out_room &&
       (lock_q ? (src_q == SrcAgg) : (allow && !cred_valid_i && !lower_take));
+  assign agg_later_ready_o = out_room && lock_q && (src_q == SrcAgg);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,31 +96,31 @@ module pna_emit_arb
     cred_valid_i && cred_ready_o
   };
 
-  // The aggregate is the default input of the mux, so its late valid only reaches the skid's valid.
+  // The aggregate is the default input of the mux, so its late valid only reaches the output flags.
   always_comb begin
-    skid_beat = agg_i;
+    mux_beat  = agg_i;
     grant_src = SrcAgg;
     if (grant[SrcCredit]) begin
-      skid_beat = cred_i;
+      mux_beat  = cred_i;
       grant_src = SrcCredit;
     end else if (grant[SrcRepl]) begin
-      skid_beat = rpl_i;
+      mux_beat  = rpl_i;
       grant_src = SrcRepl;
     end else if (grant[SrcPass]) begin
-      skid_beat = pass_i;
+      mux_beat  = pass_i;
       grant_src = SrcPass;
     end
   end
 
-  assign skid_valid = (grant != '0);
-  assign take = skid_valid;
+  assign out_load = (grant != '0);
+  assign take = out_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q <= 1'b0;
       src_q  <= SrcCredit;
     end else if (take) begin
-      lock_q <= !skid_beat.last;
+      lock_q <= !mux_beat.last;
       src_q  <= grant_src;
     end
   end
@@ -133,20 +136,45 @@ module pna_emit_arb
   // ---------------------------------------------------------------------------
   // The retire tag rides with the beat, so a looked-up pass-through frame counts as in flight until
   // its last beat has been taken on m_axis.
-  assign skid_in = '{beat: skid_beat, retire: grant[SrcPass] && pass_retire_i, ver: pass_ver_i};
+  assign out_in = '{beat: mux_beat, retire: grant[SrcPass] && pass_retire_i, ver: pass_ver_i};
 
-  pna_skid #(
-      .Width($bits(pna_emit_out_t))
-  ) u_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (skid_valid),
-      .in_ready_o (skid_ready),
-      .in_data_i  (skid_in),
-      .out_valid_o(out_valid),
-      .out_ready_i(m_axis_tready_i),
-      .out_data_o (out)
-  );
+  // Two entries, written in turn and read in turn, with the handshakes of a skid buffer. An empty entry
+  // loads the mux output in every cycle, so the load enable of the 500-odd data flops is a flop. The
+  // late aggregate valid and m_axis_tready_i reach only the flags and the pointers.
+  logic [1:0] full_q;
+  logic wr_sel_q;
+  logic rd_sel_q;
+  pna_emit_out_t entry_q[2];
+
+  assign out_room = !full_q[wr_sel_q];
+  assign out_valid = full_q[rd_sel_q];
+  assign out = entry_q[rd_sel_q];
+  assign out_take = out_valid && m_axis_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q   <= '0;
+      wr_sel_q <= 1'b0;
+      rd_sel_q <= 1'b0;
+    end else begin
+      if (out_load) begin
+        full_q[wr_sel_q] <= 1'b1;
+        wr_sel_q <= !wr_sel_q;
+      end
+      if (out_take) begin
+        full_q[rd_sel_q] <= 1'b0;
+        rd_sel_q <= !rd_sel_q;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      if (!full_q[e]) begin
+        entry_q[e] <= out_in;
+      end
+    end
+  end
 
   assign out_beat = out.beat;
 
@@ -168,7 +196,7 @@ module pna_emit_arb
       retire_valid_o <= 1'b0;
       retire_ver_o   <= 1'b0;
     end else begin
-      retire_valid_o <= out_valid && m_axis_tready_i && out.retire;
+      retire_valid_o <= out_take && out.retire;
       retire_ver_o   <= out.ver;
     end
   end
@@ -183,25 +211,27 @@ module pna_emit_arb
     if (!rst_ni) begin
       tags_q <= '0;
     end else begin
-      tags_q <= tags_q + 2'(skid_valid && skid_in.retire) -
-          2'(out_valid && m_axis_tready_i && out.retire);
+      tags_q <= tags_q + 2'(out_load && out_in.retire) - 2'(out_take && out.retire);
     end
   end
 
   `PNA_ASSERT(retire_on_pass_last, (pass_valid_i && pass_retire_i) |-> pass_i.last)
-  `PNA_ASSERT(retire_tag_held, (out_valid && m_axis_tready_i && out.retire) |-> (tags_q != '0))
+  `PNA_ASSERT(retire_tag_held, (out_take && out.retire) |-> (tags_q != '0))
   `PNA_ASSERT(retire_tag_kept, !out_valid |-> (tags_q == '0))
   `PNA_ASSERT(retire_tags_in_register, tags_q <= 2'd2)
 
   // Generated frames have no gaps; pass-through frames follow their input.
   `PNA_ASSERT(one_grant, $onehot0(grant))
-  `PNA_ASSERT(end_is_last_taken, end_valid_o == (take && skid_beat.last))
+  `PNA_ASSERT(end_is_last_taken, end_valid_o == (take && mux_beat.last))
   `PNA_ASSERT(agg_later_is_valid, agg_later_i |-> agg_valid_i)
-  `PNA_ASSERT(credit_no_gap, (lock_q && (src_q == SrcCredit) && skid_ready) |-> cred_valid_i)
-  `PNA_ASSERT(agg_no_gap, (lock_q && (src_q == SrcAgg) && skid_ready) |-> agg_valid_i)
-  `PNA_ASSERT(replica_no_gap, (lock_q && (src_q == SrcRepl) && skid_ready) |-> rpl_valid_i)
+  `PNA_ASSERT(agg_later_ready_matches, agg_later_i |-> (agg_later_ready_o == agg_ready_o))
+  `PNA_ASSERT(output_no_overrun, out_load |-> out_room)
+  `PNA_ASSERT(output_pointers, (full_q[0] == full_q[1]) == (wr_sel_q == rd_sel_q))
+  `PNA_ASSERT(credit_no_gap, (lock_q && (src_q == SrcCredit) && out_room) |-> cred_valid_i)
+  `PNA_ASSERT(agg_no_gap, (lock_q && (src_q == SrcAgg) && out_room) |-> agg_valid_i)
+  `PNA_ASSERT(replica_no_gap, (lock_q && (src_q == SrcRepl) && out_room) |-> rpl_valid_i)
   `PNA_ASSERT(quiet_before_init, !init_done_i |-> !m_axis_tvalid_o)
-  `PNA_ASSERT(full_beats_inside, (skid_valid && !skid_beat.last) |-> (skid_beat.len_m1 == '1))
+  `PNA_ASSERT(full_beats_inside, (out_load && !mux_beat.last) |-> (mux_beat.len_m1 == '1))
   `PNA_ASSERT(m_axis_hold, (m_axis_tvalid_o && !m_axis_tready_i) |=> (m_axis_tvalid_o && $stable
                            (m_axis_tdata_o) && $stable(m_axis_tlast_o)))
   `PNA_ASSERT_KNOWN(m_axis_ready_known, m_axis_tready_i)

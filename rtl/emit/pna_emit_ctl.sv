@@ -42,6 +42,7 @@ module pna_emit_ctl
     output logic                   store_clear_o,
     output logic                   store_wr_valid_o,
     output logic                   store_wr_live_o,   // forwarded line of the live aggregate
+    output logic                   store_wr_open_o,   // the buffer is filled, from flops
     output logic [    BufIdxW-1:0] store_wr_idx_o,
     output logic [      DataW-1:0] store_wr_data_o,
     input  logic [AggMaxLines-1:0] present_i,
@@ -283,19 +284,20 @@ module pna_emit_ctl
       (fwd_i.slot == claim_i.slot);
 
   // A read-back response and a forwarded line of this aggregate never meet, because a read-back
-  // aggregate takes no forwarded line. The write index and data are therefore selected by the
-  // response alone. The packer and the start rule see only the forwarded lines of the live aggregate,
+  // aggregate takes no forwarded line. The write index and data are therefore selected by the kind of
+  // aggregate, a flop. The packer and the start rule see only the forwarded lines of the live aggregate,
   // because a read-back starts once every line is in. This keeps the response off the output handshake.
   logic rb_wr;
 
   assign rb_wr = rb_rsp_valid_i && live && !cut_q;
   assign store_wr_live_o = fwd_stream;
+  assign store_wr_open_o = live;
   assign store_clear_o = claim_valid_i;
   // A forwarded line of the released slot cannot arrive in the claim cycle, one cycle after the
   // release, because forwarding takes four cycles (asserted), so the claim stays off the writes.
   assign store_wr_valid_o = fwd_hit || rb_wr;
-  assign store_wr_idx_o = rb_wr ? rb_rsp_cnt_q : BufIdxW'(fwd_i.idx);
-  assign store_wr_data_o = rb_wr ? rb_rsp_i : fwd_i.data;
+  assign store_wr_idx_o = cut_q ? BufIdxW'(fwd_i.idx) : rb_rsp_cnt_q;
+  assign store_wr_data_o = cut_q ? fwd_i.data : rb_rsp_i;
 
   // ---------------------------------------------------------------------------
   // OWNERSHIP

@@ -22,14 +22,15 @@ module pna_emit_pack
     input  logic [      DataW-1:0] head_rewrite_i,
     output logic                   rd_en_o,
     output logic [    BufIdxW-1:0] rd_idx_o,
-    input  logic [      DataW-1:0] rd_data_i,
+    input  logic [      DataW-1:0] rd_data_i,       // valid in the cycle after a read only
 
     // Beats
     output logic      beat_valid_o,
     input  logic      beat_ready_i,
+    input  logic      later_ready_i,  // ready for a beat after beat 0
     output pna_beat_t beat_o,
-    output logic      first_o,       // the beat offered is beat 0
-    output logic      later_valid_o  // a beat after beat 0 is offered, from flops only
+    output logic      first_o,        // the beat offered is beat 0
+    output logic      later_valid_o   // a beat after beat 0 is offered, from flops only
 );
 
   `include "pna_assert.svh"
@@ -60,32 +61,36 @@ module pna_emit_pack
   logic line_valid_q;  // a line from the buffer is at the RAM output
   kind_e line_kind_q;
   logic line_last_q;
+  logic [BufIdxW-1:0] line_idx_q;
   logic first_pend_q;
   logic final_pend_q;
   logic done_q;
   logic carry_valid_q;
   logic [DataW-1:0] carry_q;
 
+  logic [BufIdxW-1:0] rd_idx;
   kind_e rd_kind;
   logic rd_last;
   logic rd_ok;
+  logic fetch;
   logic line_free_pre;
   logic line_taken;
+  logic reread;
   logic take;
 
   always_comb begin
     unique case (step_q)
       StepCarry: begin
-        rd_idx_o = BufIdxW'(head_full_i);
-        rd_kind  = KindCarry;
+        rd_idx  = BufIdxW'(head_full_i);
+        rd_kind = KindCarry;
       end
       StepHead: begin
-        rd_idx_o = BufIdxW'(1);
-        rd_kind  = KindFull;
+        rd_idx  = BufIdxW'(1);
+        rd_kind = KindFull;
       end
       default: begin
-        rd_idx_o = BufIdxW'(HdrLines) + BufIdxW'(data_idx_q);
-        rd_kind  = KindMerge;
+        rd_idx  = BufIdxW'(HdrLines) + BufIdxW'(data_idx_q);
+        rd_kind = KindMerge;
       end
     endcase
   end
@@ -95,15 +100,24 @@ module pna_emit_pack
   // aggregate is never live in its start cycle, so the start does not gate the read.
   assign rd_last = (data_idx_q == lines_i - 1'b1);
   assign rd_ok = run_i && head_valid_i && (step_q != StepDone) &&
-      (present_i[rd_idx_o] || (wr_valid_i && (wr_idx_i == rd_idx_o)));
+      (present_i[rd_idx] || (wr_valid_i && (wr_idx_i == rd_idx)));
 
   // The free test used for beat 0 leaves out the consumption by the sink, which breaks the loop
   // sink ready, beat valid, read enable; beat 0 never consumes the line register anyway.
   assign line_free_pre = !line_valid_q || (line_kind_q == KindCarry);
-  // The line register is consumed only by beats after beat 0, whose valid comes from flops, so the
-  // read enable does not wait on the start rule.
-  assign line_taken = beat_ready_i && later_valid_o && line_valid_q && (line_kind_q != KindCarry);
-  assign rd_en_o = rd_ok && (line_free_pre || line_taken);
+  // The line register is consumed only by beats after beat 0, whose valid and ready come from flops
+  // on m_axis, so neither the start rule nor another source's valid reaches the carry's load enable.
+  assign line_taken = later_ready_i && later_valid_o && line_valid_q && (line_kind_q != KindCarry);
+  assign fetch = rd_ok && (line_free_pre || line_taken);
+
+  // The buffer's read data is valid only in the cycle after a read. A line that waits for the sink is
+  // therefore read again in every cycle that it is not taken, which costs no flops. The buffer is read
+  // in every cycle of a running aggregate, so the read enable comes from flops, and the index selects
+  // the line that is wanted in the next cycle.
+  assign reread = run_i && line_valid_q && (line_kind_q != KindCarry) && !line_taken;
+  assign rd_en_o = run_i && head_valid_i &&
+      ((step_q != StepDone) || (line_valid_q && (line_kind_q != KindCarry)));
+  assign rd_idx_o = (reread || (step_q == StepDone)) ? line_idx_q : rd_idx;
 
   // ---------------------------------------------------------------------------
   // BEAT
@@ -175,6 +189,7 @@ module pna_emit_pack
       line_valid_q <= 1'b0;
       line_kind_q <= KindCarry;
       line_last_q <= 1'b0;
+      line_idx_q <= '0;
       first_pend_q <= 1'b0;
       final_pend_q <= 1'b0;
       done_q <= 1'b0;
@@ -189,10 +204,11 @@ module pna_emit_pack
       done_q <= 1'b0;
       carry_valid_q <= 1'b0;
     end else begin
-      if (rd_en_o) begin
+      if (fetch) begin
         line_valid_q <= 1'b1;
         line_kind_q  <= rd_kind;
         line_last_q  <= (step_q == StepData) && rd_last;
+        line_idx_q   <= rd_idx;
         unique case (step_q)
           StepCarry: step_q <= (head_full_i == 2'd2) ? StepHead : StepData;
           StepHead:  step_q <= StepData;
@@ -243,6 +259,9 @@ module pna_emit_pack
   `PNA_ASSERT(start_not_live, start_i |-> !run_i)
   `PNA_ASSERT(later_valid_matches, !first_pend_q |-> (later_valid_o == beat_valid_o))
   `PNA_ASSERT(line_taken_is_take, line_taken |-> take && !first_pend_q)
+  `PNA_ASSERT(later_ready_matches, later_valid_o |-> (later_ready_i == beat_ready_i))
+  `PNA_ASSERT(fetch_reads, fetch |-> rd_en_o && (rd_idx_o == rd_idx))
+  `PNA_ASSERT(line_read_again, reread |-> rd_en_o && (rd_idx_o == line_idx_q))
   `PNA_ASSERT(carry_once, (line_valid_q && (line_kind_q == KindCarry)) |-> !carry_valid_q)
   `PNA_ASSERT(carry_before_merge, (line_valid_q && (line_kind_q == KindMerge)) |-> carry_valid_q)
   `PNA_ASSERT(lines_legal, run_i |-> (lines_i != '0) && (32'(lines_i) <= AggMaxLines - HdrLines))

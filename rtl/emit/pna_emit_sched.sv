@@ -193,6 +193,9 @@ module pna_emit_sched
     end
   end
 
+  // The state RAM is written in every update cycle, even under a queue event of the same queue, so its
+  // write enable is a flop. That word is never used, because the event clears the queue's known flag,
+  // and the forwarding and the flags take the write only when no event meets it.
   assign state_we = upd_valid_q && !ev_hits(upd_qid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,17 +271,35 @@ module pna_emit_sched
   // ---------------------------------------------------------------------------
   // DESCRIPTOR AND STATE RAMS
   // ---------------------------------------------------------------------------
+  // Both RAMs are read in every cycle, so that a release, which owns the read port in its own cycle,
+  // reaches only their read addresses. The descriptor of an open is written a cycle late from
+  // registers, so no input reaches a write enable. No claim reads a queue in the cycle after its open
+  // (asserted), because the queue has nothing complete yet.
   logic rd_en;
   logic [QIdxW-1:0] rd_addr;
-  qdesc_t desc_wr;
+  logic desc_we_q;
+  logic [QIdxW-1:0] desc_waddr_q;
+  qdesc_t desc_wr_q;
   qdesc_t desc_rd;
 
-  assign desc_wr = '{
-          line_base: qev_i.cfg.line_base,
-          lines: qev_i.cfg.lines,
-          slots: qev_i.cfg.slots,
-          gid: qev_i.cfg.local_gid
-      };
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_we_q <= 1'b0;
+      desc_waddr_q <= '0;
+      desc_wr_q <= '0;
+    end else begin
+      desc_we_q <= qev_valid_i && (qev_i.kind == QevOpen);
+      if (qev_valid_i) begin
+        desc_waddr_q <= ev_q;
+        desc_wr_q <= '{
+            line_base: qev_i.cfg.line_base,
+            lines: qev_i.cfg.lines,
+            slots: qev_i.cfg.slots,
+            gid: qev_i.cfg.local_gid
+        };
+      end
+    end
+  end
 
   pna_ram_1r1w #(
       .Depth(NumQueues),
@@ -286,10 +307,10 @@ module pna_emit_sched
   ) u_desc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (qev_valid_i && (qev_i.kind == QevOpen)),
-      .waddr_i(ev_q),
-      .wdata_i(desc_wr),
-      .re_i   (rd_en),
+      .we_i   (desc_we_q),
+      .waddr_i(desc_waddr_q),
+      .wdata_i(desc_wr_q),
+      .re_i   (1'b1),
       .raddr_i(rd_addr),
       .rdata_o(desc_rd)
   );
@@ -300,10 +321,10 @@ module pna_emit_sched
   ) u_state (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (state_we),
+      .we_i   (upd_valid_q),
       .waddr_i(upd_qid_q),
       .wdata_i(upd_new),
-      .re_i   (rd_en || upd_issue),
+      .re_i   (1'b1),
       .raddr_i(upd_issue ? upd_qid : rd_addr),
       .rdata_o(state_rd)
   );
@@ -594,6 +615,7 @@ module pna_emit_sched
   `PNA_ASSERT(take_has_credit, pcred_take_valid_o |-> pcred_avail_i[pcred_take_qid_o[QIdxW-1:0]])
   `PNA_ASSERT(take_before_qev,
               pcred_take_valid_o |-> !(qev_valid_i && (qev_i.qid == pcred_take_qid_o)))
+  `PNA_ASSERT(no_read_after_open, (rd_en && desc_we_q) |-> (rd_addr != desc_waddr_q))
   `PNA_ASSERT(claims_three_apart, claim_valid_o |-> ##1 !claim_valid_o ##1 !claim_valid_o)
   `PNA_ASSERT(one_claim_per_idle, claim_valid_o |=> !claim_valid_o)
   `PNA_ASSERT(local_claim_split, lagg_resv_valid_o == (claim_valid_o && (sel_dest_q == DestLocal)))

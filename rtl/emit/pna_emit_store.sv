@@ -12,8 +12,9 @@ module pna_emit_store
     input logic [BufIdxW-1:0] wr_idx_i,
     input logic [  DataW-1:0] wr_data_i,
     input logic               wr_live_i,   // forwarded line after line 0
+    input logic               wr_open_i,   // the buffer is filled, from flops
 
-    // Packer read, data one cycle later
+    // Packer read, data valid in the next cycle only
     input  logic               rd_en_i,
     input  logic [BufIdxW-1:0] rd_idx_i,
     output logic [  DataW-1:0] rd_data_o,
@@ -33,23 +34,30 @@ module pna_emit_store
   // ---------------------------------------------------------------------------
   // LINE RAM
   // ---------------------------------------------------------------------------
-  // Header line 0 is held in flops for the rewrite, so the RAM holds lines 1 to 34.
-  logic ram_we;
+  // Header line 0 is held in flops for the rewrite, so the RAM holds lines 1 to 34. While the buffer
+  // is filled the RAM is written in every cycle, and a cycle without a line writes a spare row, which
+  // the 64-row register files have anyway. The forwarded line's match then steers only the address,
+  // and the write enable comes from flops.
+  localparam int unsigned SpareRow = BufRamLines;
+
+  logic ram_line;
+  logic [BufRamAddrW-1:0] ram_waddr;
   logic [DataW-1:0] ram_rdata;
   logic bypass_q;
-  logic [DataW-1:0] bypass_data_q;
+  logic [DataW-1:0] wr_data_q;
   logic bypass_hit;
 
-  assign ram_we = wr_valid_i && (wr_idx_i != '0);
+  assign ram_line  = wr_valid_i && (wr_idx_i != '0);
+  assign ram_waddr = ram_line ? BufRamAddrW'(wr_idx_i - 1'b1) : BufRamAddrW'(SpareRow);
 
   pna_ram_1r1w #(
-      .Depth(BufRamLines),
+      .Depth(BufRamLines + 1),
       .Width(DataW)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (ram_we),
-      .waddr_i(BufRamAddrW'(wr_idx_i - 1'b1)),
+      .we_i   (wr_open_i),
+      .waddr_i(ram_waddr),
       .wdata_i(wr_data_i),
       .re_i   (rd_en_i),
       .raddr_i(BufRamAddrW'(rd_idx_i - 1'b1)),
@@ -57,25 +65,24 @@ module pna_emit_store
   );
 
   // A read of the line written in the same cycle takes the write data, because the RAM returns the
-  // old word. Both the RAM output and this path hold their value while no read is issued. Only
-  // forwarded lines after line 0 are read in the cycle they are written.
-  assign bypass_hit = rd_en_i && wr_live_i && (wr_idx_i == rd_idx_i);
+  // old word. The write data is registered in every cycle, without an enable, so that no late read
+  // or write decision reaches its 512 flops. Only forwarded lines after line 0 are read in the cycle
+  // they are written.
+  assign bypass_hit = wr_live_i && (wr_idx_i == rd_idx_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bypass_q <= 1'b0;
-    end else if (rd_en_i) begin
+    end else begin
       bypass_q <= bypass_hit;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (bypass_hit) begin
-      bypass_data_q <= wr_data_i;
-    end
+    wr_data_q <= wr_data_i;
   end
 
-  assign rd_data_o = bypass_q ? bypass_data_q : ram_rdata;
+  assign rd_data_o = bypass_q ? wr_data_q : ram_rdata;
 
   // ---------------------------------------------------------------------------
   // PRESENCE
@@ -110,8 +117,10 @@ module pna_emit_store
   logic [7:0] seg_left;
   logic [4:0] head_words;  // H div 8 = 7 + hdr ext len; H mod 8 is always 6
 
+  // Until line 0 is in, the register takes every line offered, so its load enable is a flop. Line 0
+  // sets its presence bit in the cycle it is written, and the register holds it from then on.
   always_ff @(posedge clk_i) begin
-    if (wr_valid_i && (wr_idx_i == '0)) begin
+    if (!present_q[0]) begin
       head_q <= wr_data_i;
     end
   end
@@ -167,9 +176,9 @@ module pna_emit_store
   // ---------------------------------------------------------------------------
   `PNA_ASSERT(write_in_range, wr_valid_i |-> (32'(wr_idx_i) < AggMaxLines))
   `PNA_ASSERT(read_in_range, rd_en_i |-> (rd_idx_i != '0) && (32'(rd_idx_i) < AggMaxLines))
-  `PNA_ASSERT(read_present,
-              rd_en_i |-> present_q[rd_idx_i] || (wr_live_i && (wr_idx_i == rd_idx_i)))
   `PNA_ASSERT(live_write_later_line, wr_live_i |-> wr_valid_i && (wr_idx_i != '0))
+  `PNA_ASSERT(write_when_open, wr_valid_i |-> wr_open_i)
+  `PNA_ASSERT(head_not_at_clear, (wr_valid_i && (wr_idx_i == '0)) |-> !clear_i)
   `PNA_ASSERT(
       header_in_order,
       (wr_valid_i && (wr_idx_i != '0) && (wr_idx_i < BufIdxW'(HdrLines))) |-> (present_q[0] && !clear_i))

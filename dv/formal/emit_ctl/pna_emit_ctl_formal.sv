@@ -189,6 +189,7 @@ module pna_emit_ctl_formal
   logic store_clear;
   logic store_wr_valid;
   logic store_wr_live;
+  logic store_wr_open;
   logic [BufIdxW-1:0] store_wr_idx;
   logic [DataW-1:0] store_wr_data;
   logic [AggMaxLines-1:0] present;
@@ -252,6 +253,7 @@ module pna_emit_ctl_formal
       .store_clear_o      (store_clear),
       .store_wr_valid_o   (store_wr_valid),
       .store_wr_live_o    (store_wr_live),
+      .store_wr_open_o    (store_wr_open),
       .store_wr_idx_o     (store_wr_idx),
       .store_wr_data_o    (store_wr_data),
       .present_i          (present),
@@ -285,6 +287,7 @@ module pna_emit_ctl_formal
       .wr_idx_i      (store_wr_idx),
       .wr_data_i     (store_wr_data),
       .wr_live_i     (store_wr_live),
+      .wr_open_i     (store_wr_open),
       .rd_en_i       (rd_en),
       .rd_idx_i      (rd_idx),
       .rd_data_o     (rd_data),
@@ -314,6 +317,7 @@ module pna_emit_ctl_formal
       .rd_data_i     (rd_data),
       .beat_valid_o  (beat_valid),
       .beat_ready_i  (beat_ready),
+      .later_ready_i (sink_ready_i),
       .beat_o        (beat),
       .first_o       (beat_first),
       .later_valid_o (beat_later_valid)

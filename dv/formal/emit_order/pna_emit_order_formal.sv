@@ -125,6 +125,7 @@ module pna_emit_order_formal
   logic                           store_clear;
   logic                           store_wr_valid;
   logic                           store_wr_live;
+  logic                           store_wr_open;
   logic         [    BufIdxW-1:0] store_wr_idx;
   logic         [      DataW-1:0] store_wr_data;
   logic         [AggMaxLines-1:0] present_q;
@@ -179,6 +180,7 @@ module pna_emit_order_formal
       .store_clear_o      (store_clear),
       .store_wr_valid_o   (store_wr_valid),
       .store_wr_live_o    (store_wr_live),
+      .store_wr_open_o    (store_wr_open),
       .store_wr_idx_o     (store_wr_idx),
       .store_wr_data_o    (store_wr_data),
       .present_i          (present_q),
