@@ -281,12 +281,13 @@ active and not failed, its length verdict was not already bad at t, and the cred
 credit for ``up``, lines + 3 lines of replica space for ``local``, nothing for a sink). The replica space
 is reserved in that same cycle. A bad verdict that comes at t+1 or later drops the staged aggregate.
 
-No 256-way select runs in the claim cycle. At t the emitter loads registers with the queue's own flags as
-they will stand at t+1, and with its activity and parent credit as they stand at t. A queue that falls
-inactive at t+1 can therefore still be staged, and its aggregate is dropped a cycle later, long before
-the queue event that follows the drain. The parent credit is taken one cycle after the claim from a
-register (``pcred_take_valid_o``). The next claim comes three cycles later at the earliest, and
-``pcred_avail`` shows the take from that claim's read cycle on.
+No 256-way select runs in the claim cycle. At t the emitter loads registers with the queue's own flags as they
+will stand at t+1, and with its activity and parent credit as they stand at t. A queue that falls inactive at
+t+1 can therefore still be staged, and its aggregate is dropped at t+3, two cycles after the claim, because
+the claim sets the emit buffer's copy of the activity. This is long before the queue event that follows the
+drain. The parent credit is taken one cycle after the claim from a register (``pcred_take_valid_o``). The next
+claim comes three cycles later at the earliest, and ``pcred_avail`` shows the take from that claim's read
+cycle on.
 
 Forwarded lines are written into the emit buffer after the claim. The first arrives at least three cycles
 after it, because forwarding takes four cycles from the first accumulator beat. Header line 0 is kept in
@@ -308,6 +309,16 @@ against a model of the accumulator's order in the ``emit_ctl`` proof.
 The packer has one 64-byte rotator and a carry register. Because H mod 64 is never 0, every aggregate ends
 with a short beat and has floor(H / 64) + lines + 1 beats.
 
+The emit buffer's read data is valid only in the cycle after a read, so the packer never leaves a line
+waiting at the RAM output. It reads the buffer in every cycle of a running aggregate: a line that waits
+for the sink is read again in each cycle in which it is not taken, and the next line is read in the cycle
+in which it is. The read enable therefore comes from flops, and the take reaches only the read address.
+This costs no flops. A line read in the cycle in which it is forwarded comes from a register that takes
+the write data in every cycle, without an enable. While the buffer is filled its RAM is written in every
+cycle, into a spare row when no line comes (the 64-row register files have it anyway), so the forwarded
+line's match reaches the write address and not the write enable. Header line 0 is loaded into its flops
+in every cycle until its presence bit is set.
+
 The output arbiter grants at frame boundaries in the order credit packets, aggregates, replicas,
 pass-through frames. The aggregate's valid follows the forwarded lines late in the cycle, so replicas and
 pass-through frames yield only to an aggregate that has already waited one cycle, and the aggregate is the
@@ -316,6 +327,16 @@ frame starts therefore goes after that frame. The ready outputs then depend only
 of the credit, replica and pass-through sources. Beat 0 is never the last beat of an aggregate, so the end
 of an aggregate frame is taken with the valid of its later beats, which comes from flops, and the
 statistics event never waits on the forwarded lines.
+
+The ``m_axis`` stage holds two beats in two entries, written in turn and read in turn, with the handshakes of
+a skid buffer: the sources see room while the entry at the write pointer is empty, and ``m_axis_tvalid_o`` is
+the flag of the entry at the read pointer. An empty entry loads the arbiter's mux output in every cycle, so
+the load enable of its 521 flops is a flop, and neither the aggregate's late valid nor ``m_axis_tready_i``
+reaches it. The output data passes one 2:1 mux after the flops. A beat after beat 0 of an aggregate goes out
+only while the arbiter is locked to the aggregate, so the packer takes it with a ready from flops
+(``agg_later_ready``), and no other source's valid reaches the carry register or the buffer read. For a
+``local`` aggregate that ready is ``lagg_ready_i``, an input, which reaches the carry register's load enable
+through two gates. Cutting it would take a beat register of 512 bits.
 
 Beat 0 of a ``local`` aggregate is offered to the replica buffer one cycle after the packer has it ready,
 and only if the queue is still seen active, so ``lagg_valid_o`` comes from flops. The offer starts the
@@ -330,10 +351,14 @@ every line is in, which keeps gaps out of output frames. A pick that loses the b
 gets the next contest, and a stream of cut-throughs therefore cannot starve delayed queues.
 
 Per-queue state is held in two 1R1W memories: the descriptor (line base, lines, slots and ``local_gid``,
-written at open) and a state word with the ready count and the next slot to send. Only four bits per queue
-are flops, because the round robin looks at them side by side: a waiting flag (ready count above zero), the
-failed flag and the destination. A fifth bit marks a state word as written since the last queue event, so a
-queue event clears the state without a memory write and nothing depends on the memory's contents at reset.
+written at open) and a state word with the ready count and the next slot to send. Both are read in every
+cycle, so a release or a completion reaches only their read addresses. The descriptor of an open is written
+one cycle after the queue event from registers (no claim reads the queue in that cycle, which is asserted).
+The state word is written in every update cycle, also under a queue event of the same queue, and that word is
+never used because the event clears the queue's written-since flag. Only four bits per queue are flops,
+because the round robin looks at them side by side: a waiting flag (ready count above zero), the failed flag
+and the destination. A fifth bit marks a state word as written since the last queue event, so a queue event
+clears the state without a memory write and nothing depends on the memory's contents at reset.
 
 The state word is updated by read-modify-write, read in one cycle and written in the next:
 
@@ -799,8 +824,10 @@ cycles per child.
 
 ``pna_csr`` takes an AXI4-Lite transfer one cycle after it sees its valid, which keeps every path from an
 input to an output registered. One write and one read can be in flight at once. The command FIFO is 512 words
-on a 1R1W memory with a three-entry flop stage at its output and delivers one word per cycle. The result FIFO
-holds 32 results in flops.
+on a 1R1W memory with a three-entry flop stage at its output and delivers one word per cycle. An accepted word
+is counted at once, so ``CMD_SPACE``, ``CMD_FULL`` and the SLVERR of a word that finds the FIFO full are as
+before, and it is written into the RAM one cycle later from a register, so no AXI4-Lite input reaches the
+RAM's write enable. The result FIFO holds 32 results in flops.
 
 Reset and initialization
 ------------------------
@@ -991,7 +1018,8 @@ Forwarding
 - **Read-back.** A read-back is accepted only in a free bank cycle. The RAM word is then the newest except
   for a beat in S4 during the read cycle, which is forwarded. ``pna_emit`` reads a slot only after its
   completion.
-- **Emit buffer.** A line written in the cycle it is read is taken from a bypass register.
+- **Emit buffer.** A line written in the cycle it is read is taken from the register that holds the
+  previous cycle's write data.
 - **Emitter queue state.** The state word written in the previous cycle is forwarded to the next update
   and to a claim of the same queue.
 - **Counters.** Each counter memory has one read-modify-write pipeline that takes the value from the add
