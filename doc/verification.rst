@@ -1475,7 +1475,8 @@ of the watched rule.
        when the model has a ready slot. A claim read back from the pool is made only for a queue with a ready slot and, once
        settled, names its next slot. The one-entry holds of the update port are always free again in time,
        a claim never reads a queue whose start is still held, claims come at least three cycles apart, and
-       no count wraps. Assumes releases, completions and starts each at least three cycles apart, and the
+       no count wraps. Assumes releases, completions and starts each at least three cycles apart, no
+       release of a queue in the cycle after its open (the descriptor is written then), and the
        emit buffer as ``pna_emit_ctl`` uses it: one start per claim, for the claimed queue, none after a
        queue event, and the buffer idle again no sooner than two cycles after the claim and three cycles
        after the start.
@@ -1530,7 +1531,7 @@ of the watched rule.
        queue inactive, no read-back is dropped in its multiply cycle, and no cut-through aggregate ends
        before its completion.
        Assumes each queue's completions in slot order (``ctx_slot``), at most two being forwarded, in
-       release order, releases three or more cycles apart, verdicts in release order, lines 0 to 3
+       release order, releases three or more cycles apart and none in the cycle after its queue's open, verdicts in release order, lines 0 to 3
        forwarded in order from four cycles after the release and the last one after the verdict, the
        completion one cycle after the last line, read-back answers two cycles after they are taken,
        the emit buffer's present lines as ``pna_emit_store`` keeps them, a packer that offers beat 0

@@ -530,6 +530,7 @@ module tb_formal;
     sched_rel_valid = (u_sched.rel_prev_q == '0) && (32'(u_sched.verdicts_owed) < 3) && chance(30);
     sched_rel.qid = QidW'($urandom_range(1));
     sched_rel.slot = SlotW'($urandom_range(3));
+    if (u_sched.opened_q && (sched_rel.qid == u_sched.opened_qid_q)) sched_rel_valid = 1'b0;
     sched_len_valid = (u_sched.verdicts_owed != '0) && chance(40);
     sched_len_ok = chance(90);
     sched_qev_valid = chance(1);

@@ -273,8 +273,9 @@ module pna_emit_sched
   // ---------------------------------------------------------------------------
   // Both RAMs are read in every cycle, so that a release, which owns the read port in its own cycle,
   // reaches only their read addresses. The descriptor of an open is written a cycle late from
-  // registers, so no input reaches a write enable. No claim reads a queue in the cycle after its open
-  // (asserted), because the queue has nothing complete yet.
+  // registers, so no input reaches a write enable. No release of a queue comes in the cycle after its
+  // open (asserted), because its first decision follows the open by many cycles. A pick read in that
+  // cycle finds the queue not waiting, because the event cleared the flag, so it claims nothing.
   logic rd_en;
   logic [QIdxW-1:0] rd_addr;
   logic desc_we_q;
@@ -615,7 +616,8 @@ module pna_emit_sched
   `PNA_ASSERT(take_has_credit, pcred_take_valid_o |-> pcred_avail_i[pcred_take_qid_o[QIdxW-1:0]])
   `PNA_ASSERT(take_before_qev,
               pcred_take_valid_o |-> !(qev_valid_i && (qev_i.qid == pcred_take_qid_o)))
-  `PNA_ASSERT(no_read_after_open, (rd_en && desc_we_q) |-> (rd_addr != desc_waddr_q))
+  `PNA_ASSERT(no_release_after_open,
+              (cmpl_rel_valid_i && desc_we_q) |-> (cmpl_rel_i.qid[QIdxW-1:0] != desc_waddr_q))
   `PNA_ASSERT(claims_three_apart, claim_valid_o |-> ##1 !claim_valid_o ##1 !claim_valid_o)
   `PNA_ASSERT(one_claim_per_idle, claim_valid_o |=> !claim_valid_o)
   `PNA_ASSERT(local_claim_split, lagg_resv_valid_o == (claim_valid_o && (sel_dest_q == DestLocal)))

@@ -360,9 +360,24 @@ module pna_emit_order_formal
     end
   end
 
+  // A release comes two cycles after its queue's open at the earliest, as in the engine, where the
+  // first decision of a new queue follows its open by many cycles.
+  logic              opened_q;
+  logic [QAddrW-1:0] opened_qid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opened_q     <= 1'b0;
+      opened_qid_q <= '0;
+    end else begin
+      opened_q     <= cmd_go && (cmd_kind_q == QcmdOpen);
+      opened_qid_q <= QAddrW'(cmd_qid_q);
+    end
+  end
+
   assign rel = rel_valid_i && (rel_prev_q == '0) && (32'(ent_cnt) < InFlight) &&
       (32'(rel_qid_i) < NumQueues) && open_q[rel_qid_i] && !failed_q[rel_qid_i] &&
-      !(cmd_busy_q && (cmd_qid_q == rel_qid_i)) &&
+      !(cmd_busy_q && (cmd_qid_q == rel_qid_i)) && !(opened_q && (opened_qid_q == QAddrW'(rel_qid_i))) &&
       (32'(CntW'(m_rel_q[rel_qid_i] - m_freed_q[rel_qid_i])) < Slots);
   assign verdict = verdict_valid_i && ((verdict_idx < InFlight) || rel);
   assign fwd_last = (32'(ent_q[0].sent) == LastIdx);
@@ -620,10 +635,12 @@ module pna_emit_order_formal
   qstate_t [NumQueues-1:0] state_mem;
   qdesc_t  [NumQueues-1:0] desc_mem;
 
+  // The descriptor of an open is written one cycle after the queue event, from registers
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       state_mem[q] = u_sched.u_state.mem_q[q];
-      desc_mem[q]  = u_sched.u_desc.mem_q[q];
+      desc_mem[q]  = (u_sched.desc_we_q && (QAddrW'(u_sched.desc_waddr_q) == QAddrW'(q))) ?
+          u_sched.desc_wr_q : u_sched.u_desc.mem_q[q];
     end
   end
 

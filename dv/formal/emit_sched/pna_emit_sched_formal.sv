@@ -149,6 +149,24 @@ module pna_emit_sched_formal
   `PNA_ASSUME(qev_in_range, qev_valid_i -> (32'(qev_i.qid) < NumQueues))
   `PNA_ASSUME(qev_kind_known, qev_valid_i -> (qev_i.kind inside {QevOpen, QevReplay, QevClose}))
 
+  // A release comes two cycles after its queue's open at the earliest, as in the engine, where the
+  // first decision of a new queue follows its open by many cycles.
+  logic            opened_q;
+  logic [QidW-1:0] opened_qid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opened_q     <= 1'b0;
+      opened_qid_q <= '0;
+    end else begin
+      opened_q     <= qev_valid_i && (qev_i.kind == QevOpen);
+      opened_qid_q <= qev_i.qid;
+    end
+  end
+
+  `PNA_ASSUME(release_after_open,
+              cmpl_rel_valid_i -> !(opened_q && (cmpl_rel_i.qid == opened_qid_q)))
+
   // Every length verdict belongs to a release, and few are outstanding.
   logic [RelSeqW-1:0] verdicts_owed;
 
