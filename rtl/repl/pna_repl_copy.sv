@@ -2,7 +2,10 @@
 module pna_repl_copy
   import pna_pkg::*;
   import pna_repl_pkg::*;
-(
+#(
+    parameter int unsigned RingLineW = ReplLineW,  // smaller only in the ring proof
+    localparam int unsigned RingCntW = RingLineW + 1  // 0 to 2^RingLineW lines
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -13,7 +16,7 @@ module pna_repl_copy
 
     // Ring read, data from both banks the next cycle
     output logic                 rd_valid_o,
-    output logic [ReplLineW-1:0] rd_line_o,
+    output logic [RingLineW-1:0] rd_line_o,
     input  logic [    DataW-1:0] bank0_data_i,
     input  logic [    DataW-1:0] bank1_data_i,
 
@@ -28,12 +31,12 @@ module pna_repl_copy
     output pna_beat_t out_o,
 
     // Frame space returned, and frames retired when their last replica leaves
-    output logic              freed_valid_o,
-    output logic [SpaceW-1:0] freed_lines_o,
-    output logic              retire_valid_o,
-    output logic              retire_ver_o,
-    output logic              retire_empty_o,     // frame without children, retired at once
-    output logic              retire_empty_ver_o
+    output logic                freed_valid_o,
+    output logic [RingCntW-1:0] freed_lines_o,
+    output logic                retire_valid_o,
+    output logic                retire_ver_o,
+    output logic                retire_empty_o,     // frame without children, retired at once
+    output logic                retire_empty_ver_o
 );
 
   `include "pna_assert.svh"
@@ -45,9 +48,9 @@ module pna_repl_copy
   // ---------------------------------------------------------------------------
   logic cur_valid_q;
   pna_repl_rec_t cur_q;
-  logic [ReplLineW-1:0] tail_q;  // first line of the current frame, the ring's free pointer
-  logic [ReplLineW-1:0] line_q;  // next line to read
-  logic [ReplLineW-1:0] beat_q;  // beat of the copy in progress
+  logic [RingLineW-1:0] tail_q;  // first line of the current frame, the ring's free pointer
+  logic [RingLineW-1:0] line_q;  // next line to read
+  logic [RingLineW-1:0] beat_q;  // beat of the copy in progress
   logic [ChildCntW-1:0] copy_q;  // copies issued
   logic [ChildW-1:0] child_q;  // child entry of the copy in progress
 
@@ -74,7 +77,7 @@ module pna_repl_copy
   // ---------------------------------------------------------------------------
   // SEQUENCING
   // ---------------------------------------------------------------------------
-  logic [ReplLineW-1:0] next_tail;
+  logic [RingLineW-1:0] next_tail;
 
   assign next_tail = tail_q + cur_q.beats_m1 + 1'b1;
 
@@ -119,7 +122,7 @@ module pna_repl_copy
       end
 
       freed_valid_o <= done;
-      freed_lines_o <= SpaceW'(cur_q.beats_m1) + 1'b1;
+      freed_lines_o <= RingCntW'(cur_q.beats_m1) + 1'b1;
       retire_empty_o <= done && (cur_q.grp.count == '0);
       retire_empty_ver_o <= cur_q.ver;
     end
@@ -140,7 +143,7 @@ module pna_repl_copy
   logic [SidW-1:0] sid;
   logic ask_next;
 
-  assign ask_next = issue && (beat_q == ReplLineW'(1)) && !last_copy;
+  assign ask_next = issue && (beat_q == RingLineW'(1)) && !last_copy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,10 +268,10 @@ module pna_repl_copy
   // ---------------------------------------------------------------------------
   // A frame's lines return only after every copy has read every line (the repl_ring proof)
 `ifndef SYNTHESIS
-  logic [ReplLineW+ChildCntW-1:0] chk_reads_q;
-  logic [ReplLineW+ChildCntW-1:0] chk_reads;
+  logic [RingLineW+ChildCntW-1:0] chk_reads_q;
+  logic [RingLineW+ChildCntW-1:0] chk_reads;
 
-  assign chk_reads = chk_reads_q + (ReplLineW + ChildCntW)'(issue);
+  assign chk_reads = chk_reads_q + (RingLineW + ChildCntW)'(issue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

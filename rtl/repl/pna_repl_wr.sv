@@ -2,7 +2,11 @@
 module pna_repl_wr
   import pna_pkg::*;
   import pna_repl_pkg::*;
-(
+#(
+    parameter int unsigned RingLineW = ReplLineW,  // smaller only in the ring proof
+    localparam int unsigned RingLines = 2 ** RingLineW,
+    localparam int unsigned RingCntW = RingLineW + 1  // 0 to RingLines lines
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic run_i,
@@ -13,17 +17,17 @@ module pna_repl_wr
     input  pna_rpl_beat_t rpl_i,
 
     // Local aggregates
-    output logic           [SpaceW-1:0] lagg_space_o,
-    input  logic                        lagg_resv_valid_i,
-    input  logic           [       5:0] lagg_resv_lines_i,
-    input  logic                        lagg_cancel_valid_i,
-    input  logic           [       5:0] lagg_cancel_lines_i,
-    input  logic                        lagg_valid_i,
-    output logic                        lagg_ready_o,
-    input  pna_lagg_beat_t              lagg_i,
-    input  logic                        live_ver_i,
-    output logic                        take_valid_o,
-    output logic                        take_ver_o,
+    output logic           [RingCntW-1:0] lagg_space_o,
+    input  logic                          lagg_resv_valid_i,
+    input  logic           [         5:0] lagg_resv_lines_i,
+    input  logic                          lagg_cancel_valid_i,
+    input  logic           [         5:0] lagg_cancel_lines_i,
+    input  logic                          lagg_valid_i,
+    output logic                          lagg_ready_o,
+    input  pna_lagg_beat_t                lagg_i,
+    input  logic                          live_ver_i,
+    output logic                          take_valid_o,
+    output logic                          take_ver_o,
 
     // Group entry of a local aggregate in its version
     output logic                grp_rd_valid_o,
@@ -38,15 +42,15 @@ module pna_repl_wr
 
     // Ring write
     output logic                 wr_valid_o,
-    output logic [ReplLineW-1:0] wr_line_o,
+    output logic [RingLineW-1:0] wr_line_o,
     output logic [    DataW-1:0] wr_data_o,
 
     // Frame records and freed space
-    input  logic                       rec_ready_i,
-    output logic                       rec_valid_o,
-    output pna_repl_rec_t              rec_o,
-    input  logic                       freed_valid_i,
-    input  logic          [SpaceW-1:0] freed_lines_i,
+    input  logic                         rec_ready_i,
+    output logic                         rec_valid_o,
+    output pna_repl_rec_t                rec_o,
+    input  logic                         freed_valid_i,
+    input  logic          [RingCntW-1:0] freed_lines_i,
 
     // Replicate frame taken in, or discarded at its last beat
     output logic accept_o,
@@ -56,18 +60,18 @@ module pna_repl_wr
 
   `include "pna_assert.svh"
 
-  localparam int unsigned SumW = SpaceW + 2;  // signed space arithmetic
+  localparam int unsigned SumW = RingCntW + 2;  // signed space arithmetic
 
   // ---------------------------------------------------------------------------
   // FRAME STATE
   // ---------------------------------------------------------------------------
   logic busy_q;
   logic lagg_owner_q;  // frame in progress is a local aggregate
-  logic [ReplLineW-1:0] head_q;  // next line to allocate
-  logic [ReplLineW-1:0] line_q;  // next line of the Replicate frame in progress
-  logic [ReplLineW-1:0] start_q;  // first line of that frame
-  logic [SpaceW-1:0] lines_q;  // lines allocated to that frame
-  logic [SpaceW:0] beats_q;  // beats taken of the frame in progress, saturating
+  logic [RingLineW-1:0] head_q;  // next line to allocate
+  logic [RingLineW-1:0] line_q;  // next line of the Replicate frame in progress
+  logic [RingLineW-1:0] start_q;  // first line of that frame
+  logic [RingCntW-1:0] lines_q;  // lines allocated to that frame
+  logic [RingCntW:0] beats_q;  // beats taken of the frame in progress, saturating
   logic [GidW-1:0] gid_q;
   logic ver_q;  // table version taken by the local aggregate in progress
   pna_repl_grp_st_e grp_st_q;
@@ -80,7 +84,7 @@ module pna_repl_wr
   assign rpl_first  = !(busy_q && !lagg_owner_q);
   assign lagg_first = !(busy_q && lagg_owner_q);
   // Beats past the stated length are taken but never written; the frame fails its length check.
-  assign rpl_over   = (beats_q >= (SpaceW + 1)'(lines_q));
+  assign rpl_over   = (beats_q >= (RingCntW + 1)'(lines_q));
 
   // ---------------------------------------------------------------------------
   // SPACE HOLD
@@ -88,12 +92,12 @@ module pna_repl_wr
   // The first beat of a Replicate frame takes its lines out of lagg_space_o one cycle before the
   // frame may start, so a reservation in the same cycle can never take the same lines.
   logic hold_q;
-  logic [SpaceW-1:0] hold_lines_q;
+  logic [RingCntW-1:0] hold_lines_q;
   logic hold_set;
-  logic [SpaceW-1:0] new_lines;
+  logic [RingCntW-1:0] new_lines;
 
-  assign new_lines = SpaceW'(rpl_i.frame_bytes[LenW-1:BeatBytesW]) +
-      SpaceW'(|rpl_i.frame_bytes[BeatBytesW-1:0]);
+  assign new_lines = RingCntW'(rpl_i.frame_bytes[LenW-1:BeatBytesW]) +
+      RingCntW'(|rpl_i.frame_bytes[BeatBytesW-1:0]);
   assign hold_set = run_i && rpl_valid_i && rpl_first && !hold_q;
 
   // ---------------------------------------------------------------------------
@@ -103,17 +107,17 @@ module pna_repl_wr
   // while that frame waits. Reservations and returned lines are registered at the port and counted
   // a cycle late, so the emitter's claim never runs on into these sums. Until then the Replicate
   // start sees free_q less the pending reservation, and space_q (lagg_space_o) is spare_q less it.
-  logic [SpaceW-1:0] free_q;
+  logic [RingCntW-1:0] free_q;
   logic signed [SumW-1:0] spare_q;
-  logic [SpaceW-1:0] resv_q;
-  logic [SpaceW-1:0] resv_pend_q;  // reserved in the previous cycle
-  logic [SpaceW-1:0] cancel_pend_q;  // returned in the previous cycle
+  logic [RingCntW-1:0] resv_q;
+  logic [RingCntW-1:0] resv_pend_q;  // reserved in the previous cycle
+  logic [RingCntW-1:0] cancel_pend_q;  // returned in the previous cycle
   logic signed [SumW-1:0] free_now;
-  logic [SpaceW-1:0] space_q;
+  logic [RingCntW-1:0] space_q;
   logic fits;
 
-  // Every term is below 2^SpaceW, so a zero-extended SumW-bit sum never wraps.
-  function automatic logic signed [SumW-1:0] ext(input logic [SpaceW-1:0] value);
+  // Every term is below 2^RingCntW, so a zero-extended SumW-bit sum never wraps.
+  function automatic logic signed [SumW-1:0] ext(input logic [RingCntW-1:0] value);
     return $signed({2'b00, value});
   endfunction
 
@@ -199,23 +203,23 @@ module pna_repl_wr
   // ---------------------------------------------------------------------------
   // RECORDS
   // ---------------------------------------------------------------------------
-  logic [SpaceW-1:0] rb_lines;
-  logic [  SpaceW:0] lagg_beats;
+  logic [RingCntW-1:0] rb_lines;
+  logic [  RingCntW:0] lagg_beats;
 
   assign rb_lines = rpl_first ? hold_lines_q : lines_q;
-  assign lagg_beats = lagg_first ? (SpaceW + 1)'(1) : beats_q + 1'b1;
+  assign lagg_beats = lagg_first ? (RingCntW + 1)'(1) : beats_q + 1'b1;
 
   assign rec_valid_o = (rpl_last && !discard) || lagg_last;
 
   always_comb begin
     rec_o = '0;
     if (src_lagg) begin
-      rec_o.beats_m1 = ReplLineW'(lagg_beats - 1'b1);
+      rec_o.beats_m1 = RingLineW'(lagg_beats - 1'b1);
       rec_o.last_len_m1 = lagg_i.beat.len_m1;
       rec_o.grp = (grp_st_q == GrpArrive) ? grp_rd_i : grp_q;
       rec_o.ver = ver_q;
     end else begin
-      rec_o.beats_m1 = ReplLineW'(rb_lines - 1'b1);
+      rec_o.beats_m1 = RingLineW'(rb_lines - 1'b1);
       rec_o.last_len_m1 = rpl_i.beat.len_m1;
       rec_o.grp = rpl_i.grp;
       rec_o.ver = rpl_i.ver;
@@ -238,29 +242,29 @@ module pna_repl_wr
   logic rpl_want;
   logic lagg_want;
   logic hold_d;
-  logic [SpaceW-1:0] hold_lines_d;
+  logic [RingCntW-1:0] hold_lines_d;
 
   assign busy_d = (busy_q || rpl_start || lagg_start) && !(rpl_last || lagg_last);
   assign hold_d = hold_set || (hold_q && !rpl_start);
   assign hold_lines_d = hold_set ? new_lines : hold_lines_q;
 
-  logic [SpaceW-1:0] cancel_lines;
-  logic [SpaceW-1:0] resv_lines;
+  logic [RingCntW-1:0] cancel_lines;
+  logic [RingCntW-1:0] resv_lines;
   logic signed [SumW-1:0] free_base;
   logic signed [SumW-1:0] spare_base;
   logic signed [SumW-1:0] space_base;
   logic signed [SumW-1:0] space_sum;
-  logic [SpaceW-1:0] space_d;
+  logic [RingCntW-1:0] space_d;
 
-  assign cancel_lines = lagg_cancel_valid_i ? SpaceW'(lagg_cancel_lines_i) : '0;
-  assign resv_lines = lagg_resv_valid_i ? SpaceW'(lagg_resv_lines_i) : '0;
+  assign cancel_lines = lagg_cancel_valid_i ? RingCntW'(lagg_cancel_lines_i) : '0;
+  assign resv_lines = lagg_resv_valid_i ? RingCntW'(lagg_resv_lines_i) : '0;
 
   // The Replicate terms come last, because they follow the input handshake. A discard ends a frame
   // and a start or a hold begins one, so at most one of them is present.
   assign gain = ext(cancel_pend_q) + ext(freed_valid_i ? freed_lines_i : '0) - ext(resv_pend_q);
   assign free_base = ext(free_q) + gain;
   assign spare_base = spare_q + gain;
-  assign space_base = spare_base - ext(SpaceW'(lagg_resv_lines_i));
+  assign space_base = spare_base - ext(RingCntW'(lagg_resv_lines_i));
 
   always_comb begin
     if (discard) begin
@@ -277,15 +281,15 @@ module pna_repl_wr
   // The reservation's valid comes late from the emitter's claim, so it only picks the result.
   always_comb begin
     if (lagg_resv_valid_i) begin
-      space_d = space_sum[SumW-1] ? '0 : SpaceW'(space_sum);
+      space_d = space_sum[SumW-1] ? '0 : RingCntW'(space_sum);
     end else begin
-      space_d = spare_sum[SumW-1] ? '0 : SpaceW'(spare_sum);
+      space_d = spare_sum[SumW-1] ? '0 : RingCntW'(spare_sum);
     end
   end
 
-  assign resv_sum  = ext(resv_q) + ext(resv_pend_q) - ext(cancel_pend_q) - ext(SpaceW'(lagg_fire));
+  assign resv_sum = ext(resv_q) + ext(resv_pend_q) - ext(cancel_pend_q) - ext(RingCntW'(lagg_fire));
 
-  assign rpl_want  = hold_d && (free_now >= ext(hold_lines_d)) && rec_ready_i;
+  assign rpl_want = hold_d && (free_now >= ext(hold_lines_d)) && rec_ready_i;
   assign lagg_want = lagg_valid_i && !lagg_fire && rec_ready_i;
 
   always_comb begin
@@ -315,21 +319,21 @@ module pna_repl_wr
       grp_st_q      <= GrpWait;
       hold_q        <= 1'b0;
       hold_lines_q  <= '0;
-      free_q        <= SpaceW'(ReplLines);
-      spare_q       <= ext(SpaceW'(ReplLines));
+      free_q        <= RingCntW'(RingLines);
+      spare_q       <= ext(RingCntW'(RingLines));
       resv_q        <= '0;
       resv_pend_q   <= '0;
       cancel_pend_q <= '0;
-      space_q       <= SpaceW'(ReplLines);
+      space_q       <= RingCntW'(RingLines);
       grant_q       <= GrantNone;
       lagg_turn_q   <= 1'b0;
     end else begin
       busy_q        <= busy_d;
       hold_q        <= hold_d;
       hold_lines_q  <= hold_lines_d;
-      free_q        <= SpaceW'(free_sum);
+      free_q        <= RingCntW'(free_sum);
       spare_q       <= spare_sum;
-      resv_q        <= SpaceW'(resv_sum);
+      resv_q        <= RingCntW'(resv_sum);
       resv_pend_q   <= resv_lines;
       cancel_pend_q <= cancel_lines;
       space_q       <= space_d;
@@ -340,9 +344,9 @@ module pna_repl_wr
         lagg_owner_q <= 1'b0;
         start_q      <= head_q;
         lines_q      <= hold_lines_q;
-        head_q       <= head_q + ReplLineW'(hold_lines_q);
+        head_q       <= head_q + RingLineW'(hold_lines_q);
         line_q       <= head_q + 1'b1;
-        beats_q      <= (SpaceW + 1)'(1);
+        beats_q      <= (RingCntW + 1)'(1);
         lagg_turn_q  <= 1'b1;
       end else if (rpl_fire) begin
         line_q  <= line_q + 1'b1;
@@ -388,26 +392,28 @@ module pna_repl_wr
 
   assign spare_pend = spare_q - ext(resv_pend_q);
 
-  `PNA_ASSERT(free_in_range, (free_sum >= 0) && (free_sum <= ext(SpaceW'(ReplLines))))
+  `PNA_ASSERT(free_in_range, (free_sum >= 0) && (free_sum <= ext(RingCntW'(RingLines))))
   `PNA_ASSERT(free_now_in_range, free_now >= 0)
-  `PNA_ASSERT(space_matches, space_q == (spare_pend[SumW-1] ? '0 : SpaceW'(spare_pend)))
-  `PNA_ASSERT(spare_in_range, spare_sum <= ext(SpaceW'(ReplLines)))
+  `PNA_ASSERT(space_matches, space_q == (spare_pend[SumW-1] ? '0 : RingCntW'(spare_pend)))
+  `PNA_ASSERT(spare_in_range, spare_sum <= ext(RingCntW'(RingLines)))
   `PNA_ASSERT(resv_no_underflow, resv_sum >= 0)
-  `PNA_ASSERT(resv_within_space, lagg_resv_valid_i |-> (SpaceW'(lagg_resv_lines_i) <= lagg_space_o))
+  `PNA_ASSERT(resv_within_space,
+              lagg_resv_valid_i |-> (RingCntW'(lagg_resv_lines_i) <= lagg_space_o))
   `PNA_ASSERT(lagg_beat_reserved, lagg_fire |-> ((resv_q != '0) || (resv_pend_q != '0)))
   `PNA_ASSERT(one_space_event, !(discard && (rpl_start || hold_set)))
   `PNA_ASSERT(one_source, !(rpl_fire && lagg_fire))
   `PNA_ASSERT(one_start_pending, (hold_q && rpl_first && rpl_valid_i) |-> !hold_set)
   `PNA_ASSERT(rec_room, rec_valid_o |-> rec_ready_i)
   `PNA_ASSERT(frame_fits_buffer,
-              (rpl_valid_i && rpl_first) |-> (32'(rpl_i.frame_bytes) <= MaxFrameBytes))
+              (rpl_valid_i && rpl_first) |-> (32'(rpl_i.frame_bytes) <= RingLines * BeatBytes))
   `PNA_ASSERT(rpl_two_beats, rpl_start |-> !rpl_i.beat.last)
   `PNA_ASSERT(lagg_two_beats, lagg_start |-> !lagg_i.beat.last)
   `PNA_ASSERT(lagg_entry_before_last, (lagg_fire && !lagg_first) |-> (grp_st_q != GrpWait))
-  `PNA_ASSERT(lagg_fits_buffer, lagg_fire |-> (lagg_first || (beats_q < (SpaceW + 1)'(ReplLines))))
+  `PNA_ASSERT(lagg_fits_buffer,
+              lagg_fire |-> (lagg_first || (beats_q < (RingCntW + 1)'(RingLines))))
   `PNA_ASSERT(
       rpl_length_checked,
-      (rpl_last && !rpl_first && !rpl_i.len_err) |-> ((beats_q + 1'b1) == (SpaceW + 1)'(lines_q)))
+      (rpl_last && !rpl_first && !rpl_i.len_err) |-> ((beats_q + 1'b1) == (RingCntW + 1)'(lines_q)))
   `PNA_ASSERT(rpl_hold, (rpl_valid_i && !rpl_ready_o) |=> (rpl_valid_i && $stable(rpl_i)))
   `PNA_ASSERT(lagg_hold, (lagg_valid_i && !lagg_ready_o) |=> (lagg_valid_i && $stable(lagg_i)))
   `PNA_ASSERT(grant_source_waits, (!busy_q && (grant_q == GrantLagg)) |-> lagg_valid_i)

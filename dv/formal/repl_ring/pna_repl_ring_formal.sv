@@ -8,7 +8,10 @@ module pna_repl_ring_formal
   import pna_pkg::*;
   import pna_repl_pkg::*;
 #(
-    parameter int unsigned Records = 2  // record FIFO depth, 32 in pna_repl
+    parameter int unsigned RingLineW = ReplLineW,  // ring of 2^RingLineW lines
+    parameter int unsigned Records = 2,  // record FIFO depth, 32 in pna_repl
+    parameter int unsigned Children = MaxChildren,  // copies per frame, at most
+    localparam int unsigned RingCntW = RingLineW + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,11 +28,11 @@ module pna_repl_ring_formal
     input pna_grp_t grp_rd_i,
     input logic out_ready_i,
     input logic [SidW-1:0] child_sid_i,
-    input logic [ReplLineW-1:0] watch_i  // line offset watched in the oldest frame
+    input logic [RingLineW-1:0] watch_i  // line offset watched in the oldest frame
 );
 
-  localparam int unsigned Lines = ReplLines;
-  localparam int unsigned CountW = SpaceW + 2;  // model counts, 0 to 2 x 512
+  localparam int unsigned Lines = 2 ** RingLineW;
+  localparam int unsigned CountW = RingCntW + 2;  // model counts, 0 to 2 x Lines
   localparam int unsigned Frames = Records + 2;  // frames recorded and not freed, at most
 
   // ---------------------------------------------------------------------------
@@ -46,7 +49,7 @@ module pna_repl_ring_formal
   end
 
   logic                          rpl_ready;
-  logic          [   SpaceW-1:0] lagg_space;
+  logic          [ RingCntW-1:0] lagg_space;
   logic                          lagg_ready;
   logic                          take_valid;
   logic                          take_ver;
@@ -54,9 +57,9 @@ module pna_repl_ring_formal
   logic          [     GidW-1:0] grp_rd_gid;
   logic                          grp_rd_ver;
   logic                          rd_valid;
-  logic          [ReplLineW-1:0] rd_line;
+  logic          [RingLineW-1:0] rd_line;
   logic                          wr_valid;
-  logic          [ReplLineW-1:0] wr_line;
+  logic          [RingLineW-1:0] wr_line;
   logic          [    DataW-1:0] wr_data;
   logic                          rec_in_valid;
   logic                          rec_in_ready;
@@ -65,7 +68,7 @@ module pna_repl_ring_formal
   logic                          rec_out_ready;
   pna_repl_rec_t                 rec_out;
   logic                          freed_valid;
-  logic          [   SpaceW-1:0] freed_lines;
+  logic          [ RingCntW-1:0] freed_lines;
   logic                          accept;
   logic                          discard;
   logic                          discard_ver;
@@ -78,7 +81,9 @@ module pna_repl_ring_formal
   logic                          retire_empty;
   logic                          retire_empty_ver;
 
-  pna_repl_wr u_wr (
+  pna_repl_wr #(
+      .RingLineW(RingLineW)
+  ) u_wr (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .run_i              (run_q),
@@ -132,7 +137,9 @@ module pna_repl_ring_formal
       .count_o    ()
   );
 
-  pna_repl_copy u_copy (
+  pna_repl_copy #(
+      .RingLineW(RingLineW)
+  ) u_copy (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .rec_valid_i       (rec_out_valid),
@@ -163,22 +170,22 @@ module pna_repl_ring_formal
   // two beats or more, and ends with a length error unless its beats match its stated length.
   // The emitter reserves no more than lagg_space_o, writes a local aggregate of two to AggMaxLines
   // beats into its reservations and returns only lines still reserved.
-  logic              rpl_stall_q;
-  logic              lagg_stall_q;
-  logic              rpl_busy_q;
-  logic [SpaceW-1:0] rpl_lines_q;
-  logic [  SpaceW:0] rpl_beats_q;  // saturating, as over-long frames may be endless
-  logic              lagg_busy_q;
-  logic [SpaceW-1:0] lagg_beats_q;
-  logic [CountW-1:0] resv_q;  // reserved and not yet written or returned
-  logic [SpaceW-1:0] rpl_new_lines;
-  logic              rpl_fire;
-  logic              lagg_fire;
+  logic                rpl_stall_q;
+  logic                lagg_stall_q;
+  logic                rpl_busy_q;
+  logic [RingCntW-1:0] rpl_lines_q;
+  logic [  RingCntW:0] rpl_beats_q;  // saturating, as over-long frames may be endless
+  logic                lagg_busy_q;
+  logic [RingCntW-1:0] lagg_beats_q;
+  logic [  CountW-1:0] resv_q;  // reserved and not yet written or returned
+  logic [RingCntW-1:0] rpl_new_lines;
+  logic                rpl_fire;
+  logic                lagg_fire;
 
   assign rpl_fire = rpl_valid_i && rpl_ready;
   assign lagg_fire = lagg_valid_i && lagg_ready;
-  assign rpl_new_lines = SpaceW'(rpl_i.frame_bytes[LenW-1:BeatBytesW]) +
-      SpaceW'(|rpl_i.frame_bytes[BeatBytesW-1:0]);
+  assign rpl_new_lines = RingCntW'(rpl_i.frame_bytes[LenW-1:BeatBytesW]) +
+      RingCntW'(|rpl_i.frame_bytes[BeatBytesW-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,7 +201,7 @@ module pna_repl_ring_formal
       lagg_stall_q <= lagg_valid_i && !lagg_ready;
       if (rpl_fire) begin
         rpl_busy_q <= !rpl_i.beat.last;
-        rpl_beats_q <= !rpl_busy_q ? (SpaceW + 1)'(1) :
+        rpl_beats_q <= !rpl_busy_q ? (RingCntW + 1)'(1) :
             (&rpl_beats_q) ? rpl_beats_q : rpl_beats_q + 1'b1;
         if (!rpl_busy_q) begin
           rpl_lines_q <= rpl_new_lines;
@@ -202,7 +209,7 @@ module pna_repl_ring_formal
       end
       if (lagg_fire) begin
         lagg_busy_q  <= !lagg_i.beat.last;
-        lagg_beats_q <= lagg_busy_q ? lagg_beats_q + 1'b1 : SpaceW'(1);
+        lagg_beats_q <= lagg_busy_q ? lagg_beats_q + 1'b1 : RingCntW'(1);
       end
     end
   end
@@ -240,14 +247,14 @@ module pna_repl_ring_formal
       (rpl_valid_i && !rpl_busy_q) -> ((32'(rpl_i.frame_bytes) <= Lines * BeatBytes) && (rpl_i.frame_bytes > LenW'(BeatBytes))))
   `PNA_ASSUME(
       rpl_length_checked,
-      (rpl_valid_i && rpl_i.beat.last && !rpl_i.len_err) -> (rpl_busy_q && ((rpl_beats_q + 1'b1) == (SpaceW + 1)'(rpl_lines_q))))
+      (rpl_valid_i && rpl_i.beat.last && !rpl_i.len_err) -> (rpl_busy_q && ((rpl_beats_q + 1'b1) == (RingCntW + 1)'(rpl_lines_q))))
   `PNA_ASSUME(rpl_two_beats, (rpl_valid_i && !rpl_busy_q) -> !rpl_i.beat.last)
   `PNA_ASSUME(lagg_two_beats, (lagg_valid_i && !lagg_busy_q) -> !lagg_i.beat.last)
   `PNA_ASSUME(
       lagg_fits,
       (lagg_valid_i && lagg_busy_q && (32'(lagg_beats_q) + 1 >= AggMaxLines)) -> lagg_i.beat.last)
-  `PNA_ASSUME(grp_in_range, 32'(grp_rd_i.count) <= MaxChildren)
-  `PNA_ASSUME(rpl_grp_in_range, 32'(rpl_i.grp.count) <= MaxChildren)
+  `PNA_ASSUME(grp_in_range, 32'(grp_rd_i.count) <= Children)
+  `PNA_ASSUME(rpl_grp_in_range, 32'(rpl_i.grp.count) <= Children)
 
   // Reservations: the emitter counts what it reserved, and a beat or a return only uses lines
   // reserved in an earlier cycle
@@ -265,7 +272,7 @@ module pna_repl_ring_formal
     end
   end
 
-  `PNA_ASSUME(resv_within_space, lagg_resv_valid_i -> (SpaceW'(lagg_resv_lines_i) <= lagg_space))
+  `PNA_ASSUME(resv_within_space, lagg_resv_valid_i -> (32'(lagg_resv_lines_i) <= 32'(lagg_space)))
   `PNA_ASSUME(use_reserved, (cancel_in + CountW'(lagg_valid_i)) <= resv_q)
 
   // FIRST CYCLE IN RESET
@@ -288,19 +295,19 @@ module pna_repl_ring_formal
   // ---------------------------------------------------------------------------
   // Frames recorded and not yet freed, oldest first: their lines and copies. The model's tail
   // is the first line of the oldest frame, and moves when pna_repl_copy returns its lines.
-  logic [Frames-1:0][SpaceW-1:0] m_lines_q;
+  logic [Frames-1:0][RingCntW-1:0] m_lines_q;
   logic [Frames-1:0][ChildCntW-1:0] m_count_q;
   logic [$clog2(Frames+1)-1:0] m_frames_q;
   logic [CountW-1:0] m_wait_q;  // lines of those frames
-  logic [ReplLineW-1:0] m_tail_q;
+  logic [RingLineW-1:0] m_tail_q;
   logic [CountW-1:0] m_alloc_q;  // lines allocated to frames, also those in writing
   logic m_push;
   logic m_pop;
-  logic [SpaceW-1:0] m_push_lines;
+  logic [RingCntW-1:0] m_push_lines;
 
   assign m_push = rec_in_valid && rec_in_ready;
   assign m_pop = freed_valid;
-  assign m_push_lines = SpaceW'(rec_in.beats_m1) + 1'b1;
+  assign m_push_lines = RingCntW'(rec_in.beats_m1) + 1'b1;
 
   // Lines allocated: a Replicate frame takes its stated lines at its first beat and returns them
   // if it is discarded, a local aggregate takes one line per beat.
@@ -326,7 +333,7 @@ module pna_repl_ring_formal
           (m_pop ? CountW'(m_lines_q[0]) : '0);
       m_frames_q <= m_frames_q + m_push - m_pop;
       if (m_pop) begin
-        m_tail_q <= m_tail_q + ReplLineW'(m_lines_q[0]);
+        m_tail_q <= m_tail_q + RingLineW'(m_lines_q[0]);
         for (int unsigned f = 0; f + 1 < Frames; f++) begin
           m_lines_q[f] <= m_lines_q[f+1];
           m_count_q[f] <= m_count_q[f+1];
@@ -340,16 +347,16 @@ module pna_repl_ring_formal
   end
 
   // Offsets from the model's tail
-  logic [ReplLineW-1:0] wr_offset;
-  logic [ReplLineW-1:0] rd_offset;
+  logic [RingLineW-1:0] wr_offset;
+  logic [RingLineW-1:0] rd_offset;
 
   assign wr_offset = wr_line - m_tail_q;
   assign rd_offset = rd_line - m_tail_q;
 
   // Lines written of the frame in writing, and the line written last
   logic                 w_open_q;
-  logic [   SpaceW-1:0] w_count_q;
-  logic [ReplLineW-1:0] w_last_q;
+  logic [ RingCntW-1:0] w_count_q;
+  logic [RingLineW-1:0] w_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,7 +365,7 @@ module pna_repl_ring_formal
       w_last_q  <= '0;
     end else begin
       if (wr_valid) begin
-        w_count_q <= w_open_q ? w_count_q + 1'b1 : SpaceW'(1);
+        w_count_q <= w_open_q ? w_count_q + 1'b1 : RingCntW'(1);
         w_last_q  <= wr_line;
         w_open_q  <= 1'b1;
       end
@@ -375,7 +382,7 @@ module pna_repl_ring_formal
   logic               watch_hit_new;
 
   assign watch_hit_old = rd_valid && !m_pop && (rd_offset == watch_i);
-  assign watch_hit_new = rd_valid && m_pop && (rd_offset == (watch_i + ReplLineW'(m_lines_q[0])));
+  assign watch_hit_new = rd_valid && m_pop && (rd_offset == (watch_i + RingLineW'(m_lines_q[0])));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,7 +396,7 @@ module pna_repl_ring_formal
 
   // The watched offset is one constant, so the proof covers every line of every frame
 `ifdef FORMAL
-  logic [ReplLineW-1:0] watch_q;
+  logic [RingLineW-1:0] watch_q;
 
   always_ff @(posedge clk_i) begin
     watch_q <= watch_i;
@@ -418,19 +425,19 @@ module pna_repl_ring_formal
   `PNA_ASSERT(ring_write_packed, (wr_valid && !w_open_q) -> (CountW'(wr_offset) == m_wait_q))
   `PNA_ASSERT(ring_write_consecutive, (wr_valid && w_open_q) -> (wr_line == w_last_q + 1'b1))
   `PNA_ASSERT(ring_record_lines,
-              m_push -> (w_open_q && (m_push_lines == w_count_q + SpaceW'(wr_valid))))
+              m_push -> (w_open_q && (m_push_lines == w_count_q + RingCntW'(wr_valid))))
 
   // Copies read only the oldest recorded frame, or the next one in the cycle the oldest is freed
   `PNA_ASSERT(ring_read_oldest,
-              (rd_valid && !m_pop) -> ((m_frames_q != '0) && (SpaceW'(rd_offset) < m_lines_q[0])))
+              (rd_valid && !m_pop) -> ((m_frames_q != '0) && (RingCntW'(rd_offset) < m_lines_q[0])))
   `PNA_ASSERT(
       ring_read_next,
-      (rd_valid && m_pop) -> ((32'(m_frames_q) >= 2) && (SpaceW'(rd_offset) >= m_lines_q[0]) && ((CountW'(rd_offset) - CountW'(m_lines_q[0])) < CountW'(m_lines_q[1]))))
+      (rd_valid && m_pop) -> ((32'(m_frames_q) >= 2) && (RingCntW'(rd_offset) >= m_lines_q[0]) && ((CountW'(rd_offset) - CountW'(m_lines_q[0])) < CountW'(m_lines_q[1]))))
 
   // A frame's lines return only after every copy has read every line, and exactly its lines
   `PNA_ASSERT(
       ring_free_after_last_copy,
-      m_pop -> ((m_frames_q != '0) && (freed_lines == m_lines_q[0]) && ((SpaceW'(watch_i) >= m_lines_q[0]) || (watch_reads_q == (ChildCntW + 1)'(m_count_q[0])))))
+      m_pop -> ((m_frames_q != '0) && (freed_lines == m_lines_q[0]) && ((RingCntW'(watch_i) >= m_lines_q[0]) || (watch_reads_q == (ChildCntW + 1)'(m_count_q[0])))))
   `PNA_ASSERT(ring_frames_bounded, 32'(m_frames_q) <= Frames)
   `PNA_ASSERT(ring_copies_bounded,
               (m_frames_q != '0) -> (watch_reads_q <= (ChildCntW + 1)'(m_count_q[0])))
@@ -442,20 +449,20 @@ module pna_repl_ring_formal
   // that the properties above follow by induction. The frame freed in this cycle, the frame being
   // copied and the FIFO's records, in that order, are the model's frames.
   logic                 freeing;
-  logic [   SpaceW-1:0] freeing_lines;
+  logic [ RingCntW-1:0] freeing_lines;
   logic [   CountW-1:0] occupied;  // lines from the copy engine's tail to the writer's head
   logic [   CountW-1:0] writing;  // lines of the frame in writing already allocated
-  logic [ReplLineW-1:0] frame_start;
+  logic [RingLineW-1:0] frame_start;
 
   assign freeing = freed_valid;
   assign freeing_lines = freed_valid ? freed_lines : '0;
   assign occupied = m_alloc_q - CountW'(freeing_lines);
   assign writing = !u_wr.busy_q ? '0 : u_wr.lagg_owner_q ? CountW'(u_wr.beats_q) :
       CountW'(u_wr.lines_q);
-  assign frame_start = m_tail_q + ReplLineW'(m_wait_q);
+  assign frame_start = m_tail_q + RingLineW'(m_wait_q);
 
   // Frames of the copy engine and the FIFO, as the model lists them
-  logic          [          Frames-1:0][   SpaceW-1:0] rtl_lines;
+  logic          [          Frames-1:0][ RingCntW-1:0] rtl_lines;
   logic          [          Frames-1:0][ChildCntW-1:0] rtl_count;
   logic          [$clog2(Frames+1)-1:0]                rtl_frames;
   pna_repl_rec_t [         Records-1:0]                fifo_rec;
@@ -474,13 +481,13 @@ module pna_repl_ring_formal
       n++;
     end
     if (u_copy.cur_valid_q) begin
-      rtl_lines[n] = SpaceW'(u_copy.cur_q.beats_m1) + 1'b1;
+      rtl_lines[n] = RingCntW'(u_copy.cur_q.beats_m1) + 1'b1;
       rtl_count[n] = u_copy.cur_q.grp.count;
       n++;
     end
     for (int unsigned k = 0; k < Records; k++) begin
       if (k < 32'(u_rec_fifo.count_q)) begin
-        rtl_lines[n] = SpaceW'(fifo_rec[k].beats_m1) + 1'b1;
+        rtl_lines[n] = RingCntW'(fifo_rec[k].beats_m1) + 1'b1;
         rtl_count[n] = fifo_rec[k].grp.count;
         n++;
       end
@@ -504,38 +511,46 @@ module pna_repl_ring_formal
   for (genvar f = 0; f < Frames; f++) begin : g_frame_checks
     `PNA_ASSERT(inv_frame_lines,
                 (f < 32'(m_frames_q)) -> ((m_lines_q[f] == rtl_lines[f]) &&
-                (m_lines_q[f] >= SpaceW'(2)) && (32'(m_lines_q[f]) <= Lines)))
+                (m_lines_q[f] >= RingCntW'(2)) && (32'(m_lines_q[f]) <= Lines)))
     `PNA_ASSERT(inv_frame_count,
                 ((f < 32'(m_frames_q)) && !(freeing && (f == 0))) ->
-                ((m_count_q[f] == rtl_count[f]) && (32'(m_count_q[f]) <= MaxChildren)))
+                ((m_count_q[f] == rtl_count[f]) && (32'(m_count_q[f]) <= Children)))
   end
   `PNA_ASSERT(inv_wait, (m_wait_q == m_wait_sum) && (32'(m_wait_q) <= Lines))
+
+  // A record's length field is as wide as in pna_repl, and its bits above the ring's line index
+  // are zero
+  `PNA_ASSERT(inv_copy_record, u_copy.cur_valid_q -> (32'(u_copy.cur_q.beats_m1) < Lines))
+  for (genvar k = 0; k < Records; k++) begin : g_record_checks
+    `PNA_ASSERT(inv_fifo_record,
+                (k < 32'(u_rec_fifo.count_q)) -> (32'(fifo_rec[k].beats_m1) < Lines))
+  end
   `PNA_ASSERT(
       inv_fifo,
       (32'(u_rec_fifo.count_q) <= Records) && (32'(u_rec_fifo.wr_ptr_q) == (32'(u_rec_fifo.rd_ptr_q) + 32'(u_rec_fifo.count_q)) % Records))
 
   // Pointers: the copy engine's tail has passed the frame being freed, the head follows the
   // frames recorded and the one in writing
-  `PNA_ASSERT(inv_tail, u_copy.tail_q == m_tail_q + ReplLineW'(freeing_lines))
+  `PNA_ASSERT(inv_tail, u_copy.tail_q == m_tail_q + RingLineW'(freeing_lines))
   `PNA_ASSERT(
       inv_alloc,
       (occupied == (m_wait_q - CountW'(freeing_lines) + writing)) && (32'(m_alloc_q) <= Lines) && (CountW'(freeing_lines) <= m_wait_q))
-  `PNA_ASSERT(inv_head, u_wr.head_q == frame_start + ReplLineW'(writing))
+  `PNA_ASSERT(inv_head, u_wr.head_q == frame_start + RingLineW'(writing))
 
   // The frame in writing
   `PNA_ASSERT(inv_rpl_frame, rpl_busy_q == (u_wr.busy_q && !u_wr.lagg_owner_q))
   `PNA_ASSERT(inv_lagg_frame, lagg_busy_q == (u_wr.busy_q && u_wr.lagg_owner_q))
   `PNA_ASSERT(
       inv_rpl_lines,
-      rpl_busy_q -> ((rpl_lines_q == u_wr.lines_q) && (rpl_beats_q == u_wr.beats_q) && (u_wr.start_q == frame_start) && ((rpl_beats_q >= (SpaceW + 1)'(u_wr.lines_q)) || (u_wr.line_q == u_wr.start_q + ReplLineW'(rpl_beats_q))) && (u_wr.lines_q >= SpaceW'(2)) && (32'(u_wr.lines_q) <= Lines) && (32'(m_wait_q) + 32'(u_wr.lines_q) <= Lines)))
+      rpl_busy_q -> ((rpl_lines_q == u_wr.lines_q) && (rpl_beats_q == u_wr.beats_q) && (u_wr.start_q == frame_start) && ((rpl_beats_q >= (RingCntW + 1)'(u_wr.lines_q)) || (u_wr.line_q == u_wr.start_q + RingLineW'(rpl_beats_q))) && (u_wr.lines_q >= RingCntW'(2)) && (32'(u_wr.lines_q) <= Lines) && (32'(m_wait_q) + 32'(u_wr.lines_q) <= Lines)))
   `PNA_ASSERT(
       inv_lagg_beats,
-      lagg_busy_q -> ((lagg_beats_q == SpaceW'(u_wr.beats_q)) && (u_wr.beats_q != '0) && (32'(u_wr.beats_q) < AggMaxLines)))
+      lagg_busy_q -> ((lagg_beats_q == RingCntW'(u_wr.beats_q)) && (u_wr.beats_q != '0) && (32'(u_wr.beats_q) < AggMaxLines)))
   `PNA_ASSERT(inv_written, w_open_q == u_wr.busy_q)
   `PNA_ASSERT(inv_record_room, u_wr.busy_q -> (32'(u_rec_fifo.count_q) < Records))
   `PNA_ASSERT(
       inv_written_rpl,
-      rpl_busy_q -> ((32'(w_count_q) == ((rpl_beats_q < (SpaceW + 1)'(rpl_lines_q)) ? 32'(rpl_beats_q) : 32'(rpl_lines_q))) && (w_last_q == u_wr.start_q + ReplLineW'(w_count_q) - 1'b1)))
+      rpl_busy_q -> ((32'(w_count_q) == ((rpl_beats_q < (RingCntW + 1)'(rpl_lines_q)) ? 32'(rpl_beats_q) : 32'(rpl_lines_q))) && (w_last_q == u_wr.start_q + RingLineW'(w_count_q) - 1'b1)))
   `PNA_ASSERT(inv_written_lagg,
               lagg_busy_q -> ((w_count_q == lagg_beats_q) && (w_last_q == u_wr.head_q - 1'b1)))
 
@@ -547,15 +562,15 @@ module pna_repl_ring_formal
   `PNA_ASSERT(inv_spare, u_wr.spare_q == ($signed({2'b00, u_wr.free_q}) - (u_wr.hold_q ? $signed
               ({2'b00, u_wr.hold_lines_q}) : '0)))
   `PNA_ASSERT(inv_space, u_wr.space_q == (((u_wr.spare_q - $signed({2'b00, u_wr.resv_pend_q})
-              ) < 0) ? '0 : SpaceW'(u_wr.spare_q - $signed({2'b00, u_wr.resv_pend_q}))))
+              ) < 0) ? '0 : RingCntW'(u_wr.spare_q - $signed({2'b00, u_wr.resv_pend_q}))))
   `PNA_ASSERT(
       inv_hold,
-      u_wr.hold_q -> (!rpl_busy_q && rpl_stall_q && (u_wr.hold_lines_q == (SpaceW'(rpl_held_q.frame_bytes[LenW-1:BeatBytesW]) + SpaceW'(|rpl_held_q.frame_bytes[BeatBytesW-1:0])))))
+      u_wr.hold_q -> (!rpl_busy_q && rpl_stall_q && (u_wr.hold_lines_q == (RingCntW'(rpl_held_q.frame_bytes[LenW-1:BeatBytesW]) + RingCntW'(|rpl_held_q.frame_bytes[BeatBytesW-1:0])))))
 
   `PNA_ASSERT(
       inv_states,
       (u_wr.grp_st_q inside {GrpWait, GrpArrive, GrpHeld}) && (u_wr.grant_q inside {GrantNone, GrantRpl, GrantLagg}))
-  `PNA_ASSERT(inv_group_held, (u_wr.grp_st_q == GrpHeld) -> (32'(u_wr.grp_q.count) <= MaxChildren))
+  `PNA_ASSERT(inv_group_held, (u_wr.grp_st_q == GrpHeld) -> (32'(u_wr.grp_q.count) <= Children))
 
   // The copy engine reads its frame from its tail, and has made copy_q copies of it
   `PNA_ASSERT(

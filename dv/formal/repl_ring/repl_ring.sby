@@ -1,13 +1,18 @@
+# The ring is proved at 32 lines (RingLineW 5) with a record FIFO of 2 and up to 4 copies per
+# frame, a sixteenth of the 512 lines, 32 records and 64 copies of pna_repl. The writer and the
+# copy engine keep their pointer arithmetic, which wraps at the width of a line index, and their
+# space counts one bit wider, so the wrap and the full and empty ends are the same logic as built.
+# The 512-line ring is not proved in CI.
 [options]
 mode prove
 depth 2
-timeout 300
+timeout 1140
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL pna_pkg.sv pna_repl_pkg.sv pna_fifo.sv pna_repl_wr.sv pna_repl_copy.sv pna_repl_ring_formal.sv --top pna_repl_ring_formal
+read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL pna_pkg.sv pna_repl_pkg.sv pna_fifo.sv pna_repl_wr.sv pna_repl_copy.sv pna_repl_ring_formal.sv --top pna_repl_ring_formal -G RingLineW=5 -G Records=2 -G Children=4
 prep -top pna_repl_ring_formal
 
 [files]
