@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
 # Runs every SymbiYosys proof in dv/formal and prints one line per proof task, then runs the same
 # properties as concurrent assertions in Verilator under random stimulus (dv/formal/tb_formal.sv).
-# Any result but PASS fails the run: FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status.
+# Any result but PASS fails the run: FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status. Each task runs
+# under its own limit, the timeout option of its .sby, and a task without one fails.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(realpath -m "${BUILD:-$root/build}")/formal
 sby=${SBY:-sby}
-limit=${FORMAL_TIMEOUT:-600}
 par=${JOBS:-2}
+grace=30  # for sby to stop its solvers once its own timeout fires
+sim_limit=300  # Verilator build and run of tb_formal, each
 mkdir -p "$out"
 
 if ! command -v "$sby" >/dev/null 2>&1; then
@@ -23,24 +25,32 @@ option() {
   echo "$value"
 }
 
-# Proofs with the longest time-out start first, so that the two slots finish together
+# Proof tasks with their limits. Each limit is a fixed multiple of the task's run time, so the
+# longest limits start first and the slots finish together.
 shopt -s nullglob
-files=()
-while read -r _ file; do
-  files+=("$file")
+tasks=()
+while read -r line; do
+  tasks+=("$line")
 done < <(for file in "$root"/dv/formal/*/*.sby; do
   # A miter against a planted fault needs the mutated copy, so make mutants runs it
   grep -q '_mutant\.sv' "$file" && continue
-  echo "$(option "$file" - timeout) $file"
+  name=$(basename "$file" .sby)
+  list=$(sed -n '/^\[tasks\]/,/^\[/p' "$file" | grep -v -e '^\[' -e '^\s*$' -e '^#')
+  [ -n "$list" ] || list=-
+  for task in $list; do
+    if [ "$task" = - ]; then id=$name; else id=${name}_$task; fi
+    limit=$(option "$file" "$task" timeout)
+    echo "${limit:-0} $id $task $file"
+  done
 done | sort -k1,1nr -k2,2)
-if [ ${#files[@]} -eq 0 ]; then
+if [ ${#tasks[@]} -eq 0 ]; then
   echo "FAIL formal: no proofs found"
   exit 1
 fi
 
 # One proof task; its line goes to a file, so that tasks can run side by side
 run_task() {
-  local file=$1 task=$2 id=$3 name dir mode depth status start end result seconds
+  local file=$1 task=$2 id=$3 limit=$4 name dir mode depth status start end result seconds
   local args=()
   name=$(basename "$file" .sby)
   dir=$(dirname "$file")
@@ -55,50 +65,54 @@ run_task() {
   fi
   rm -rf "${out:?}/$id"
   start=$(date +%s.%N)
-  (cd "$dir" && timeout "$limit" "$sby" -f --prefix "$out/$name" "$name.sby" "${args[@]}") \
-    >"$out/$id.log" 2>&1
-  status=$?
+  if [[ $limit =~ ^[1-9][0-9]*$ ]]; then
+    # sby stops the task at its own timeout and reports TIMEOUT. The outer limit only catches a
+    # task that does not stop, and counts as a time-out too.
+    (cd "$dir" && timeout -k 10 $((limit + grace)) "$sby" -f --prefix "$out/$name" "$name.sby" \
+      "${args[@]}") >"$out/$id.log" 2>&1
+    status=$?
+    result=$(awk 'NR == 1 {print $1}' "$out/$id/status" 2>/dev/null)
+    [ $status -ne 124 ] && [ $status -ne 137 ] || result=TIMEOUT
+    [ "$result" != PASS ] || [ $status -eq 0 ] || result=ERROR
+    [ -n "$result" ] || result=ERROR
+  else
+    echo "ERROR: no timeout option for $id in $file" >"$out/$id.log"
+    limit=-
+    result=ERROR
+  fi
   end=$(date +%s.%N)
-  result=$(awk 'NR == 1 {print $1}' "$out/$id/status" 2>/dev/null)
-  [ $status -ne 124 ] || result=TIMEOUT
-  [ -n "$result" ] || result=ERROR
   seconds=$(awk -v s="$start" -v e="$end" 'BEGIN {printf "%.1f", e - s}')
-  printf '%-40s %-6s %-10s %-8s %s\n' "$id" "${mode:-?}" "${depth:--}" "$result" "$seconds" \
-    >"$out/$id.line"
+  printf '%-40s %-6s %-10s %-8s %-8s %s\n' "$id" "${mode:-?}" "${depth:--}" "$result" "$seconds" \
+    "$limit" >"$out/$id.line"
 }
 
 # Proof tasks, at most JOBS at a time
 ids=()
-for file in "${files[@]}"; do
-  name=$(basename "$file" .sby)
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$file" | grep -v -e '^\[' -e '^\s*$')
-  [ -n "$tasks" ] || tasks=-
-  for task in $tasks; do
-    if [ "$task" = - ]; then id=$name; else id=${name}_$task; fi
-    ids+=("$id")
-    rm -f "$out/$id.line"
-    while [ "$(jobs -rp | wc -l)" -ge "$par" ]; do
-      wait -n
-    done
-    run_task "$file" "$task" "$id" &
+for line in "${tasks[@]}"; do
+  read -r limit id task file <<<"$line"
+  ids+=("$id")
+  rm -f "$out/$id.line"
+  while [ "$(jobs -rp | wc -l)" -ge "$par" ]; do
+    wait -n
   done
+  run_task "$file" "$task" "$id" "$limit" &
 done
 wait
 
-printf '%-40s %-6s %-10s %-8s %s\n' proof mode depth result seconds
+printf '%-40s %-6s %-10s %-8s %-8s %s\n' proof mode depth result seconds limit
 failed=0
 count=0
 for id in $(printf '%s\n' "${ids[@]}" | sort); do
   count=$((count + 1))
   if [ ! -f "$out/$id.line" ]; then
-    printf '%-40s %-6s %-10s %-8s %s\n' "$id" ? - ERROR -
+    printf '%-40s %-6s %-10s %-8s %-8s %s\n' "$id" ? - ERROR - -
     failed=$((failed + 1))
     continue
   fi
   cat "$out/$id.line"
   if [ "$(awk '{print $4}' "$out/$id.line")" != PASS ]; then
     failed=$((failed + 1))
-    grep -E 'failed assertion|counterexample trace|ERROR' "$out/$id.log" | sed 's/^/  /' | head -10
+    grep -E 'failed assertion|counterexample trace|ERROR|TIMEOUT' "$out/$id.log" | sed 's/^/  /' | head -10
   fi
 done
 
@@ -107,13 +121,17 @@ sim=$out/sim
 mkdir -p "$sim"
 start=$(date +%s.%N)
 result=FAIL
-if (cd "$root" && verilator --binary --timing --assert -j "${JOBS:-2}" --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style rtl/verilator.vlt -f dv/formal/tb.f --top-module tb_formal \
-    -Mdir "$sim/obj" -o ../sim -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") \
-    >"$sim/build.log" 2>&1; then
+if (cd "$root" && timeout -k 10 "$sim_limit" verilator --binary --timing --assert -j "$par" \
+    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style rtl/verilator.vlt \
+    -f dv/formal/tb.f --top-module tb_formal -Mdir "$sim/obj" -o ../sim \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") >"$sim/build.log" 2>&1; then
   # A fixed seed keeps the run the same from one CI run to the next
-  if timeout "$limit" "$sim/sim" +verilator+rand+reset+2 +verilator+seed+"${FORMAL_SEED:-1}" >"$sim/run.log" 2>&1 &&
-    grep -q '^PASS' "$sim/run.log"; then
+  timeout -k 10 "$sim_limit" "$sim/sim" +verilator+rand+reset+2 +verilator+seed+"${FORMAL_SEED:-1}" \
+    >"$sim/run.log" 2>&1
+  status=$?
+  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+    result=TIMEOUT
+  elif [ $status -eq 0 ] && grep -q '^PASS' "$sim/run.log"; then
     result=PASS
   fi
 else
@@ -121,7 +139,8 @@ else
 fi
 end=$(date +%s.%N)
 seconds=$(awk -v s="$start" -v e="$end" 'BEGIN {printf "%.1f", e - s}')
-printf '%-40s %-6s %-10s %-8s %s\n' tb_formal sim "seed ${FORMAL_SEED:-1}" "$result" "$seconds"
+printf '%-40s %-6s %-10s %-8s %-8s %s\n' tb_formal sim "seed ${FORMAL_SEED:-1}" "$result" "$seconds" \
+  "$sim_limit"
 count=$((count + 1))
 if [ "$result" != PASS ]; then
   failed=$((failed + 1))
