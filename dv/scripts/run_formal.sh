@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys proof in dv/formal and prints one line per proof task, then runs the same
-# properties as concurrent assertions in Verilator under random stimulus (dv/formal/tb_formal.sv).
-# Any result but PASS fails the run: FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status. Each task runs
-# under its own limit, the timeout option of its .sby, and a task without one fails.
+# Runs every SymbiYosys proof in dv/formal and prints one line per proof task, and beside the proofs
+# runs the same properties as concurrent assertions in Verilator under random stimulus
+# (dv/formal/tb_formal.sv). Any result but PASS fails the run: FAIL, UNKNOWN, TIMEOUT, ERROR or a
+# missing status. Each task runs under its own limit, the timeout option of its .sby, and a task
+# without one fails.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(realpath -m "${BUILD:-$root/build}")/formal
@@ -86,7 +87,38 @@ run_task() {
     "$limit" >"$out/$id.line"
 }
 
-# Proof tasks, at most JOBS at a time
+# Same properties in Verilator, one job of the pool
+run_sim() {
+  local sim=$out/sim start end status result=FAIL seconds
+  rm -rf "$sim"
+  mkdir -p "$sim"
+  start=$(date +%s.%N)
+  if (cd "$root" && timeout -k 10 "$sim_limit" verilator --binary --timing --assert -j 1 \
+      --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style rtl/verilator.vlt \
+      -f dv/formal/tb.f --top-module tb_formal -Mdir "$sim/obj" -o ../sim \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") >"$sim/build.log" 2>&1; then
+    # A fixed seed keeps the run the same from one CI run to the next
+    timeout -k 10 "$sim_limit" "$sim/sim" +verilator+rand+reset+2 \
+      +verilator+seed+"${FORMAL_SEED:-1}" >"$sim/run.log" 2>&1
+    status=$?
+    if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+      result=TIMEOUT
+    elif [ $status -eq 0 ] && grep -q '^PASS' "$sim/run.log"; then
+      result=PASS
+    fi
+  else
+    result=ERROR
+  fi
+  end=$(date +%s.%N)
+  seconds=$(awk -v s="$start" -v e="$end" 'BEGIN {printf "%.1f", e - s}')
+  printf '%-40s %-6s %-10s %-8s %-8s %s\n' tb_formal sim "seed ${FORMAL_SEED:-1}" "$result" \
+    "$seconds" "$sim_limit" >"$out/tb_formal.line"
+}
+
+# The Verilator run and the proof tasks, at most JOBS at a time. The Verilator run starts first,
+# as it is among the longest.
+rm -f "$out/tb_formal.line"
+run_sim &
 ids=()
 for line in "${tasks[@]}"; do
   read -r limit id task file <<<"$line"
@@ -116,37 +148,20 @@ for id in $(printf '%s\n' "${ids[@]}" | sort); do
   fi
 done
 
-# Same properties in Verilator
-sim=$out/sim
-mkdir -p "$sim"
-start=$(date +%s.%N)
-result=FAIL
-if (cd "$root" && timeout -k 10 "$sim_limit" verilator --binary --timing --assert -j "$par" \
-    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style rtl/verilator.vlt \
-    -f dv/formal/tb.f --top-module tb_formal -Mdir "$sim/obj" -o ../sim \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") >"$sim/build.log" 2>&1; then
-  # A fixed seed keeps the run the same from one CI run to the next
-  timeout -k 10 "$sim_limit" "$sim/sim" +verilator+rand+reset+2 +verilator+seed+"${FORMAL_SEED:-1}" \
-    >"$sim/run.log" 2>&1
-  status=$?
-  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
-    result=TIMEOUT
-  elif [ $status -eq 0 ] && grep -q '^PASS' "$sim/run.log"; then
-    result=PASS
-  fi
-else
+if [ ! -f "$out/tb_formal.line" ]; then
+  printf '%-40s %-6s %-10s %-8s %-8s %s\n' tb_formal sim - ERROR - -
   result=ERROR
+else
+  cat "$out/tb_formal.line"
+  result=$(awk '{print $5}' "$out/tb_formal.line")
 fi
-end=$(date +%s.%N)
-seconds=$(awk -v s="$start" -v e="$end" 'BEGIN {printf "%.1f", e - s}')
-printf '%-40s %-6s %-10s %-8s %-8s %s\n' tb_formal sim "seed ${FORMAL_SEED:-1}" "$result" "$seconds" \
-  "$sim_limit"
 count=$((count + 1))
 if [ "$result" != PASS ]; then
   failed=$((failed + 1))
-  grep -h -E '%Error|FAIL' "$sim/build.log" "$sim/run.log" 2>/dev/null | sed 's/^/  /' | head -10
+  grep -h -E '%Error|FAIL' "$out/sim/build.log" "$out/sim/run.log" 2>/dev/null | sed 's/^/  /' |
+    head -10
 else
-  sed -n 's/^activity: /  /p' "$sim/run.log"
+  sed -n 's/^activity: /  /p' "$out/sim/run.log"
 fi
 
 if [ $failed -ne 0 ]; then
