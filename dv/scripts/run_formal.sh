@@ -69,7 +69,9 @@ run_task() {
   if [[ $limit =~ ^[1-9][0-9]*$ ]]; then
     # sby stops the task at its own timeout and reports TIMEOUT. The outer limit only catches a
     # task that does not stop, and counts as a time-out too.
-    (cd "$dir" && timeout -k 10 $((limit + grace)) "$sby" -f --prefix "$out/$name" "$name.sby" \
+    # Each task gets a folder of its own, because tasks of one .sby under a common prefix share a
+    # status database that the next task's -f deletes.
+    (cd "$dir" && timeout -k 10 $((limit + grace)) "$sby" -f -d "$out/$id" "$name.sby" \
       "${args[@]}") >"$out/$id.log" 2>&1
     status=$?
     result=$(awk 'NR == 1 {print $1}' "$out/$id/status" 2>/dev/null)
@@ -93,7 +95,7 @@ run_sim() {
   rm -rf "$sim"
   mkdir -p "$sim"
   start=$(date +%s.%N)
-  if (cd "$root" && timeout -k 10 "$sim_limit" verilator --binary --timing --assert -j 1 \
+  if (cd "$root" && timeout -k 10 "$sim_limit" verilator --binary --timing --assert -j "$par" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style rtl/verilator.vlt \
       -f dv/formal/tb.f --top-module tb_formal -Mdir "$sim/obj" -o ../sim \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") >"$sim/build.log" 2>&1; then
