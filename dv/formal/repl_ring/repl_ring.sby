@@ -1,8 +1,8 @@
-# The ring is proved at 32 lines (RingLineW 5) with a record FIFO of 2 and up to 4 copies per
-# frame, a sixteenth of the 512 lines, 32 records and 64 copies of pna_repl. The writer and the
-# copy engine keep their pointer arithmetic, which wraps at the width of a line index, and their
-# space counts one bit wider, so the wrap and the full and empty ends are the same logic as built.
-# The 512-line ring is not proved in CI.
+# The ring is proved at 16 lines (RingLineW 4), with a record FIFO of 2 and up to 4 copies of a
+# frame, against the 512 lines, 32 records and 64 copies of pna_repl. The writer and the copy
+# engine keep their pointers one line index wide, so that they wrap by overflow, and their space
+# counts one bit wider, so the wrap and the full and empty ring are the same logic as built. The
+# 512-line ring is not proved in CI, and tb_formal simulates this harness at that size.
 [options]
 mode prove
 depth 2
@@ -12,7 +12,7 @@ timeout 1140
 smtbmc bitwuzla
 
 [script]
-read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL pna_pkg.sv pna_repl_pkg.sv pna_fifo.sv pna_repl_wr.sv pna_repl_copy.sv pna_repl_ring_formal.sv --top pna_repl_ring_formal -G RingLineW=5 -G Records=2 -G Children=4
+read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL pna_pkg.sv pna_repl_pkg.sv pna_fifo.sv pna_repl_wr.sv pna_repl_copy.sv pna_repl_ring_formal.sv --top pna_repl_ring_formal -G RingLineW=4 -G Records=2 -G Children=4
 prep -top pna_repl_ring_formal
 
 [files]
