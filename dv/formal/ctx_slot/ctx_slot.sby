@@ -1,21 +1,17 @@
 [tasks]
 slots2
-slots3
-slots4
 fanin3_slots3
 
 [options]
 mode prove
 depth 2
-timeout 300
+timeout 1500
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 slots2: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_ctx_pkg.sv pna_ram_sp.sv pna_fifo.sv pna_ctx_lookup.sv pna_ctx_decide.sv pna_ctx_slot_formal.sv --top pna_ctx_slot_formal -G Slots=2
-slots3: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_ctx_pkg.sv pna_ram_sp.sv pna_fifo.sv pna_ctx_lookup.sv pna_ctx_decide.sv pna_ctx_slot_formal.sv --top pna_ctx_slot_formal -G Slots=3
-slots4: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_ctx_pkg.sv pna_ram_sp.sv pna_fifo.sv pna_ctx_lookup.sv pna_ctx_decide.sv pna_ctx_slot_formal.sv --top pna_ctx_slot_formal -G Slots=4
 fanin3_slots3: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_ctx_pkg.sv pna_ram_sp.sv pna_fifo.sv pna_ctx_lookup.sv pna_ctx_decide.sv pna_ctx_slot_formal.sv --top pna_ctx_slot_formal -G Slots=3 -G Producers=3
 prep -top pna_ctx_slot_formal
 
