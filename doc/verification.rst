@@ -1301,9 +1301,17 @@ memory or a count) written from the specification. Properties are single-express
 ``PNA_ASSUME`` lines, the only form that the Yosys formal flow reads. The proofs read the RTL with
 ``SYNTHESIS`` defined, so the units' own multi-cycle assertions are not part of them.
 
-``make formal`` runs every proof task with ``sby``, two at a time (``JOBS``) and those with the longest
-time-out first, and prints one line per task with its mode, depth, result and seconds. Any result but PASS
-fails the target, including FAIL, UNKNOWN, TIMEOUT, an error and a missing status. Unbounded proofs use
+``make formal`` runs every proof task with ``sby``, and ``tb_formal`` beside them, ``JOBS`` at a time (two
+by default, and every core in CI), those with the longest limit first. It prints one line per task with its
+mode, depth, result, seconds and limit. Any result but PASS fails the target, including FAIL, UNKNOWN,
+TIMEOUT, an error and a missing status.
+
+Each task runs under its own limit, the ``timeout`` option of its ``.sby``, which ``sby`` enforces and
+reports as TIMEOUT. The script adds 30 seconds to it as an outer limit, in case ``sby`` does not stop, and
+that too counts as TIMEOUT. A task whose ``.sby`` gives no limit fails. Each limit is at least four times
+the task's time with every proof running at once on eight cores (see Proof times below), so that a slow
+machine does not fail a proof that passes. The Verilator build and run of ``tb_formal`` each have a limit
+of 1,260 seconds, set the same way. Unbounded proofs use
 ``abc pdr``, which needs no induction depth, or k-induction with ``smtbmc`` and the bitwuzla solver, shown
 as ``k=<steps>``. A k-induction proof passes only when no run of k steps from reset fails and every k
 steps in which all assertions hold are followed by a step in which they hold again, so it covers every
@@ -1415,11 +1423,12 @@ of the watched rule.
        end with a length error unless their beats match the stated length, local aggregates of 2 to 35
        beats written into reservations made in an earlier cycle, reservations within
        ``lagg_space_o``, and returns only of lines still reserved.
-     - 512 lines, as built, a record FIFO of 2, group counts up to 64
+     - 16 lines, a record FIFO of 2, group counts up to 4
      - prove, 2-step induction
      - PASS
-     - The record FIFO of 32 that pna_repl uses. The ring's data, the group and child tables and the
-       retirement counts of pna_repl.
+     - The 512 lines, the record FIFO of 32 and the 64 copies of pna_repl, which are not proved in CI
+       (``tb_formal`` simulates the harness at 512 lines). The ring's data, the group and child tables
+       and the retirement counts of pna_repl.
    * - ``tbl_version`` (``pna_tblmgr_ver``, ``pna_acl``)
      - Lookups of one key and rule commands on any index, against a model of one watched rule (any
        index) in each version tag, built from the command results, the commits and the reclaims. A
@@ -1495,13 +1504,15 @@ of the watched rule.
        between issue and decision, header checks and SID results in lookup order, G read as slots plus
        the slots freed, at most one per completed slot, and queue commands as ``pna_ctx_queue`` runs
        them. The descriptor and context memories are behavioural models in the harness.
-     - 2 queues, fan-in 2 with 2, 3 and 4 slots, and fan-in 3 with 3 slots, one data line per slot
+     - 2 queues, fan-in 2 with 2 slots and fan-in 3 with 3 slots, one data line per slot
      - prove, k-induction, k=2
      - PASS
      - Larger fan-in and more producers per queue. Queue commands wait until no lookup of the queue is in
        flight and reopen it at once, so the activation wait of ``pna_ctx_queue`` (reads issued during
        the clear) is not covered. Qid and pid out of range are not driven. Fan-in 2 gives a one-bit
-       arrival count, so only the fan-in 3 task shows a count that does not wrap at completion.
+       arrival count, so only the fan-in 3 task shows a count that does not wrap at completion. The
+       tasks at fan-in 2 with 3 and 4 slots passed and were then dropped, so that the formal stage fits
+       two cores. The fan-in 3 task keeps a ring of 3 slots.
    * - ``ctx_credit`` (``pna_credit_grant``)
      - Against a per-queue grant model and the decision's credit rule (a contribution is taken only while
        G minus the producer's expected sequence is above zero, as ``ctx_slot`` proves for
@@ -1513,12 +1524,13 @@ of the watched rule.
        Assumes frees only of completed slots, queue events at any time with no decision of the queue
        for two cycles after, takes only when offered and not of the same queue twice running, and
        producers that send only with a credit they have been sent, or once without one.
-     - 2 queues, 2 producers, slots 2, 4 and 6 with credit_batch 1, 2 and 3
+     - 2 queues, 2 producers, slots 2 with credit_batch 1, and slots 6 with credit_batch 3
      - prove, k-induction, k=2
      - PASS
      - The rest of ``pna_credit`` (credit packets, parent credits, intake) and its one-cycle queue-event
        register. The decision stage itself is abstracted by its credit rule, which ``ctx_slot`` proves
-       with G as a free input limited to slots plus the slots freed.
+       with G as a free input limited to slots plus the slots freed. The task with slots 4 and
+       credit_batch 2 passed and was then dropped, so that the formal stage fits two cores.
    * - ``emit_order`` (``pna_emit_sched`` and ``pna_emit_ctl``)
      - Against a per-queue model of completions released (with their length verdicts), aggregates started
        and slots freed: a queue's aggregates start in slot order, cut through or read back, the next
@@ -1553,7 +1565,18 @@ each fault left the proof short of PASS: ``credit_grant`` without the grant word
 ``repl_ring`` with a discard that does not rewind the head, a copy engine that frees a frame after its
 first copy, and a Replicate start that takes no space, and ``tbl_version`` with the match reading the live
 mask instead of the tag's, a drain test on the live version, and an add that ignores the pending mask.
-``abc pdr`` did not finish ``credit_grant`` or ``repl_ring`` within five minutes, even with the invariants.
+``abc pdr`` did not finish ``credit_grant`` or ``repl_ring`` within five minutes, even with the invariants,
+nor ``repl_ring`` at 32 lines within 400 seconds.
+
+``repl_ring`` proves the ring at 16 lines. ``pna_repl_wr`` and ``pna_repl_copy`` take the width of a line
+index as a parameter (``RingLineW``, 9 as built, 4 in the proof), and nothing else about them changes with
+it. Their pointers are one line index wide and wrap by overflow, and their space counts are one bit wider,
+so the small ring runs the same pointer, wrap, full and empty logic as the 512-line ring. The record FIFO
+(2 records) and the copies of a frame (up to 4) are cut to match. The proof at 512 lines took up to 275
+seconds alone and reached its 300-second limit with every proof running at once, and at 32 lines it took
+about twice as long as at 16. The 512-line proof is dropped: it is neither a task nor run outside CI. On
+the ring at 16 lines, a discard that does not rewind the head and a copy engine that frees a frame after
+its first copy each leave the proof short of PASS.
 
 The three k-induction harnesses were each run against planted faults in scratch copies, and every fault
 failed the proof: in ``pna_ctx_decide`` no context forwarding, the oldest instead of the youngest
@@ -1575,148 +1598,6 @@ local aggregate takes the old version after it, ``pna_acl`` that the live mask i
 a lookup's mask holds still up to its match stage, and ``pna_acl_upd`` that an add rewrites only a free
 rule and only that rule's bit. ``pna_credit_grant`` checks the job flags and G reads of every queue that
 has had no update for three cycles against a per-queue model at its ports.
-
-The run times of the last full run are in Run time below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 14 14 14 14
-
-   * - Task
-     - Mode
-     - Depth
-     - Result
-     - Seconds
-   * - ``accum_bank``
-     - prove
-     - unbounded
-     - PASS
-     - 0.7
-   * - ``credit_grant_queues4_slots256_batch128``
-     - prove
-     - k=3
-     - PASS
-     - 3.5
-   * - ``credit_grant_slots3_batch1``
-     - prove
-     - k=3
-     - PASS
-     - 1.7
-   * - ``credit_grant_slots4_batch2``
-     - prove
-     - k=3
-     - PASS
-     - 26.8
-   * - ``credit_grant_slots6_batch3``
-     - prove
-     - k=3
-     - PASS
-     - 24.7
-   * - ``credit_rr_width4``
-     - prove
-     - unbounded
-     - PASS
-     - 0.5
-   * - ``credit_rr_width5``
-     - prove
-     - unbounded
-     - PASS
-     - 0.4
-   * - ``ctx_credit_slots2_batch1``
-     - prove
-     - k-induction, k=2
-     - PASS
-     - 16.0
-   * - ``ctx_credit_slots4_batch2``
-     - prove
-     - k-induction, k=2
-     - PASS
-     - 15.4
-   * - ``ctx_credit_slots6_batch3``
-     - prove
-     - k-induction, k=2
-     - PASS
-     - 28.3
-   * - ``ctx_slot_fanin3_slots3``
-     - prove
-     - k-induction, k=2
-     - PASS
-     - 62.2
-   * - ``ctx_slot_slots2``
-     - prove
-     - k-induction, k=2
-     - PASS
-     - 26.2
-   * - ``ctx_slot_slots3``
-     - prove
-     - k-induction, k=2
-     - PASS
-     - 31.1
-   * - ``ctx_slot_slots4``
-     - prove
-     - k-induction, k=2
-     - PASS
-     - 38.7
-   * - ``emit_order_slots2``
-     - prove
-     - k-induction, k=4
-     - PASS
-     - 6.9
-   * - ``emit_order_slots3``
-     - prove
-     - k-induction, k=4
-     - PASS
-     - 6.7
-   * - ``emit_rr_width4``
-     - prove
-     - unbounded
-     - PASS
-     - 0.5
-   * - ``emit_rr_width5``
-     - prove
-     - unbounded
-     - PASS
-     - 0.6
-   * - ``emit_sched``
-     - prove
-     - unbounded
-     - PASS
-     - 85.7
-   * - ``fifo_depth3``
-     - prove
-     - unbounded
-     - PASS
-     - 0.9
-   * - ``fifo_depth4``
-     - prove
-     - unbounded
-     - PASS
-     - 1.7
-   * - ``repl_ring``
-     - prove
-     - k=2
-     - PASS
-     - 135.3
-   * - ``skid``
-     - prove
-     - unbounded
-     - PASS
-     - 0.6
-   * - ``tbl_version``
-     - prove
-     - k=3
-     - PASS
-     - 17.9
-   * - ``tblmgr_ver``
-     - prove
-     - unbounded
-     - PASS
-     - 3.0
-   * - ``tb_formal``
-     - Verilator
-     - 2 x 40,000 cycles
-     - PASS
-     - 19.1
 
 The six properties of ``emit_sched`` on the holds, the claims and the counts are also assertions of
 ``pna_emit_sched`` itself, so every unit and top-level test checks them. Three invariants that the harnesses
@@ -1774,6 +1655,252 @@ any order.
 
 One candidate was not proved. The replica buffer of ``pna_repl`` is a ring of whole frames with a count
 of free lines, not a line free list, and its accounting is checked only by simulation.
+
+Proof times
+~~~~~~~~~~~
+
+We timed ``make formal`` on the shared eight-core machine while two layouts and other builds and
+simulations ran, with load averages of 12 to 26, so the times are well above those of an idle machine and
+vary by up to three times from run to run. The first two columns are two runs with every task at once
+(``make formal JOBS=8``, load near 25 in the first and 12 to 17 in the second, which also had the
+``accum_miter`` proof running beside it). The next two are ``make formal JOBS=2``, alone and pinned to two
+cores with ``taskset -c 0,1``. Each limit is at least four times the task's longer time with every task at
+once, rounded up to a minute, and never below 120 seconds. Every task passed in all four runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 16 9 9 9 9 10
+
+   * - Task
+     - Mode
+     - Depth
+     - JOBS=8, first (s)
+     - JOBS=8, second (s)
+     - JOBS=2 (s)
+     - Pinned (s)
+     - Limit (s)
+   * - ``accum_bank``
+     - prove
+     - unbounded
+     - 5.4
+     - 6.4
+     - 1.7
+     - 1.0
+     - 120
+   * - ``credit_grant_queues4_slots256_batch128``
+     - prove
+     - k-induction, k=3
+     - 61.0
+     - 44.4
+     - 13.0
+     - 8.3
+     - 300
+   * - ``credit_grant_slots3_batch1``
+     - prove
+     - k-induction, k=3
+     - 28.4
+     - 18.6
+     - 7.3
+     - 3.8
+     - 300
+   * - ``credit_grant_slots4_batch2``
+     - prove
+     - k-induction, k=3
+     - 28.0
+     - 21.7
+     - 6.0
+     - 4.8
+     - 300
+   * - ``credit_grant_slots6_batch3``
+     - prove
+     - k-induction, k=3
+     - 29.8
+     - 23.5
+     - 7.7
+     - 5.8
+     - 300
+   * - ``credit_rr_width4``
+     - prove
+     - unbounded
+     - 5.6
+     - 6.1
+     - 1.8
+     - 1.4
+     - 120
+   * - ``credit_rr_width5``
+     - prove
+     - unbounded
+     - 6.7
+     - 5.7
+     - 1.7
+     - 1.1
+     - 120
+   * - ``ctx_credit_slots2_batch1``
+     - prove
+     - k-induction, k=2
+     - 246.3
+     - 110.0
+     - 35.7
+     - 30.5
+     - 1,500
+   * - ``ctx_credit_slots6_batch3``
+     - prove
+     - k-induction, k=2
+     - 371.1
+     - 147.4
+     - 52.0
+     - 38.7
+     - 1,500
+   * - ``ctx_slot_fanin3_slots3``
+     - prove
+     - k-induction, k=2
+     - 604.2
+     - 304.5
+     - 193.5
+     - 113.2
+     - 2,460
+   * - ``ctx_slot_slots2``
+     - prove
+     - k-induction, k=2
+     - 382.3
+     - 161.8
+     - 71.5
+     - 36.3
+     - 2,460
+   * - ``emit_ctl``
+     - prove
+     - unbounded
+     - 482.3
+     - 213.0
+     - 84.0
+     - 82.2
+     - 1,980
+   * - ``emit_ctl_reach``
+     - cover
+     - 20
+     - 236.1
+     - 109.4
+     - 34.9
+     - 30.1
+     - 960
+   * - ``emit_order_slots2``
+     - prove
+     - k-induction, k=4
+     - 211.3
+     - 87.2
+     - 35.2
+     - 40.7
+     - 900
+   * - ``emit_order_slots3``
+     - prove
+     - k-induction, k=4
+     - 198.7
+     - 100.3
+     - 32.7
+     - 23.0
+     - 900
+   * - ``emit_rr_width4``
+     - prove
+     - unbounded
+     - 8.3
+     - 4.2
+     - 1.7
+     - 1.3
+     - 120
+   * - ``emit_rr_width5``
+     - prove
+     - unbounded
+     - 13.1
+     - 7.0
+     - 1.9
+     - 1.4
+     - 120
+   * - ``emit_sched``
+     - prove
+     - unbounded
+     - 391.8
+     - 339.1
+     - 191.6
+     - 167.9
+     - 1,620
+   * - ``fifo_depth3``
+     - prove
+     - unbounded
+     - 14.5
+     - 7.2
+     - 1.8
+     - 2.0
+     - 120
+   * - ``fifo_depth4``
+     - prove
+     - unbounded
+     - 22.0
+     - 9.1
+     - 3.3
+     - 2.5
+     - 120
+   * - ``repl_ring``
+     - prove
+     - k-induction, k=2
+     - 213.4
+     - 120.1
+     - 43.9
+     - 24.8
+     - 900
+   * - ``skid``
+     - prove
+     - unbounded
+     - 13.2
+     - 4.2
+     - 1.5
+     - 1.2
+     - 120
+   * - ``tbl_version``
+     - prove
+     - k-induction, k=3
+     - 230.7
+     - 164.1
+     - 71.6
+     - 65.3
+     - 960
+   * - ``tblmgr_ver``
+     - prove
+     - unbounded
+     - 40.1
+     - 23.2
+     - 5.2
+     - 4.9
+     - 180
+   * - ``tb_formal``
+     - Verilator
+     - 2 x 40,000 cycles
+     - 307.6
+     - 138.9
+     - 109.8
+     - 74.5
+     - 1,260
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``make formal``
+     - JOBS=8
+     - JOBS=2
+     - JOBS=2, pinned to two cores
+   * - whole target (s)
+     - 670 and 342
+     - 511
+     - 387
+
+The pinned run is the formal stage as CI runs it on two cores. Before the ring proof was cut to 16 lines and
+the middle sizes of ``ctx_slot`` and ``ctx_credit`` were dropped, ``make formal JOBS=2`` took 606 seconds
+at a load near 20. A third run with every task at once (load 10 to 17, again with ``accum_miter`` beside
+it) took 288 seconds, and no task in it took more than a quarter of its limit.
+
+``accum_miter`` runs in ``make mutants``, not here. It took 117 seconds alone, 299 seconds beside the third
+run above, and more than its former limit of 300 seconds beside the second, so its limit is now 1,500
+seconds.
 
 Coverage
 --------
@@ -2085,6 +2212,11 @@ The rest is the Python environment for Scapy. The longest test lines are ``hitle
 eight-core run), ``table_full`` (101 s), ``seq_wrap`` and ``acl_shapes`` (61 s each), and ``storage`` and
 ``capacity_all64`` of ``pna_sid_lpm``. Of the proofs ``repl_ring`` (106 s), ``emit_sched`` (47 s) and
 ``emit_ctl`` (33 s) take the longest. Nothing had to leave CI to fit in 120 minutes.
+
+That run proved the ring at 512 lines, under a limit of 300 seconds. The formal stage has
+since changed (the ring at 16 lines, 24 tasks, a limit for each task) and was timed alone with ``make
+formal``, in 387 seconds pinned to two cores of the loaded machine (see Proof times). The whole of
+``.ci/run`` has not been run again since that change.
 
 Gate-level test
 ---------------

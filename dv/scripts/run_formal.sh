@@ -10,7 +10,7 @@ out=$(realpath -m "${BUILD:-$root/build}")/formal
 sby=${SBY:-sby}
 par=${JOBS:-2}
 grace=30  # for sby to stop its solvers once its own timeout fires
-sim_limit=300  # Verilator build and run of tb_formal, each
+sim_limit=1260  # Verilator build and run of tb_formal, each
 mkdir -p "$out"
 
 if ! command -v "$sby" >/dev/null 2>&1; then

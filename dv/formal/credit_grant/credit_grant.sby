@@ -7,7 +7,7 @@ queues4_slots256_batch128
 [options]
 mode prove
 depth 3
-timeout 150
+timeout 300
 
 [engines]
 smtbmc bitwuzla

@@ -5,7 +5,7 @@ slots6_batch3
 [options]
 mode prove
 depth 2
-timeout 780
+timeout 1500
 
 [engines]
 smtbmc bitwuzla

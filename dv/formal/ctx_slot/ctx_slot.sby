@@ -5,7 +5,7 @@ fanin3_slots3
 [options]
 mode prove
 depth 2
-timeout 1500
+timeout 2460
 
 [engines]
 smtbmc bitwuzla

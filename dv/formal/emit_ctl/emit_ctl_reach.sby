@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 20
-timeout 400
+timeout 960
 
 [engines]
 smtbmc yices

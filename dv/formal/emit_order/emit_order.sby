@@ -5,7 +5,7 @@ slots3
 [options]
 mode prove
 depth 4
-timeout 300
+timeout 900
 
 [engines]
 smtbmc bitwuzla

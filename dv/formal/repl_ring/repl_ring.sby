@@ -6,7 +6,7 @@
 [options]
 mode prove
 depth 2
-timeout 1140
+timeout 900
 
 [engines]
 smtbmc bitwuzla
