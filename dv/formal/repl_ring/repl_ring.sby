@@ -2,7 +2,7 @@
 # frame, against the 512 lines, 32 records and 64 copies of pna_repl. The writer and the copy
 # engine keep their pointers one line index wide, so that they wrap by overflow, and their space
 # counts one bit wider, so the wrap and the full and empty ring are the same logic as built. The
-# 512-line ring is not proved in CI, and tb_formal simulates this harness at that size.
+# 512-line proof is dropped, in CI and outside it, and tb_formal simulates this harness at 512 lines.
 [options]
 mode prove
 depth 2
