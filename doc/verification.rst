@@ -1334,8 +1334,10 @@ held context write-back, a queue cleared by a command, a decision without credit
 aggregate started by cut-through and one read back, a staged aggregate dropped, a claim of a queue that
 stops in the claim cycle, a replica frame freed after two copies or more, a discarded Replicate frame, a
 write to the ring's last line, a Replicate start held for space, a recorded local aggregate, a lookup
-with the old tag while the two versions differ on the watched ACL rule, a commit, and an add or delete
-of the watched rule.
+with the old tag while the two versions differ on the watched ACL rule, a commit, an add or delete
+of the watched rule, a trie command that succeeds, a write of the watched trie word, a block freed in a
+trie reclaim, and a trie lookup with the old tag. The trie harness runs there with the real allocator and
+RAM wrappers.
 
 .. list-table::
    :header-rows: 1
@@ -1436,9 +1438,35 @@ of the watched rule.
      - 4-bit counts, FlipGuard 2, 256 rules and the tables as built
      - prove, 3-step induction
      - PASS
-     - The SID trie, whose root halves and copy-on-write nodes carry its versions, is not in the proof.
-       Whether pna_parse tags its lookups as assumed, which the top-level suite checks. The pass-through
-       retires of ``pna_emit`` are tied off here (``tblmgr_ver`` proves the counts with all three sources).
+     - The SID trie, whose root halves and copy-on-write nodes carry its versions, which ``sid_version``
+       proves. Whether pna_parse tags its lookups as assumed, which the top-level suite checks. The
+       pass-through retires of ``pna_emit`` are tied off here (``tblmgr_ver`` proves the counts with all
+       three sources).
+   * - ``sid_version`` (``pna_sid_lpm_trie``, ``pna_tblmgr_ver``)
+     - Ownership of the trie's words, against a shadow of one watched word (any word of any node or leaf
+       bank), which is pending when the allocator has handed it out since the last commit, shared when it
+       was handed out before that commit, and free otherwise. Every write of the update engine (block
+       rebuild, subtree builder and root entry) into a node or leaf bank lands in a pending word and
+       inside its bank, so no word that a live or draining version can reach is written. A root entry is
+       written only in the half that is not live, and only while no frame of that half's tag is in
+       flight, in the lookup pipeline or inside the flip window. Blocks leave the deferred list only in a
+       reclaim, and the reclaim runs only while the old version has no frame in flight and no lookup in
+       the pipeline. A lookup reads the root half of its tag, and no entry of that half has been written
+       since the commit that made its version live, whatever commits while the lookup is between levels.
+       The in-flight counts are exact. Assumes lookups at most every other cycle after the reset walk,
+       tagged with the live version or with the old one for FlipGuard cycles after the flip, retires only
+       after the trie's result, commands one at a time after the reset walk and never during a commit,
+       each of 3 to 9 bits with the bits past its length clear, and a commit only while no command is
+       open. The RAM wrappers return a free value in every cycle (``pna_ram_sp_free.sv``), so the proof
+       holds for any table contents, and the allocator (``pna_sid_lpm_alloc_free.sv``) answers with a
+       free value, assumed aligned to its class, inside its bank and free in the shadow.
+     - 9-bit keys, 3 root bits, 3 levels of stride 2, node banks of 8, 8, 8 and 4 words, 8 leaf words,
+       16 deferred entries, 4-bit counts, FlipGuard 2
+     - prove, k=4
+     - PASS
+     - The buddy lists, which the proof replaces by its assumption, and the private flags of the nodes,
+       which decide whether a replaced block is freed at once or deferred to the reclaim. Both are checked
+       in every simulation by the shadow in ``pna_sid_lpm_trie`` (below). The default geometry.
    * - ``emit_ctl`` (``pna_emit_ctl``, ``pna_emit_store``, ``pna_emit_pack``)
      - With an accumulator model that sends each completion one cycle after its last forwarded line, a
        cut-through aggregate's last beat never leaves before its completion (``cmpl_before_cut_done``),
@@ -1575,6 +1603,36 @@ local aggregate takes the old version after it, ``pna_acl`` that the live mask i
 a lookup's mask holds still up to its match stage, and ``pna_acl_upd`` that an add rewrites only a free
 rule and only that rule's bit. ``pna_credit_grant`` checks the job flags and G reads of every queue that
 has had no update for three cycles against a per-queue model at its ports.
+
+The properties of ``sid_version`` are assertions of ``pna_sid_lpm_trie`` too, over a shadow that a
+simulation-only block keeps of every word of every bank (the commit count at which the allocator handed
+it out, or free), so every ``sid_lpm`` unit test and every top-level test checks them at the full size
+with the real buddy lists:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Checks
+   * - ``alloc_takes_free``, ``alloc_writes_free``
+     - The allocator hands out only free words and writes its lists only into free words.
+   * - ``update_writes_pending``
+     - Every write of the update engine lands in a word handed out since the last commit.
+   * - ``free_once``, ``free_shared_in_reclaim``
+     - A word is given back only while it is handed out, and a word handed out before the last commit
+       only during a reclaim, which ``reclaim_after_drain`` of ``pna_tblmgr_ver`` allows only once the
+       old version has drained.
+   * - ``lookup_reads_shared``
+     - Every node and leaf word a lookup reads was handed out before the last commit and not given back.
+   * - ``lookup_root_clean``, ``root_write_pending_half``, ``root_write_not_in_use``
+     - A lookup reads a root half not written since the commit that made it live, and the root entries
+       are written only in the pending half and never while a lookup of that half is in the pipeline.
+
+At the proof's geometry in ``tb_formal``, these assertions found two geometries that the trie's
+parameters allowed but that cannot work: a leaf word narrower than a free-list word, and a largest block
+as deep as the bank address allows, whose size wraps to zero. Elaboration checks in ``pna_sid_lpm_trie``
+and ``pna_sid_lpm_alloc`` now refuse both. The default geometry has neither.
 
 The run times of the last full run are in Run time below.
 
@@ -2126,9 +2184,10 @@ Not yet done
 - The layout of every unit (``make pnr``) has not passed. The README gives each run's figures and the runs
   that did not pass or did not run.
 - ``make gls`` runs one top-level test on the netlist, at the small build only.
-- The one-deferred-write bound of the accumulator is not proved. The SID trie's side of the table
-  versions is not proved formally: ``tbl_version`` covers ``pna_tblmgr_ver`` and ``pna_acl`` only, and the
-  trie's root writes are checked by assertions in simulation.
+- The one-deferred-write bound of the accumulator is not proved. The SID trie's version proof
+  (``sid_version``) assumes that the allocator hands out only free blocks and leaves out the nodes'
+  private flags, which decide whether a replaced block waits for the reclaim. Both are checked only by
+  the shadow assertions of ``pna_sid_lpm_trie`` in simulation.
 - The slot, credit and slot-order proofs (``ctx_slot``, ``ctx_credit``, ``emit_order``) each prove one
   or two units, with their neighbours abstracted by the assumptions listed in their rows, and they are
   joined by argument, not by one proof of the whole path. They leave out larger fan-in, local

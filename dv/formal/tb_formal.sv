@@ -444,6 +444,50 @@ module tb_formal;
       .key_pid_i           (TvKeyPid)
   );
 
+
+  // ---------------------------------------------------------------------------
+  // SID TRIE VERSIONS
+  // ---------------------------------------------------------------------------
+  // The trie runs with its real allocator and RAMs here, and one leaf word is watched.
+  localparam int unsigned SvKeyW = 9;
+  localparam int unsigned SvLenW = 4;
+
+  logic              sv_commit_start;
+  logic              sv_acl_done;
+  logic              sv_retire_valid;
+  logic              sv_retire_ver;
+  logic              sv_lkup_valid;
+  logic [SvKeyW-1:0] sv_lkup_key;
+  logic              sv_lkup_ver;
+  logic              sv_cmd_valid;
+  logic              sv_cmd_del;
+  logic [SvKeyW-1:0] sv_cmd_key;
+  logic [SvLenW-1:0] sv_cmd_len;
+  logic [       1:0] sv_cmd_data;
+
+  pna_sid_version_formal u_sv (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .commit_start_i    (sv_commit_start),
+      .acl_reclaim_done_i(sv_acl_done),
+      .retire_valid_i    (sv_retire_valid),
+      .retire_ver_i      (sv_retire_ver),
+      .lkup_valid_i      (sv_lkup_valid),
+      .lkup_key_i        (sv_lkup_key),
+      .lkup_ver_i        (sv_lkup_ver),
+      .cmd_valid_i       (sv_cmd_valid),
+      .cmd_del_i         (sv_cmd_del),
+      .cmd_key_i         (sv_cmd_key),
+      .cmd_len_i         (sv_cmd_len),
+      .cmd_data_i        (sv_cmd_data),
+      .watch_bank_i      (3'd5),
+      .watch_addr_i      (4'd2),
+      .ram_data_i        ('0),
+      .alloc_answer_i    (1'b0),
+      .alloc_ok_i        (1'b0),
+      .alloc_ptr_i       ('0)
+  );
+
   // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
@@ -701,6 +745,30 @@ module tb_formal;
     tv_cmd.pid_hi = chance(90) ? PidW'($urandom_range(5, 63)) : PidW'(4);
     tv_commit_start = !u_tv.commit_busy && !tv_cmd_valid && !u_tv.cmd_open_q && !u_tv.init_busy &&
         chance(2);
+
+    // A command is held until the trie takes it, and a commit starts only while the trie is idle
+    if (u_sv.cmd_open_q || !u_sv.cmd_ready) begin
+      if (u_sv.cmd_open_q) sv_cmd_valid = 1'b0;
+    end
+    if (!sv_cmd_valid && !u_sv.cmd_open_q && !u_sv.commit_busy && !u_sv.init_busy && chance(
+            busy ? 30 : 5
+        )) begin
+      sv_cmd_valid = 1'b1;
+      sv_cmd_del   = chance(40);
+      sv_cmd_len   = SvLenW'($urandom_range(3, SvKeyW));
+      sv_cmd_key   = SvKeyW'($urandom) & ~({SvKeyW{1'b1}} >> sv_cmd_len);
+      sv_cmd_data  = 2'($urandom);
+    end
+    sv_commit_start = !u_sv.commit_busy && !u_sv.init_busy && !u_sv.cmd_open_q && !sv_cmd_valid &&
+        chance(3);
+    sv_lkup_valid = !u_sv.lkup_last_q && !u_sv.init_busy && chance(busy ? 90 : 30);
+    sv_lkup_key = SvKeyW'($urandom);
+    sv_lkup_ver = (u_sv.window_q != '0) ? 1'($urandom) : u_sv.live_ver;
+    if (u_sv.in_pipe[sv_lkup_ver] + u_sv.left_q[sv_lkup_ver] > 5'd9) sv_lkup_valid = 1'b0;
+    sv_retire_ver = 1'($urandom);
+    sv_retire_valid = chance(40) && (u_sv.left_q[sv_retire_ver] != '0);
+    sv_acl_done = (u_sv.acl_reclaim || u_sv.u_ver.reclaiming) && !u_sv.u_ver.acl_done_q &&
+        chance(30);
   endtask
 
   // ACTIVITY
@@ -730,6 +798,11 @@ module tb_formal;
   int unsigned tv_old_hits;
   int unsigned tv_commits;
   int unsigned tv_rule_changes;
+  int unsigned sv_watched_writes;
+  int unsigned sv_commits;
+  int unsigned sv_reclaim_frees;
+  int unsigned sv_old_lookups;
+  int unsigned sv_done_ok;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -763,6 +836,12 @@ module tb_formal;
           u_tv.live_ver) && (u_tv.m_live_q[0] != u_tv.m_live_q[1]));
       tv_commits <= tv_commits + 32'(u_tv.commit_done);
       tv_rule_changes <= tv_rule_changes + 32'(u_tv.m_add || u_tv.m_del);
+      sv_watched_writes <= sv_watched_writes + 32'(u_sv.upd_write &&
+          (u_sv.u_trie.acc_bank == 3'd5) && (u_sv.u_trie.acc_addr == 4'd2));
+      sv_commits <= sv_commits + 32'(u_sv.commit_done);
+      sv_reclaim_frees <= sv_reclaim_frees + 32'(u_sv.u_trie.l_al_req && u_sv.reclaim_pop);
+      sv_old_lookups <= sv_old_lookups + 32'(sv_lkup_valid && (sv_lkup_ver != u_sv.live_ver));
+      sv_done_ok <= sv_done_ok + 32'(u_sv.done_valid && (u_sv.done_status == 2'd0));
     end
   end
 
@@ -792,6 +871,16 @@ module tb_formal;
     tv_old_hits = 0;
     tv_commits = 0;
     tv_rule_changes = 0;
+    sv_watched_writes = 0;
+    sv_commits = 0;
+    sv_reclaim_frees = 0;
+    sv_old_lookups = 0;
+    sv_done_ok = 0;
+    sv_cmd_valid = 1'b0;
+    sv_cmd_del = 1'b0;
+    sv_cmd_key = '0;
+    sv_cmd_len = 4'd2;
+    sv_cmd_data = 2'd0;
     tv_cmd_valid = 1'b0;
     tv_issue_valid = 1'b0;
     ring_rpl_valid = 1'b0;
@@ -839,13 +928,17 @@ module tb_formal;
     $display("activity: old-tag lookups while the versions differ on the watched rule %0d,",
              tv_old_hits, " commits with rule tables %0d, watched rule added or deleted %0d",
              tv_commits, tv_rule_changes);
+    $display("activity: trie commands done %0d, writes of the watched word %0d, commits %0d,",
+             sv_done_ok, sv_watched_writes, sv_commits, " blocks freed in reclaims %0d,",
+             sv_reclaim_frees, " old-tag lookups %0d", sv_old_lookups);
     if (fifo_full == 0 || bank_deferred == 0 || commits == 0 || grant_settled_jobs == 0 ||
         rr_waits == 0 || crr_waits == 0 || back_claims == 0 || slot_wraps == 0 ||
         ctx_forwards == 0 || ctx_held == 0 || queue_clears == 0 || credit_waits == 0 ||
         credit_batches == 0 || cut_starts == 0 || back_starts == 0 || staged_drops == 0 ||
         stopped_claims == 0 || ring_frees == 0 || ring_discards == 0 || ring_wraps == 0 ||
         ring_space_waits == 0 || ring_lagg_frames == 0 || tv_old_hits == 0 || tv_commits == 0 ||
-        tv_rule_changes == 0) begin
+        tv_rule_changes == 0 || sv_done_ok == 0 || sv_watched_writes == 0 || sv_commits == 0 ||
+        sv_reclaim_frees == 0 || sv_old_lookups == 0) begin
       $display("FAIL formal_sim: a harness was never exercised");
       $fatal(1);
     end

@@ -68,6 +68,10 @@ module pna_sid_lpm_alloc #(
     if (bank_depth(b) % (1 << bank_top(b)) != 0 || bank_depth(b) > (1 << AddrW)) begin : g_bad
       $error("pna_sid_lpm_alloc: bank depth must be a multiple of the largest block");
     end
+    // Block sizes are formed in AddrW bits
+    if (bank_top(b) >= AddrW) begin : g_bad_size
+      $error("pna_sid_lpm_alloc: the largest block does not fit the bank address");
+    end
   end
 
   typedef enum logic [4:0] {

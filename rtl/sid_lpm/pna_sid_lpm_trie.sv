@@ -82,6 +82,11 @@ module pna_sid_lpm_trie #(
     $error("pna_sid_lpm_trie: the root index and the levels must cover the key exactly");
   end
 
+  // The buddy lists live in the free blocks, so every bank word must hold a free-list word
+  if ($bits(free_t) > LeafBits || $bits(free_t) > NodeBits) begin : g_free_word_check
+    $error("pna_sid_lpm_trie: a bank word is narrower than a free-list word");
+  end
+
   // Every prefix reaches below the root index, so a root entry holds a node or leaves only
   if (MinLen < RootBits) begin : g_min_len_check
     $error("pna_sid_lpm_trie: prefixes must be at least as long as the root index");
@@ -726,6 +731,162 @@ module pna_sid_lpm_trie #(
 
   `PNA_ASSERT(root_write_pending_half, root_write |-> (root_half != live_ver_i))
   `PNA_ASSERT(root_write_not_in_use, root_write |-> !root_half_in_use)
+
+  // A lookup reads a root half that has not been written since the commit that made it live.
+  logic [1:0] root_dirty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_dirty_q <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (root_write && (root_half == 1'(h))) begin
+          root_dirty_q[h] <= 1'b1;
+        end else if (commit_i && (live_ver_i != 1'(h))) begin
+          root_dirty_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  `PNA_ASSERT(lookup_root_clean, (lkup_valid_i && !init_busy_o) |-> !root_dirty_q[lkup_ver_i])
+
+  // OWNERSHIP CHECKS
+  // Every word of the node and leaf banks is free, taken since the last commit (pending), or taken
+  // before it (shared, so a live or draining version may reach it). The shadow keeps, per word, the
+  // commit count at which it was taken plus one, and zero while it is free.
+  localparam int unsigned NodeDeepest = deepest(NodeDepth);
+  localparam int unsigned ShadowDepth = (NodeDeepest > LeafDepth) ? NodeDeepest : LeafDepth;
+  localparam int unsigned ShadowBanks = Levels + 3;
+  localparam int unsigned BlockMax = 1 << (Stride + 1);  // words of the largest block
+
+  int unsigned commits_q;
+  int unsigned taken_q[ShadowBanks][ShadowDepth];
+  logic alloc_open_q;
+  logic [BankW-1:0] alloc_bank_q;
+  logic [2:0] alloc_cls_q;
+  logic alloc_answer;
+  logic alloc_block_free;
+  logic free_block_taken;
+  logic free_block_shared;
+  logic upd_write;
+  logic upd_write_pending;
+  logic al_write;
+  logic al_write_free;
+  logic [Levels+1:1] node_read_shared;
+  logic [1:0] leaf_read_shared;
+  logic lookup_reads_ok;
+  logic [BlockMax-1:0] alloc_word;  // words of the block handed out
+  logic [BlockMax-1:0] free_word;  // words of the block given back
+  logic [3:0] settle_q;  // cycles since the reset walk, up to the pipeline length
+  logic reclaim_busy_q;  // from the release's reclaim request to the reclaim's end
+
+  function automatic int unsigned shadow_depth(input int unsigned bank);
+    if (bank == Levels + 2) begin
+      return LeafDepth;
+    end
+    return (bank >= 1 && bank <= Levels + 1) ? NodeDepth[bank-1] : 0;
+  endfunction
+
+  // A word taken before the last commit and not given back
+  function automatic logic shared(input int unsigned bank, input int unsigned word);
+    return (word < shadow_depth(bank)) && (taken_q[bank][word] != 0) &&
+        (taken_q[bank][word] <= commits_q);
+  endfunction
+
+  assign alloc_answer = alloc_open_q && al_done && al_ok;
+  assign upd_write = acc_req && acc_we && acc_gnt && !a_acc_req && (acc_bank != '0);
+  assign al_write = a_acc_req && a_acc_we && acc_gnt;
+
+  always_comb begin
+    alloc_block_free  = 1'b1;
+    free_block_taken  = 1'b1;
+    free_block_shared = 1'b0;
+    for (int i = 0; i < BlockMax; i++) begin
+      alloc_word[i] = i < (1 << alloc_cls_q) && 32'(al_ptr) + i < shadow_depth(32'(alloc_bank_q));
+      free_word[i]  = i < (1 << l_al_cls) && 32'(l_al_ptr) + i < shadow_depth(32'(l_al_bank));
+      if (alloc_word[i] && taken_q[alloc_bank_q][32'(al_ptr)+i] != 0) begin
+        alloc_block_free = 1'b0;
+      end
+      if (free_word[i] && taken_q[l_al_bank][32'(l_al_ptr)+i] == 0) begin
+        free_block_taken = 1'b0;
+      end
+      if (free_word[i] && shared(32'(l_al_bank), 32'(l_al_ptr) + i)) begin
+        free_block_shared = 1'b1;
+      end
+    end
+    upd_write_pending = (32'(acc_addr) < shadow_depth(32'(acc_bank))) &&
+        (taken_q[acc_bank][acc_addr] == commits_q + 1);
+    al_write_free = (32'(a_acc_addr) < shadow_depth(32'(a_acc_bank))) &&
+        (taken_q[a_acc_bank][a_acc_addr] == 0);
+    for (int k = 1; k <= Levels + 1; k++) begin
+      node_read_shared[k] = shared(k, 32'(node_addr[k]));
+    end
+    for (int j = 0; j < 2; j++) begin
+      leaf_read_shared[j] = shared(Levels + 2, 32'({leaf_addr[j], 1'(j)}));
+    end
+    lookup_reads_ok = ((node_req & ~node_read_shared) == '0) &&
+        ((leaf_req & ~leaf_read_shared) == '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commits_q      <= 0;
+      alloc_open_q   <= 1'b0;
+      alloc_bank_q   <= '0;
+      alloc_cls_q    <= '0;
+      settle_q       <= '0;
+      reclaim_busy_q <= 1'b0;
+      for (int b = 0; b < ShadowBanks; b++) begin
+        for (int w = 0; w < ShadowDepth; w++) begin
+          taken_q[b][w] <= 0;
+        end
+      end
+    end else begin
+      if (commit_i) begin
+        commits_q <= commits_q + 1;
+      end
+      if (al_req && !l_al_req) begin
+        alloc_open_q <= 1'b1;
+        alloc_bank_q <= al_bank;
+        alloc_cls_q  <= al_cls;
+      end else if (al_done) begin
+        alloc_open_q <= 1'b0;
+      end
+      if (rl_reclaim) begin
+        reclaim_busy_q <= 1'b1;
+      end else if (reclaim_done_o) begin
+        reclaim_busy_q <= 1'b0;
+      end
+      if (init_busy_o) begin
+        settle_q <= '0;
+      end else if (32'(settle_q) < Levels + 4) begin
+        settle_q <= settle_q + 1'b1;
+      end
+      for (int i = 0; i < BlockMax; i++) begin
+        if (alloc_answer && alloc_word[i]) begin
+          taken_q[alloc_bank_q][32'(al_ptr)+i] <= commits_q + 1;
+        end
+        if (l_al_req && free_word[i]) begin
+          taken_q[l_al_bank][32'(l_al_ptr)+i] <= 0;
+        end
+      end
+    end
+  end
+
+  // The allocator hands out free words and writes its lists only into free words
+  `PNA_ASSERT(alloc_takes_free, alloc_answer |-> alloc_block_free)
+  `PNA_ASSERT(alloc_writes_free, al_write |-> al_write_free)
+
+  // Every write of an update lands in a word taken since the last commit
+  `PNA_ASSERT(update_writes_pending, upd_write |-> upd_write_pending)
+
+  // A word returns to the allocator once, and a shared one only in the reclaim after the drain
+  `PNA_ASSERT(free_once, l_al_req |-> free_block_taken)
+  `PNA_ASSERT(free_shared_in_reclaim, (l_al_req && free_block_shared) |-> reclaim_busy_q)
+
+  // A lookup reads only words of a live or draining version, whatever commits meanwhile
+  `PNA_ASSERT(lookup_reads_shared, (32'(settle_q) >= Levels + 4) |-> lookup_reads_ok)
 `endif
   `PNA_ASSERT(counts_in_range, 32'(prefix_count) <= MaxPrefixes && 32'(defer_count) <= DeferDepth)
   `PNA_ASSERT(command_length, cmd_valid_i |-> 32'(cmd_len_i) + 1 > MinLen && 32'(cmd_len_i) <= KeyW)

@@ -202,10 +202,11 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
 - A stream of two-beat Replicate frames to one child at the full input rate is limited to about two thirds
   of the input rate, because the replica writer spends one cycle at each frame's first beat setting its
   space aside. The input is then held once the output buffer is full, as the specification allows.
-- The SID trie's side of the table versions is not proved formally (its root writes are checked by
-  assertions in simulation). The proofs of the slot and credit invariants and of the slot order of a
-  queue's aggregates each cover one or two units at small sizes, with the neighbours abstracted by stated
-  assumptions, and they leave out larger fan-in and local destinations.
+- The SID trie's version proof (`sid_version`) takes the buddy allocator and the nodes' private flags as
+  assumptions, which only the shadow assertions of `pna_sid_lpm_trie` check, in simulation. The proofs of
+  the slot and credit invariants and of the slot order of a queue's aggregates each cover one or two units
+  at small sizes, with the neighbours abstracted by stated assumptions, and they leave out larger fan-in
+  and local destinations.
 - Eleven lines and seven branches of `pna_emit` and `pna_sid_lpm` are unhit by the tests and not excluded
   (listed in the verification notes). Every unit is above 97 % of lines and branches.
 - The engine rejects a replay to the queue's current epoch, but a reopen after a close, or a later reuse of an
