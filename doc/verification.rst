@@ -1447,7 +1447,8 @@ RAM wrappers.
        bank), which is pending when the allocator has handed it out since the last commit, shared when it
        was handed out before that commit, and free otherwise. Every write of the update engine (block
        rebuild, subtree builder and root entry) into a node or leaf bank lands in a pending word and
-       inside its bank, so no word that a live or draining version can reach is written. A root entry is
+       inside its bank, so no word handed out before the last commit is written. That lookups reach only
+       such words is checked in simulation (``lookup_reads_shared``). A root entry is
        written only in the half that is not live, and only while no frame of that half's tag is in
        flight, in the lookup pipeline or inside the flip window. Blocks leave the deferred list only in a
        reclaim, and the reclaim runs only while the old version has no frame in flight and no lookup in
@@ -1583,6 +1584,13 @@ first copy, and a Replicate start that takes no space, and ``tbl_version`` with 
 mask instead of the tag's, a drain test on the live version, and an add that ignores the pending mask.
 ``abc pdr`` did not finish ``credit_grant`` or ``repl_ring`` within five minutes, even with the invariants.
 
+``sid_version`` was run against six planted faults in scratch copies: a block rebuild that writes each
+copied word back into the old block, a command that takes the live root half as pending, a reclaim that
+starts before the drain, a reclaim copy into the live root half, a leaf block written one word past each
+leaf, and an internal word written one word past the children. Each left the proof short of PASS, four
+on ``ver_write_pending`` or ``ver_root_write_pending`` and two on the invariants that tie the trie's
+sequencer to the commit sequence.
+
 The three k-induction harnesses were each run against planted faults in scratch copies, and every fault
 failed the proof: in ``pna_ctx_decide`` no context forwarding, the oldest instead of the youngest
 forwarding entry, no invalidation of a cleared queue's entries, a lost held write-back, a slot pointer
@@ -1634,7 +1642,10 @@ parameters allowed but that cannot work: a leaf word narrower than a free-list w
 as deep as the bank address allows, whose size wraps to zero. Elaboration checks in ``pna_sid_lpm_trie``
 and ``pna_sid_lpm_alloc`` now refuse both. The default geometry has neither.
 
-The run times of the last full run are in Run time below.
+The run times of the last full run are in Run time below. ``sid_version`` was timed in a later ``make
+formal`` (two at a time, on a machine loaded well beyond its eight cores), where it took 11.2 seconds
+against its limit of 240. Alone it took 16 to 18 seconds, and 40 under the same load while other jobs
+compiled, which is still a sixth of the limit.
 
 .. list-table::
    :header-rows: 1
@@ -1755,6 +1766,11 @@ The run times of the last full run are in Run time below.
      - k=2
      - PASS
      - 135.3
+   * - ``sid_version``
+     - prove
+     - k=4
+     - PASS
+     - 11.2
    * - ``skid``
      - prove
      - unbounded
