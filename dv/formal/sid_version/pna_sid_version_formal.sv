@@ -381,16 +381,15 @@ module pna_sid_version_formal #(
 
   // The allocator hands out free blocks aligned to their class inside their bank (checked in
   // simulation with the real buddy lists).
-  logic alloc_answer;
+  logic           alloc_answer;
+  logic [AddrW:0] alloc_end;
 
   assign alloc_answer = alloc_open_q && u_trie.al_done && u_trie.al_ok;
+  assign alloc_end = (AddrW + 1)'(u_trie.al_ptr) + ((AddrW + 1)'(1) << alloc_cls_q);
 
   `PNA_ASSUME(alloc_aligned,
               alloc_answer -> ((u_trie.al_ptr & ((AddrW'(1) << alloc_cls_q) - 1'b1)) == '0))
-  `PNA_ASSUME(
-      alloc_in_bank,
-      alloc_answer -> (((AddrW + 1)'(u_trie.al_ptr) + ((AddrW + 1)'(1) << alloc_cls_q)) <= bank_depth(
-      alloc_bank_q)))
+  `PNA_ASSUME(alloc_in_bank, alloc_answer -> (alloc_end <= bank_depth(alloc_bank_q)))
   `PNA_ASSUME(alloc_free_block, taken -> (!pending_q && !shared_q))
 
   // ---------------------------------------------------------------------------
@@ -398,30 +397,32 @@ module pna_sid_version_formal #(
   // ---------------------------------------------------------------------------
   // Every write of an update into a node or leaf bank lands in a word taken since the last commit
   logic           upd_write;
+  logic           watched_write;
   logic [AddrW:0] upd_write_depth;
 
   assign upd_write = u_trie.acc_req && u_trie.acc_we && u_trie.acc_gnt && !u_trie.a_acc_req &&
       (u_trie.acc_bank != '0);
+  assign watched_write = upd_write && (u_trie.acc_bank == watch_bank_i) &&
+      (u_trie.acc_addr == watch_addr_i);
   assign upd_write_depth = bank_depth(u_trie.acc_bank);
 
   `PNA_ASSERT(ver_write_in_bank, upd_write -> ((AddrW + 1)'(u_trie.acc_addr) < upd_write_depth))
-  `PNA_ASSERT(
-      ver_write_pending,
-      (upd_write && (u_trie.acc_bank == watch_bank_i) && (u_trie.acc_addr == watch_addr_i)) -> pending_q)
+  `PNA_ASSERT(ver_write_pending, watched_write -> pending_q)
 
   // A root entry is written only in the half that is not live, and only while no frame of that
   // half's tag is in flight, in the trie pipeline or about to be issued
   logic root_write;
   logic root_half;
+  logic root_half_idle;
 
   assign root_write = u_trie.o_acc_req && u_trie.o_acc_we && u_trie.acc_gnt &&
       (u_trie.o_acc_bank == '0) && !init_busy;
   assign root_half = u_trie.o_acc_addr[RootBits];
+  assign root_half_idle = (in_pipe[root_half] == '0) && (left_q[root_half] == '0) &&
+      !issue_hit[root_half] && (window_q == '0);
 
   `PNA_ASSERT(ver_root_write_pending, root_write -> (root_half != live_ver))
-  `PNA_ASSERT(
-      ver_root_write_drained,
-      root_write -> ((in_pipe[root_half] == '0) && (left_q[root_half] == '0) && !issue_hit[root_half] && (window_q == '0)))
+  `PNA_ASSERT(ver_root_write_drained, root_write -> root_half_idle)
 
   // A lookup reads the root half of its tag, and no entry of that half has been written since the
   // commit that made its version live
@@ -448,13 +449,15 @@ module pna_sid_version_formal #(
   // Reclaim: blocks come off the deferred list only in a reclaim, which starts only once the old
   // version has no frame in flight and no lookup in the pipeline
   logic reclaim_pop;
+  logic reclaim_run;
+  logic old_idle;
 
   assign reclaim_pop = u_trie.u_release.state_q inside {RlPopRd, RlPopCap};
+  assign reclaim_run = u_trie.u_update.state_q inside {UpRcFree, UpRcCopy, UpRcDone};
+  assign old_idle = (in_pipe[!live_ver] == '0) && (left_q[!live_ver] == '0) && !issue_hit[!live_ver];
 
   `PNA_ASSERT(ver_pop_in_reclaim, reclaim_pop -> (u_trie.u_update.state_q == UpRcFree))
-  `PNA_ASSERT(
-      ver_reclaim_drained,
-      (u_trie.u_update.state_q inside {UpRcFree, UpRcCopy, UpRcDone}) -> (u_ver.reclaiming && (in_pipe[!live_ver] == '0) && (left_q[!live_ver] == '0) && !issue_hit[!live_ver]))
+  `PNA_ASSERT(ver_reclaim_drained, reclaim_run -> (u_ver.reclaiming && old_idle))
 
   // The trie's reclaim request and the table manager's count agree
   for (genvar v = 0; v < 2; v++) begin : g_count_checks
@@ -704,8 +707,7 @@ module pna_sid_version_formal #(
   // ---------------------------------------------------------------------------
   // REACHED STATES
   // ---------------------------------------------------------------------------
-  `PNA_COVER(cover_watched_write,
-             upd_write && (u_trie.acc_bank == watch_bank_i) && (u_trie.acc_addr == watch_addr_i))
+  `PNA_COVER(cover_watched_write, watched_write)
   `PNA_COVER(cover_root_write, root_write && (up_state == UpRootWait))
   `PNA_COVER(cover_root_copy, root_write && (up_state == UpRcCopy))
   `PNA_COVER(cover_reclaim_pop, u_trie.l_al_req && (up_state == UpRcFree))
