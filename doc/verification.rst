@@ -1448,9 +1448,9 @@ RAM wrappers.
        was handed out before that commit, and free otherwise. Every write of the update engine (block
        rebuild, subtree builder and root entry) into a node or leaf bank lands in a pending word and
        inside its bank, so no word handed out before the last commit is written. That lookups reach only
-       such words is checked in simulation (``lookup_reads_shared``). A root entry is
-       written only in the half that is not live, and only while no frame of that half's tag is in
-       flight, in the lookup pipeline or inside the flip window. Blocks leave the deferred list only in a
+       such words is checked in simulation (``lookup_reads_shared``). A root entry is written only in
+       the half that is not live, and only while no frame of that half's tag is in flight, in the
+       lookup pipeline or inside the flip window. Blocks leave the deferred list only in a
        reclaim, and the reclaim runs only while the old version has no frame in flight and no lookup in
        the pipeline. A lookup reads the root half of its tag, and no entry of that half has been written
        since the commit that made its version live, whatever commits while the lookup is between levels.
@@ -1467,7 +1467,8 @@ RAM wrappers.
      - PASS
      - The buddy lists, which the proof replaces by its assumption, and the private flags of the nodes,
        which decide whether a replaced block is freed at once or deferred to the reclaim. Both are checked
-       in every simulation by the shadow in ``pna_sid_lpm_trie`` (below). The default geometry.
+       in every simulation by the shadow in ``pna_sid_lpm_trie`` (below). The default geometry, which
+       only simulation checks.
    * - ``emit_ctl`` (``pna_emit_ctl``, ``pna_emit_store``, ``pna_emit_pack``)
      - With an accumulator model that sends each completion one cycle after its last forwarded line, a
        cut-through aggregate's last beat never leaves before its completion (``cmpl_before_cut_done``),
@@ -1637,15 +1638,17 @@ with the real buddy lists:
      - A lookup reads a root half not written since the commit that made it live, and the root entries
        are written only in the pending half and never while a lookup of that half is in the pipeline.
 
-At the proof's geometry in ``tb_formal``, these assertions found two geometries that the trie's
-parameters allowed but that cannot work: a leaf word narrower than a free-list word, and a largest block
-as deep as the bank address allows, whose size wraps to zero. Elaboration checks in ``pna_sid_lpm_trie``
-and ``pna_sid_lpm_alloc`` now refuse both. The default geometry has neither.
+Running the harness in ``tb_formal`` at small geometries found two that the trie's parameters allowed
+but that cannot work: a leaf word narrower than a free-list word, which ``alloc_writes_free`` caught once
+a truncated list word sent the allocator into a word in use, and a largest block that fills the bank's
+whole address range, whose size wraps to zero in the allocator, so the reset walk never ends. Elaboration
+checks in ``pna_sid_lpm_trie`` and ``pna_sid_lpm_alloc`` now refuse both. The default geometry has
+neither.
 
 The run times of the last full run are in Run time below. ``sid_version`` was timed in a later ``make
 formal`` (two at a time, on a machine loaded well beyond its eight cores), where it took 11.2 seconds
-against its limit of 240. Alone it took 16 to 18 seconds, and 40 under the same load while other jobs
-compiled, which is still a sixth of the limit.
+against its limit of 240. Run by itself it took 13 to 40 seconds, depending on the other load on the
+machine, which keeps it under a sixth of the limit.
 
 .. list-table::
    :header-rows: 1
