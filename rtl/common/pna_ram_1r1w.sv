@@ -132,7 +132,7 @@ module pna_ram_1r1w #(
 `ifdef FORMAL
   logic [Width-1:0] rdata_q;
   logic             read_q;
-  logic [Width-1:0] scramble;  // left undriven, the proof takes it as a free input
+  logic [Width-1:0] scramble;  // undriven, a free value once the proof runs setundef -anyseq
 
   always_ff @(posedge clk_i) begin
     read_q <= re_i;

@@ -143,7 +143,7 @@ module pna_ram_sp #(
 `ifdef FORMAL
   logic [Width-1:0] rdata_q;
   logic             read_q;
-  logic [Width-1:0] scramble;  // left undriven, the proof takes it as a free input
+  logic [Width-1:0] scramble;  // undriven, a free value once the proof runs setundef -anyseq
 
   always_ff @(posedge clk_i) begin
     read_q <= read;

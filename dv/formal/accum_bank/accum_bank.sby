@@ -7,6 +7,7 @@ abc pdr
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL pna_ram_sp.sv pna_accum_bank.sv pna_accum_bank_formal.sv --top pna_accum_bank_formal
+setundef -anyseq
 prep -top pna_accum_bank_formal
 
 [files]

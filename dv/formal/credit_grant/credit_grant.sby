@@ -17,6 +17,7 @@ slots4_batch2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL pna_pkg.
 slots6_batch3: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL pna_pkg.sv pna_credit_pkg.sv pna_ram_1r1w.sv pna_credit_grant.sv pna_credit_grant_formal.sv --top pna_credit_grant_formal -G Slots=6 -G Batch=3
 slots3_batch1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL pna_pkg.sv pna_credit_pkg.sv pna_ram_1r1w.sv pna_credit_grant.sv pna_credit_grant_formal.sv --top pna_credit_grant_formal -G Slots=3 -G Batch=1
 queues4_slots256_batch128: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL pna_pkg.sv pna_credit_pkg.sv pna_ram_1r1w.sv pna_credit_grant.sv pna_credit_grant_formal.sv --top pna_credit_grant_formal -G NumQueues=4 -G Slots=256 -G Batch=128
+setundef -anyseq
 prep -top pna_credit_grant_formal
 
 [files]

@@ -13,6 +13,7 @@ smtbmc bitwuzla
 [script]
 slots2_batch1: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_credit_pkg.sv pna_ram_1r1w.sv pna_credit_grant.sv pna_ctx_credit_formal.sv --top pna_ctx_credit_formal -G Slots=2 -G Batch=1
 slots6_batch3: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_credit_pkg.sv pna_ram_1r1w.sv pna_credit_grant.sv pna_ctx_credit_formal.sv --top pna_ctx_credit_formal -G Slots=6 -G Batch=3
+setundef -anyseq
 prep -top pna_ctx_credit_formal
 
 [files]

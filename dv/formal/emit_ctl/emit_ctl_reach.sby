@@ -8,6 +8,7 @@ smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -D EMIT_CTL_REACH pna_pkg.sv pna_emit_pkg.sv pna_ram_1r1w.sv pna_emit_ctl.sv pna_emit_store.sv pna_emit_pack.sv pna_emit_ctl_formal.sv --top pna_emit_ctl_formal
+setundef -anyseq
 prep -top pna_emit_ctl_formal
 
 [files]

@@ -13,6 +13,7 @@ smtbmc bitwuzla
 [script]
 slots2: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_emit_pkg.sv pna_ram_1r1w.sv pna_emit_rr.sv pna_emit_sched.sv pna_emit_ctl.sv pna_emit_order_formal.sv --top pna_emit_order_formal -G Slots=2
 slots3: read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_emit_pkg.sv pna_ram_1r1w.sv pna_emit_rr.sv pna_emit_sched.sv pna_emit_ctl.sv pna_emit_order_formal.sv --top pna_emit_order_formal -G Slots=3
+setundef -anyseq
 prep -top pna_emit_order_formal
 
 [files]

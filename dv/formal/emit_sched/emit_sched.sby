@@ -7,6 +7,7 @@ abc pdr
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL pna_pkg.sv pna_emit_pkg.sv pna_ram_1r1w.sv pna_emit_rr.sv pna_emit_sched.sv pna_emit_sched_formal.sv --top pna_emit_sched_formal
+setundef -anyseq
 prep -top pna_emit_sched_formal
 
 [files]
