@@ -1741,6 +1741,8 @@ vary by up to three times from run to run. The first two columns are two runs wi
 ``accum_miter`` proof running beside it). The next two are ``make formal JOBS=2``, alone and pinned to two
 cores with ``taskset -c 0,1``. Each limit is at least four times the task's longer time with every task at
 once, rounded up to a minute, and never below 120 seconds. Every task passed in all four runs.
+``sid_version`` came after these runs. In a later ``make formal JOBS=4`` on the same loaded machine it
+took 11.0 seconds, and by itself 13 to 40 seconds, against its limit of 240.
 
 .. list-table::
    :header-rows: 1
@@ -1922,6 +1924,14 @@ once, rounded up to a minute, and never below 120 seconds. Every task passed in 
      - 43.9
      - 24.8
      - 900
+   * - ``sid_version``
+     - prove
+     - k-induction, k=4
+     - not run
+     - not run
+     - not run
+     - not run
+     - 240
    * - ``skid``
      - prove
      - unbounded
