@@ -168,6 +168,16 @@ module tb_emit;
   int acc_gap_max = 0;  // idle accumulator cycles between completing contributions
   int lagg_hold = 20;  // cycles a local aggregate occupies the replica buffer
 
+  // Stall patterns of m_axis and of the local aggregate port; random at the rates above by default
+  stall_e stall_pattern = StallRandom;
+  StallGen out_stall;
+  StallGen lagg_stall;
+  int out_taken = 0;
+  int lagg_taken = 0;
+  int out_stalls[4][3];  // m_axis stall cycles by class (aggregate, pass, replica, credit) and beat
+  int lagg_stalls[3];
+  int stall_cycles = 8000;  // cycles of each traffic phase of the stall test
+
   // ---------------------------------------------------------------------------
   // QUEUES OF THE TESTBENCH
   // ---------------------------------------------------------------------------
@@ -557,7 +567,14 @@ module tb_emit;
         lagg_free_at.delete(cyc);
       end
       lagg_space <= (ReplLineW + 1)'(ReplCap - lagg_resv_out - lagg_used);
-      lagg_ready <= ($urandom_range(0, 99) < lagg_ready_pct);
+      if (lagg_valid && !lagg_ready)
+        lagg_stalls[(lagg_frame.size() >= 128) ? 2 : lagg_frame.size() / 64]++;
+      if (lagg_valid && lagg_ready) lagg_taken++;
+      if (stall_pattern == StallRandom) lagg_ready <= ($urandom_range(0, 99) < lagg_ready_pct);
+      else
+        lagg_ready <= lagg_stall.next(
+            cyc, lagg_valid && !lagg_ready, lagg_frame.size() / 64, lagg_taken
+        );
     end
   end
 
@@ -739,7 +756,17 @@ module tb_emit;
           mon_started = 1'b0;
         end
       end
-      m_tready <= ($urandom_range(0, 99) < m_ready_pct);
+      if (m_tvalid && !m_tready) begin
+        byte unsigned mark;
+        int cls;
+        mark = (mon_frame.size() == 0) ? m_tdata[55:48] : mon_frame[6];
+        cls  = (mark == MarkAgg) ? 0 : (mark == MarkPass) ? 1 : (mark == MarkRepl) ? 2 : 3;
+        out_stalls[cls][(mon_frame.size() >= 128) ? 2 : mon_frame.size() / 64]++;
+      end
+      if (m_tvalid && m_tready) out_taken++;
+      if (stall_pattern == StallRandom) m_tready <= ($urandom_range(0, 99) < m_ready_pct);
+      else
+        m_tready <= out_stall.next(cyc, m_tvalid && !m_tready, mon_frame.size() / 64, out_taken);
     end
   end
 
@@ -858,6 +885,7 @@ module tb_emit;
   int n_order_block = 0;
   int n_drop = 0;
   int n_stall_in_frame = 0;
+  int n_cut_stall = 0;
   int n_upd_fwd = 0;
   int n_claim_fwd = 0;
   int n_cmt_held = 0;
@@ -885,6 +913,7 @@ module tb_emit;
         n_order_block++;
       if (dut.u_ctl.drop) n_drop++;
       if (dut.agg_valid && !dut.agg_ready && !dut.beat_first) n_stall_in_frame++;
+      if (dut.u_ctl.alloc_q && dut.u_ctl.cut_q && dut.agg_valid && !dut.agg_ready) n_cut_stall++;
     end
   end
 
@@ -1083,6 +1112,16 @@ module tb_emit;
     if (!$value$plusargs("test=%s", test_name)) test_name = "pack_cut";
     void'($value$plusargs("fwd_lat=%d", fwd_lat));
     void'($value$plusargs("hdr_lat=%d", hdr_lat));
+    begin
+      string name;
+      if ($value$plusargs("stall=%s", name)) begin
+        stall_pattern = stall_from_name(name);
+        if (stall_pattern == StallRandom) fail($sformatf("unknown stall pattern %s", name));
+      end
+    end
+    void'($value$plusargs("cycles=%d", stall_cycles));
+    out_stall  = new(stall_pattern);
+    lagg_stall = new(stall_pattern);
     do_reset();
     run_test(test_name);
     check_counts();

@@ -470,6 +470,83 @@ task automatic test_reset_mid();
 endtask
 
 // ---------------------------------------------------------------------------
+// STALLED OUTPUT
+// ---------------------------------------------------------------------------
+// m_axis and the local aggregate port stalled in one pattern while every class flows: aggregates
+// cut through and read back, local aggregates, replicas, pass-through frames and credit packets.
+// The scoreboard checks every frame byte for byte, in order per class.
+function automatic bit aggregates_out();
+  for (int q = 0; q < NQ; q++) begin
+    if (agg_exp[q].size() != 0 || lagg_exp[q].size() != 0) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+task automatic test_stall(int cycles);
+  bit need_pos[3];
+  string cls_name[4] = '{"aggregate", "pass-through", "replica", "credit"};
+  rb_ready_pct   = 70;
+  pass_valid_pct = 90;
+  rpl_gap_pct    = 20;
+  len_delay_max  = 6;
+  acc_gap_max    = 6;
+  open_mix();
+
+  // Every class waiting for m_axis, aggregates mostly read back
+  random_traffic(cycles, 40);
+  pcred[1] += 1000;
+  pcred[3] += 1000;
+  drain(40000);
+
+  // Light traffic, in which half the completions wait until every aggregate has left, so that
+  // they find the emit buffer idle and cut through
+  for (int t = 0; t < cycles; t++) begin
+    @(negedge clk);
+    if ((next_acc_free - cyc < 12) && ($urandom_range(0, 99) < 3)) begin
+      int q;
+      q = $urandom_range(0, 4);
+      if ($urandom_range(0, 1) == 0) begin
+        while (!aggregates_out()) begin
+          @(negedge clk);
+          t++;
+        end
+      end
+      if (q_open[q] && q_act[q] && (q_inflight[q] < q_slots[q])) complete(q);
+    end
+    if ($urandom_range(0, 199) == 0) add_pass();
+    if ($urandom_range(0, 199) == 0) add_rpl();
+    if ($urandom_range(0, 199) == 0) add_cpkt($urandom_range(0, NQ - 1));
+  end
+  pcred[1] += 1000;
+  pcred[3] += 1000;
+  drain(40000);
+
+  $display("STALL %s m_axis stalls by beat 0/1/2+: aggregate %0d/%0d/%0d pass %0d/%0d/%0d",
+           stall_pattern.name(), out_stalls[0][0], out_stalls[0][1], out_stalls[0][2],
+           out_stalls[1][0], out_stalls[1][1], out_stalls[1][2]);
+  $display("STALL replica %0d/%0d/%0d credit %0d/%0d/%0d local %0d/%0d/%0d", out_stalls[2][0],
+           out_stalls[2][1], out_stalls[2][2], out_stalls[3][0], out_stalls[3][1],
+           out_stalls[3][2], lagg_stalls[0], lagg_stalls[1], lagg_stalls[2]);
+
+  // Stalls at the beats the pattern aims at, in every class; a credit packet has two beats
+  need_pos = '{1'b1, 1'b1, 1'b1};
+  if (stall_pattern == StallBoundary) need_pos = '{1'b1, 1'b0, 1'b0};
+  if (stall_pattern == StallBeat1) need_pos = '{1'b0, 1'b1, 1'b0};
+  for (int c = 0; c < 4; c++) begin
+    for (int i = 0; i < 3; i++) begin
+      if (need_pos[i] && !(c == 3 && i == 2) && out_stalls[c][i] == 0)
+        fail($sformatf("no %s frame stalled at beat index %0d", cls_name[c], i));
+    end
+  end
+  for (int i = 0; i < 3; i++) begin
+    if (need_pos[i] && lagg_stalls[i] == 0)
+      fail($sformatf("no local aggregate stalled at beat index %0d", i));
+  end
+  $display("COVER stalls in cut-through aggregates %0d", n_cut_stall);
+  if (n_cut < 10 || n_back < 10) fail("too few aggregates cut through or read back");
+endtask
+
+// ---------------------------------------------------------------------------
 // DISPATCH
 // ---------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -491,6 +568,7 @@ task automatic run_test(string name);
     "local":         test_local();
     "len_error":     test_len_error();
     "reset_mid":     test_reset_mid();
+    "stall":         test_stall(stall_cycles);
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask

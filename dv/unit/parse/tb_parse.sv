@@ -108,6 +108,17 @@ module tb_parse;
   int    dec_min;
   int    dec_max;
 
+  // Stall patterns of the consumers, and how often each stall case came up
+  stall_e  stall_pattern;
+  StallGen pass_stall;
+  StallGen rpl_stall;
+  bit      dec_short;  // alternate decisions: the next one comes at the earliest
+  int      pass_taken;
+  int      rpl_taken;
+  int      pass_stalls[3];  // stall cycles by beat index 0, 1, 2 and later
+  int      rpl_stalls[3];
+  int      dec_late;  // frames that waited 30 cycles or more for their decision
+
   // Frames
   int    next_id;
   Frame  tx_q[$];
@@ -244,8 +255,13 @@ module tb_parse;
   endfunction
 
   task automatic drive_inputs();
-    pass_ready = (roll() < pass_ready_pct);
-    rpl_ready  = (roll() < rpl_ready_pct);
+    if (stall_pattern == StallRandom) begin
+      pass_ready = (roll() < pass_ready_pct);
+      rpl_ready  = (roll() < rpl_ready_pct);
+    end else begin
+      pass_ready = pass_stall.next(cycle, pass_valid, pass_pos, pass_taken);
+      rpl_ready  = rpl_stall.next(cycle, rpl_valid, rpl_pos, rpl_taken);
+    end
     if (roll() < ver_toggle_pct) live_ver = !live_ver;
 
     // Decisions in lookup order, each when due
@@ -255,6 +271,7 @@ module tb_parse;
       dec_valid          = 1'b1;
       dec                = dec_q[0].dec;
       dec_q[0].dec_cycle = cycle;
+      if (cycle - dec_q[0].beat_cycle[0] >= 30) dec_late++;
       void'(dec_q.pop_front());
       void'(dec_due.pop_front());
     end
@@ -327,7 +344,8 @@ module tb_parse;
     f.lkup_cycle = cycle;
 
     // Decision in order, after a random delay
-    delay        = $urandom_range(dec_max, dec_min);
+    if (stall_pattern == StallRandom) delay = $urandom_range(dec_max, dec_min);
+    else delay = stalled_delay();
     due          = cycle + delay;
     if (due <= last_due) due = last_due + 1;
     last_due = due;
@@ -512,6 +530,10 @@ module tb_parse;
 
   task automatic check_outputs();
     Frame f;
+    if (pass_valid && !pass_ready) pass_stalls[(pass_pos > 2) ? 2 : pass_pos]++;
+    if (rpl_valid && !rpl_ready) rpl_stalls[(rpl_pos > 2) ? 2 : rpl_pos]++;
+    if (pass_valid && pass_ready) pass_taken++;
+    if (rpl_valid && rpl_ready) rpl_taken++;
     if (pass_valid && pass_ready) begin
       if (pass_q.size() == 0) fail("pass-through beat without a frame");
       f = pass_q[0];
@@ -685,6 +707,52 @@ module tb_parse;
     if (f.malformed) f.dec.steer = SteerDrop;
     if (f.dec.steer == SteerAccum && f.pay_bytes % 64 != 0) f.dec.steer = SteerPass;
     return f;
+  endfunction
+
+  // Any frame of any kind: every steer and header size, payloads of 1 to 32 lines, non-SRH frames
+  // up to 1,600 bytes, some cut or padded past their stated length, some malformed
+  function automatic Frame any_frame();
+    FrameCfg c;
+    Frame    f;
+    int      kind;
+    int      segments;
+    kind = roll();
+    if (kind < 15) begin
+      f = make(build_other($urandom_range(4, 0),
+                           (roll() < 70) ? $urandom_range(200, 1) : $urandom_range(1600, 1)));
+      set_dec(f, SteerPass);
+      return f;
+    end
+    c        = new();
+    segments = $urandom_range(8, 1);
+    c.sl     = $urandom_range(segments - 1, 0);
+    c.set_segments(segments, $urandom_range(16 - 2 * segments, 0));
+    c.pay_len = 64 * ((roll() < 75) ? $urandom_range(4, 1) : $urandom_range(32, 5));
+    if (kind < 30) c.pay_len = 16;
+    if (kind >= 90) c.len_delta = $urandom_range(160, 0) - 80;
+    if (kind >= 96) c.hel = $urandom_range(20, 0);
+    f = make(build_frame(c));
+    set_dec(f, pna_steer_e'($urandom_range(4, 0)));
+    if (f.malformed) f.dec.steer = SteerDrop;
+    if (f.dec.steer == SteerAccum && f.pay_bytes % 64 != 0) f.dec.steer = SteerPass;
+    return f;
+  endfunction
+
+  // Decision delay under a stall pattern. A late decision holds the frame at the head of the
+  // ingress FIFO, so the decisions follow the pattern of the pass-through consumer.
+  function automatic int stalled_delay();
+    int delay;
+    delay = $urandom_range(dec_max, dec_min);
+    unique case (pass_stall.active)
+      StallLong: if (roll() < 8) delay = $urandom_range(100, 30);
+      StallBubble: if (roll() < 30) delay++;
+      StallAlternate: begin
+        dec_short = !dec_short;
+        delay     = dec_short ? dec_min : dec_max;
+      end
+      default: ;
+    endcase
+    return delay;
   endfunction
 
   task automatic run_cycles(int n);
@@ -1111,6 +1179,30 @@ module tb_parse;
     end
   endtask
 
+  // Every consumer stalled in one pattern while frames of every kind flow. The monitors check every
+  // beat once, in order, with its data and sideband.
+  task automatic test_stall();
+    bit need_pos[3];
+    repeat (frame_count) send(any_frame());
+    wait_done(100);
+    $display("STALL %s pass stalls %0d/%0d/%0d, replica stalls %0d/%0d/%0d, late decisions %0d,",
+             stall_pattern.name(), pass_stalls[0], pass_stalls[1], pass_stalls[2],
+             rpl_stalls[0], rpl_stalls[1], rpl_stalls[2], dec_late);
+    $display("STALL fifo_max=%0d outbuf_max=%0d outbuf_beats_max=%0d input stalls %0d", fifo_max,
+             outbuf_max, outbuf_beats_max, stall_cycles);
+    // Stalls at the beats the pattern aims at, on both consumers
+    need_pos = '{1'b1, 1'b1, 1'b1};
+    if (stall_pattern == StallBoundary) need_pos = '{1'b1, 1'b0, 1'b0};
+    if (stall_pattern == StallBeat1) need_pos = '{1'b0, 1'b1, 1'b0};
+    for (int i = 0; i < 3; i++) begin
+      if (need_pos[i] && (pass_stalls[i] == 0 || rpl_stalls[i] == 0))
+        fail($sformatf("no stall at beat index %0d on both consumers", i));
+    end
+    if (stall_pattern inside {StallLong, StallMix} && dec_late == 0)
+      fail("no frame waited long for its decision");
+    if (outbuf_max == 0) fail("output buffer RAM never used");
+  endtask
+
   task automatic test_intake();
     // Contributions of 512 bytes at full rate, decisions at the budget limit
     gap_pct        = 0;
@@ -1161,6 +1253,13 @@ module tb_parse;
     accepted_beats    = 0;
     init_cycle        = 0;
     first_ready_cycle = -1;
+    stall_pattern     = StallRandom;
+    dec_short         = 1'b0;
+    pass_taken        = 0;
+    rpl_taken         = 0;
+    pass_stalls       = '{0, 0, 0};
+    rpl_stalls        = '{0, 0, 0};
+    dec_late          = 0;
     live_ver          = 1'b0;
     rst_n             = 1'b0;
     init_done         = 1'b0;
@@ -1182,6 +1281,18 @@ module tb_parse;
     void'($value$plusargs("gap=%d", gap_pct));
     void'($value$plusargs("pass_ready=%d", pass_ready_pct));
     void'($value$plusargs("rpl_ready=%d", rpl_ready_pct));
+    void'($value$plusargs("dec_min=%d", dec_min));
+    void'($value$plusargs("dec_max=%d", dec_max));
+    begin
+      string name;
+      stall_pattern = StallRandom;
+      if ($value$plusargs("stall=%s", name)) begin
+        stall_pattern = stall_from_name(name);
+        if (stall_pattern == StallRandom) fail($sformatf("unknown stall pattern %s", name));
+      end
+    end
+    pass_stall = new(stall_pattern);
+    rpl_stall  = new(stall_pattern);
 
     unique case (test_name)
       "malformed":    test_malformed();
@@ -1206,6 +1317,7 @@ module tb_parse;
       end
       "intake":       test_intake();
       "outbuf":       test_outbuf();
+      "stall":        test_stall();
       default:        fail("unknown test");
     endcase
 
