@@ -250,4 +250,13 @@ package emit_tb_pkg;
     return -1;
   endfunction
 
+  // Where two frames differ: byte, beat and both values
+  function automatic string diff_text(bytes_t got, bytes_t want, int d);
+    string g;
+    string w;
+    g = (d < got.size()) ? $sformatf("%02h", got[d]) : "none";
+    w = (d < want.size()) ? $sformatf("%02h", want[d]) : "none";
+    return $sformatf("byte %0d (beat %0d): %s, expected %s", d, d / 64, g, w);
+  endfunction
+
 endpackage

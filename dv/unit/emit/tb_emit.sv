@@ -592,10 +592,10 @@ module tb_emit;
     d = first_diff(f, e.bytes);
     if (d >= 0)
       fail($sformatf(
-           "local aggregate q%0d slot %0d differs at byte %0d (len %0d/%0d)",
+           "local aggregate q%0d slot %0d differs at %s (len %0d/%0d)",
            q,
            e.slot,
-           d,
+           diff_text(f, e.bytes, d),
            f.size(),
            e.bytes.size()
            ));
@@ -802,10 +802,11 @@ module tb_emit;
         d = first_diff(f, e.bytes);
         if (d >= 0)
           fail($sformatf(
-               "aggregate q%0d slot %0d differs at byte %0d (len %0d/%0d)",
+               "aggregate q%0d slot %0d, started in cycle %0d, differs at %s (len %0d/%0d)",
                q,
                e.slot,
-               d,
+               first_cycle,
+               diff_text(f, e.bytes, d),
                f.size(),
                e.bytes.size()
                ));
@@ -815,8 +816,10 @@ module tb_emit;
       end
       MarkPass: begin
         if (pass_exp.size() == 0) fail("unexpected pass-through frame");
-        d = first_diff(f, pass_exp.pop_front());
-        if (d >= 0) fail($sformatf("pass-through frame differs at byte %0d", d));
+        d = first_diff(f, pass_exp[0]);
+        if (d >= 0)
+          fail($sformatf("pass-through frame differs at %s", diff_text(f, pass_exp[0], d)));
+        void'(pass_exp.pop_front());
         pass_sent++;
         if (pass_tag_exp[0] >= 0) begin
           retire_exp = 1'b1;
@@ -827,14 +830,18 @@ module tb_emit;
       end
       MarkRepl: begin
         if (rpl_exp.size() == 0) fail("unexpected replica");
-        d = first_diff(f, rpl_exp.pop_front());
-        if (d >= 0) fail($sformatf("replica differs at byte %0d", d));
+        d = first_diff(f, rpl_exp[0]);
+        if (d >= 0) fail($sformatf("replica differs at %s", diff_text(f, rpl_exp[0], d)));
+        void'(rpl_exp.pop_front());
         rpl_sent++;
       end
       MarkCredit: begin
         if (cpkt_exp.size() == 0) fail("unexpected credit packet");
-        d = first_diff(f, credit_frame(cpkt_exp.pop_front(), regs));
-        if (d >= 0) fail($sformatf("credit packet differs at byte %0d", d));
+        d = first_diff(f, credit_frame(cpkt_exp[0], regs));
+        if (d >= 0)
+          fail($sformatf(
+               "credit packet differs at %s", diff_text(f, credit_frame(cpkt_exp[0], regs), d)));
+        void'(cpkt_exp.pop_front());
         cpkt_sent++;
       end
       default: fail($sformatf("frame of unknown class %02x", f[6]));

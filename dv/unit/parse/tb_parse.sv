@@ -430,7 +430,14 @@ module tb_parse;
       for (int j = 0; j < 64; j++) begin
         pos = 64 * acc_pos + j;
         if (pos < f.len && acc.data[8*j+:8] != f.data[pos]) begin
-          fail($sformatf("frame %0d header beat %0d byte %0d", f.id, acc_pos, j));
+          fail($sformatf(
+               "frame %0d header beat %0d byte %0d: %02h, expected %02h",
+               f.id,
+               acc_pos,
+               j,
+               acc.data[8*j+:8],
+               f.data[pos]
+               ));
         end
       end
     end else begin
@@ -519,12 +526,21 @@ module tb_parse;
     if (n > 64) n = 64;
     if (n <= 0) fail($sformatf("frame %0d %s beat %0d past the end", f.id, port, pos));
     if (b.last != (64 * (pos + 1) >= f.len))
-      fail($sformatf("frame %0d %s beat %0d last", f.id, port, pos));
+      fail($sformatf("frame %0d %s beat %0d last %0b (%0d bytes)", f.id, port, pos, b.last, f.len));
     if (int'(b.len_m1) != n - 1)
-      fail($sformatf("frame %0d %s beat %0d len_m1 %0d", f.id, port, pos, b.len_m1));
+      fail($sformatf(
+           "frame %0d %s beat %0d len_m1 %0d, expected %0d", f.id, port, pos, b.len_m1, n - 1));
     for (int j = 0; j < n; j++) begin
       if (b.data[8*j+:8] != f.data[64*pos+j])
-        fail($sformatf("frame %0d %s beat %0d byte %0d", f.id, port, pos, j));
+        fail($sformatf(
+             "frame %0d %s beat %0d byte %0d: %02h, expected %02h",
+             f.id,
+             port,
+             pos,
+             j,
+             b.data[8*j+:8],
+             f.data[64*pos+j]
+             ));
     end
   endfunction
 
@@ -569,7 +585,14 @@ module tb_parse;
       if (cin_q.size() == 0) fail("credit record without a frame");
       f = cin_q.pop_front();
       if (cin.qid != f.dec.qid || cin.len_err != f.len_err)
-        fail($sformatf("frame %0d cin qid or len_err", f.id));
+        fail($sformatf(
+             "frame %0d cin qid %0d len_err %0b, expected %0d %0b",
+             f.id,
+             cin.qid,
+             cin.len_err,
+             f.dec.qid,
+             f.len_err
+             ));
       if (f.len >= f.h + 8) begin
         if (cin.rec_qid != {f.data[f.h], f.data[f.h+1]} || cin.rec_epoch != {f.data[f.h+2], f.data[f.h+3]} ||
             cin.rec_count != {f.data[f.h+4], f.data[f.h+5], f.data[f.h+6], f.data[f.h+7]}) begin
