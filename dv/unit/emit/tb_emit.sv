@@ -777,6 +777,56 @@ module tb_emit;
       fail("pass-through beat taken before init_done");
   end
 
+  // A beat on offer stays on offer, unchanged, until it is taken (m_axis and the local aggregate
+  // port). Bytes past the keep mask may change.
+  logic prev_m_wait;
+  logic [DataW-1:0] prev_m_data;
+  logic [BeatBytes-1:0] prev_m_keep;
+  logic prev_m_last;
+  logic prev_l_wait;
+  pna_lagg_beat_t prev_lagg;
+
+  function automatic bit same_bytes(logic [DataW-1:0] a, logic [DataW-1:0] b,
+                                    logic [BeatBytes-1:0] keep);
+    for (int i = 0; i < BeatBytes; i++) begin
+      if (keep[i] && a[8*i+:8] !== b[8*i+:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [BeatBytes-1:0] keep_of(logic [5:0] len_m1);
+    logic [BeatBytes-1:0] k;
+    for (int i = 0; i < BeatBytes; i++) k[i] = (i <= int'(len_m1));
+    return k;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_m_wait <= 1'b0;
+      prev_l_wait <= 1'b0;
+    end else begin
+      if (prev_m_wait) begin
+        if (!m_tvalid) fail("m_axis valid withdrawn before its beat was taken");
+        if (m_tkeep !== prev_m_keep || m_tlast !== prev_m_last ||
+            !same_bytes(m_tdata, prev_m_data, prev_m_keep))
+          fail("m_axis beat changed while it waited for ready");
+      end
+      if (prev_l_wait) begin
+        if (!lagg_valid) fail("local aggregate valid withdrawn before its beat was taken");
+        if (lagg.gid !== prev_lagg.gid || lagg.beat.last !== prev_lagg.beat.last ||
+            lagg.beat.len_m1 !== prev_lagg.beat.len_m1 ||
+            !same_bytes(lagg.beat.data, prev_lagg.beat.data, keep_of(prev_lagg.beat.len_m1)))
+          fail("local aggregate beat changed while it waited for ready");
+      end
+      prev_m_wait <= m_tvalid && !m_tready;
+      prev_m_data <= m_tdata;
+      prev_m_keep <= m_tkeep;
+      prev_m_last <= m_tlast;
+      prev_l_wait <= lagg_valid && !lagg_ready;
+      prev_lagg   <= lagg;
+    end
+  end
+
   // Generated frames leave without gaps: once the first beat is out, tvalid stays high.
   always @(posedge clk) begin
     if (rst_n && mon_started && !m_tvalid && mon_frame.size() > 6) begin

@@ -624,6 +624,44 @@ module tb_parse;
     end
   endtask
 
+  // A beat on offer stays on offer, unchanged, until it is taken. Bytes past its length may change.
+  bit            pass_waited;
+  bit            rpl_waited;
+  pna_beat_t     pass_held;
+  logic          pass_held_retire;
+  logic          pass_held_ver;
+  pna_rpl_beat_t rpl_held;
+
+  function automatic bit same_beat(pna_beat_t a, pna_beat_t b);
+    if (a.last !== b.last || a.len_m1 !== b.len_m1) return 1'b0;
+    for (int j = 0; j <= int'(b.len_m1); j++) begin
+      if (a.data[8*j+:8] !== b.data[8*j+:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_holds();
+    if (pass_waited) begin
+      if (!pass_valid) fail($sformatf("pass-through valid withdrawn at beat %0d", pass_pos));
+      if (!same_beat(pass_beat, pass_held) || pass_retire !== pass_held_retire ||
+          (pass_retire && pass_ver !== pass_held_ver))
+        fail($sformatf("pass-through beat %0d changed while it waited for ready", pass_pos));
+    end
+    if (rpl_waited) begin
+      if (!rpl_valid) fail($sformatf("replica valid withdrawn at beat %0d", rpl_pos));
+      if (!same_beat(rpl_beat.beat, rpl_held.beat) || rpl_beat.ver !== rpl_held.ver ||
+          rpl_beat.gid !== rpl_held.gid || rpl_beat.grp !== rpl_held.grp ||
+          rpl_beat.frame_bytes !== rpl_held.frame_bytes || rpl_beat.len_err !== rpl_held.len_err)
+        fail($sformatf("replica beat %0d changed while it waited for ready", rpl_pos));
+    end
+    pass_waited      = pass_valid && !pass_ready;
+    pass_held        = pass_beat;
+    pass_held_retire = pass_retire;
+    pass_held_ver    = pass_ver;
+    rpl_waited       = rpl_valid && !rpl_ready;
+    rpl_held         = rpl_beat;
+  endtask
+
   // ---------------------------------------------------------------------------
   // CYCLE LOOP
   // ---------------------------------------------------------------------------
@@ -632,6 +670,7 @@ module tb_parse;
     drive_inputs();
     #1;
     if (rst_n) begin
+      check_holds();
       check_input();
       check_release_events();
       check_lookup();
@@ -639,6 +678,8 @@ module tb_parse;
       check_acc();
       check_outputs();
     end else begin
+      pass_waited = 1'b0;
+      rpl_waited  = 1'b0;
       if (s_tready || lkup_valid || hdr_valid || acc_valid || pass_valid || rpl_valid || cin_valid ||
           retire_valid || cmpl_rel_valid || cmpl_len_valid || stat_in_valid || stat_rel_valid) begin
         fail("output active in reset");
@@ -1278,6 +1319,8 @@ module tb_parse;
     first_ready_cycle = -1;
     stall_pattern     = StallRandom;
     dec_short         = 1'b0;
+    pass_waited       = 1'b0;
+    rpl_waited        = 1'b0;
     pass_taken        = 0;
     rpl_taken         = 0;
     pass_stalls       = '{0, 0, 0};
