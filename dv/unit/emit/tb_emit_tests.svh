@@ -75,7 +75,13 @@ task automatic test_mix();
   pcred[1] += 1000;
   pcred[3] += 1000;
   drain(40000);
-  if (n_cut == 0 || n_back == 0 || n_stall_in_frame == 0) fail("mix missed a path");
+  if (n_cut == 0 || n_back == 0 || n_stall_in_frame == 0)
+    fail($sformatf(
+         "mix missed a path: cut-through %0d, read-back %0d, stall in frame %0d",
+         n_cut,
+         n_back,
+         n_stall_in_frame
+         ));
 endtask
 
 // ---------------------------------------------------------------------------
