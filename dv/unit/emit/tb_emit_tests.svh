@@ -538,6 +538,8 @@ task automatic test_stall(int cycles);
   need_pos = '{1'b1, 1'b1, 1'b1};
   if (stall_pattern == StallBoundary) need_pos = '{1'b1, 1'b0, 1'b0};
   if (stall_pattern == StallBeat1) need_pos = '{1'b0, 1'b1, 1'b0};
+  // A long stall starts at random, and few of them start at a second beat
+  if (stall_pattern == StallLong) need_pos = '{1'b1, 1'b0, 1'b1};
   for (int c = 0; c < 4; c++) begin
     for (int i = 0; i < 3; i++) begin
       if (need_pos[i] && !(c == 3 && i == 2) && out_stalls[c][i] == 0)

@@ -1258,6 +1258,8 @@ module tb_parse;
     need_pos = '{1'b1, 1'b1, 1'b1};
     if (stall_pattern == StallBoundary) need_pos = '{1'b1, 1'b0, 1'b0};
     if (stall_pattern == StallBeat1) need_pos = '{1'b0, 1'b1, 1'b0};
+    // A long stall starts at random, and few of them start at a second beat
+    if (stall_pattern == StallLong) need_pos = '{1'b1, 1'b0, 1'b1};
     for (int i = 0; i < 3; i++) begin
       if (need_pos[i] && (pass_stalls[i] == 0 || rpl_stalls[i] == 0))
         fail($sformatf("no stall at beat index %0d on both consumers", i));
