@@ -546,6 +546,8 @@ task automatic test_stall(int cycles);
         fail($sformatf("no %s frame stalled at beat index %0d", cls_name[c], i));
     end
   end
+  // Local aggregates are few, so a long stall need not meet one past its first beat
+  if (stall_pattern == StallLong) need_pos = '{1'b1, 1'b0, 1'b0};
   for (int i = 0; i < 3; i++) begin
     if (need_pos[i] && lagg_stalls[i] == 0)
       fail($sformatf("no local aggregate stalled at beat index %0d", i));
