@@ -161,6 +161,17 @@ and replica frames byte for byte, the credit record, retire versions, length-err
    * - intake
      - 512-byte contributions at full rate with decisions at the limit, and no backpressure allowed
      - no stall allowed
+   * - stall_long, stall_bubble, stall_alternate, stall_boundary, stall_beat1, stall_mix, stall_mix_full,
+       stall_long_full
+     - 2,000 frames of every kind (every steer and header size, 1 to 32 payload lines, non-SRH frames up to
+       1,600 bytes, cut, padded and malformed frames) with the pass-through and replica targets stalled in
+       one pattern each: stalls of 10 to 100 cycles, one-cycle bubbles, ready in every other cycle, every
+       first beat held 1 to 24 cycles, every second beat held, or all of these in turn. Decisions follow
+       the pattern (some 30 to 100 cycles late, one cycle late, or alternately at the earliest and at the
+       budget), so the ingress FIFO head waits too. The ``_full`` lines offer a beat in every cycle. Each
+       line must see stalls at the beats its pattern aims at on both targets. In every test, a beat on
+       offer at either target must stay unchanged until it is taken
+     - byte model
 
 pna_sid_lpm
 ~~~~~~~~~~~
@@ -498,6 +509,14 @@ parent credit taken was used by an aggregate that left or was dropped before it 
      - reset in random traffic with a frame on the output. A pass-through beat offered in the first cycle
        after reset waits for the end of initialization
      - frame builder
+   * - stall_long, stall_bubble, stall_alternate, stall_boundary, stall_beat1, stall_mix, stall_mix_b
+     - the five queues of mix with every class flowing, ``m_axis`` and the local aggregate port stalled in
+       one pattern (as for ``pna_parse``). A heavy phase, in which most aggregates are read back, is followed
+       by a light one, in which half the completions wait for an idle emit buffer and cut through. Each
+       line must see stalls at the beats its pattern aims at in every class, and at least ten aggregates
+       cut through and ten read back. In every test, a beat on ``m_axis`` or the local aggregate port must
+       stay unchanged until it is taken
+     - frame builder, scoreboard
 
 pna_credit
 ~~~~~~~~~~
