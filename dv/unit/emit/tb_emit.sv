@@ -168,6 +168,16 @@ module tb_emit;
   int acc_gap_max = 0;  // idle accumulator cycles between completing contributions
   int lagg_hold = 20;  // cycles a local aggregate occupies the replica buffer
 
+  // Stall patterns of m_axis and of the local aggregate port; random at the rates above by default
+  stall_e stall_pattern = StallRandom;
+  StallGen out_stall;
+  StallGen lagg_stall;
+  int out_taken = 0;
+  int lagg_taken = 0;
+  int out_stalls[4][3];  // m_axis stall cycles by class (aggregate, pass, replica, credit) and beat
+  int lagg_stalls[3];
+  int stall_cycles = 8000;  // cycles of each traffic phase of the stall test
+
   // ---------------------------------------------------------------------------
   // QUEUES OF THE TESTBENCH
   // ---------------------------------------------------------------------------
@@ -557,7 +567,14 @@ module tb_emit;
         lagg_free_at.delete(cyc);
       end
       lagg_space <= (ReplLineW + 1)'(ReplCap - lagg_resv_out - lagg_used);
-      lagg_ready <= ($urandom_range(0, 99) < lagg_ready_pct);
+      if (lagg_valid && !lagg_ready)
+        lagg_stalls[(lagg_frame.size() >= 128) ? 2 : lagg_frame.size() / 64]++;
+      if (lagg_valid && lagg_ready) lagg_taken++;
+      if (stall_pattern == StallRandom) lagg_ready <= ($urandom_range(0, 99) < lagg_ready_pct);
+      else
+        lagg_ready <= lagg_stall.next(
+            cyc, lagg_valid && !lagg_ready, lagg_frame.size() / 64, lagg_taken
+        );
     end
   end
 
@@ -575,10 +592,10 @@ module tb_emit;
     d = first_diff(f, e.bytes);
     if (d >= 0)
       fail($sformatf(
-           "local aggregate q%0d slot %0d differs at byte %0d (len %0d/%0d)",
+           "local aggregate q%0d slot %0d differs at %s (len %0d/%0d)",
            q,
            e.slot,
-           d,
+           diff_text(f, e.bytes, d),
            f.size(),
            e.bytes.size()
            ));
@@ -739,7 +756,17 @@ module tb_emit;
           mon_started = 1'b0;
         end
       end
-      m_tready <= ($urandom_range(0, 99) < m_ready_pct);
+      if (m_tvalid && !m_tready) begin
+        byte unsigned mark;
+        int cls;
+        mark = (mon_frame.size() == 0) ? m_tdata[55:48] : mon_frame[6];
+        cls  = (mark == MarkAgg) ? 0 : (mark == MarkPass) ? 1 : (mark == MarkRepl) ? 2 : 3;
+        out_stalls[cls][(mon_frame.size() >= 128) ? 2 : mon_frame.size() / 64]++;
+      end
+      if (m_tvalid && m_tready) out_taken++;
+      if (stall_pattern == StallRandom) m_tready <= ($urandom_range(0, 99) < m_ready_pct);
+      else
+        m_tready <= out_stall.next(cyc, m_tvalid && !m_tready, mon_frame.size() / 64, out_taken);
     end
   end
 
@@ -748,6 +775,56 @@ module tb_emit;
     if ((!rst_n || !init_done) && m_tvalid) fail("m_axis valid in reset or before init_done");
     if ((!rst_n || !init_done) && (pass_valid && pass_ready))
       fail("pass-through beat taken before init_done");
+  end
+
+  // A beat on offer stays on offer, unchanged, until it is taken (m_axis and the local aggregate
+  // port). Bytes past the keep mask may change.
+  logic prev_m_wait;
+  logic [DataW-1:0] prev_m_data;
+  logic [BeatBytes-1:0] prev_m_keep;
+  logic prev_m_last;
+  logic prev_l_wait;
+  pna_lagg_beat_t prev_lagg;
+
+  function automatic bit same_bytes(logic [DataW-1:0] a, logic [DataW-1:0] b,
+                                    logic [BeatBytes-1:0] keep);
+    for (int i = 0; i < BeatBytes; i++) begin
+      if (keep[i] && a[8*i+:8] !== b[8*i+:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [BeatBytes-1:0] keep_of(logic [5:0] len_m1);
+    logic [BeatBytes-1:0] k;
+    for (int i = 0; i < BeatBytes; i++) k[i] = (i <= int'(len_m1));
+    return k;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_m_wait <= 1'b0;
+      prev_l_wait <= 1'b0;
+    end else begin
+      if (prev_m_wait) begin
+        if (!m_tvalid) fail("m_axis valid withdrawn before its beat was taken");
+        if (m_tkeep !== prev_m_keep || m_tlast !== prev_m_last ||
+            !same_bytes(m_tdata, prev_m_data, prev_m_keep))
+          fail("m_axis beat changed while it waited for ready");
+      end
+      if (prev_l_wait) begin
+        if (!lagg_valid) fail("local aggregate valid withdrawn before its beat was taken");
+        if (lagg.gid !== prev_lagg.gid || lagg.beat.last !== prev_lagg.beat.last ||
+            lagg.beat.len_m1 !== prev_lagg.beat.len_m1 ||
+            !same_bytes(lagg.beat.data, prev_lagg.beat.data, keep_of(prev_lagg.beat.len_m1)))
+          fail("local aggregate beat changed while it waited for ready");
+      end
+      prev_m_wait <= m_tvalid && !m_tready;
+      prev_m_data <= m_tdata;
+      prev_m_keep <= m_tkeep;
+      prev_m_last <= m_tlast;
+      prev_l_wait <= lagg_valid && !lagg_ready;
+      prev_lagg   <= lagg;
+    end
   end
 
   // Generated frames leave without gaps: once the first beat is out, tvalid stays high.
@@ -775,10 +852,11 @@ module tb_emit;
         d = first_diff(f, e.bytes);
         if (d >= 0)
           fail($sformatf(
-               "aggregate q%0d slot %0d differs at byte %0d (len %0d/%0d)",
+               "aggregate q%0d slot %0d, started in cycle %0d, differs at %s (len %0d/%0d)",
                q,
                e.slot,
-               d,
+               first_cycle,
+               diff_text(f, e.bytes, d),
                f.size(),
                e.bytes.size()
                ));
@@ -788,8 +866,10 @@ module tb_emit;
       end
       MarkPass: begin
         if (pass_exp.size() == 0) fail("unexpected pass-through frame");
-        d = first_diff(f, pass_exp.pop_front());
-        if (d >= 0) fail($sformatf("pass-through frame differs at byte %0d", d));
+        d = first_diff(f, pass_exp[0]);
+        if (d >= 0)
+          fail($sformatf("pass-through frame differs at %s", diff_text(f, pass_exp[0], d)));
+        void'(pass_exp.pop_front());
         pass_sent++;
         if (pass_tag_exp[0] >= 0) begin
           retire_exp = 1'b1;
@@ -800,14 +880,18 @@ module tb_emit;
       end
       MarkRepl: begin
         if (rpl_exp.size() == 0) fail("unexpected replica");
-        d = first_diff(f, rpl_exp.pop_front());
-        if (d >= 0) fail($sformatf("replica differs at byte %0d", d));
+        d = first_diff(f, rpl_exp[0]);
+        if (d >= 0) fail($sformatf("replica differs at %s", diff_text(f, rpl_exp[0], d)));
+        void'(rpl_exp.pop_front());
         rpl_sent++;
       end
       MarkCredit: begin
         if (cpkt_exp.size() == 0) fail("unexpected credit packet");
-        d = first_diff(f, credit_frame(cpkt_exp.pop_front(), regs));
-        if (d >= 0) fail($sformatf("credit packet differs at byte %0d", d));
+        d = first_diff(f, credit_frame(cpkt_exp[0], regs));
+        if (d >= 0)
+          fail($sformatf(
+               "credit packet differs at %s", diff_text(f, credit_frame(cpkt_exp[0], regs), d)));
+        void'(cpkt_exp.pop_front());
         cpkt_sent++;
       end
       default: fail($sformatf("frame of unknown class %02x", f[6]));
@@ -858,6 +942,7 @@ module tb_emit;
   int n_order_block = 0;
   int n_drop = 0;
   int n_stall_in_frame = 0;
+  int n_cut_stall = 0;
   int n_upd_fwd = 0;
   int n_claim_fwd = 0;
   int n_cmt_held = 0;
@@ -885,6 +970,7 @@ module tb_emit;
         n_order_block++;
       if (dut.u_ctl.drop) n_drop++;
       if (dut.agg_valid && !dut.agg_ready && !dut.beat_first) n_stall_in_frame++;
+      if (dut.u_ctl.alloc_q && dut.u_ctl.cut_q && dut.agg_valid && !dut.agg_ready) n_cut_stall++;
     end
   end
 
@@ -1083,6 +1169,16 @@ module tb_emit;
     if (!$value$plusargs("test=%s", test_name)) test_name = "pack_cut";
     void'($value$plusargs("fwd_lat=%d", fwd_lat));
     void'($value$plusargs("hdr_lat=%d", hdr_lat));
+    begin
+      string name;
+      if ($value$plusargs("stall=%s", name)) begin
+        stall_pattern = stall_from_name(name);
+        if (stall_pattern == StallRandom) fail($sformatf("unknown stall pattern %s", name));
+      end
+    end
+    void'($value$plusargs("cycles=%d", stall_cycles));
+    out_stall  = new(stall_pattern);
+    lagg_stall = new(stall_pattern);
     do_reset();
     run_test(test_name);
     check_counts();
