@@ -1033,6 +1033,33 @@ one parent credit per aggregate after a random delay.
      - a credit record and both contributions of a slot sent in the first cycles after an open or replay
        result are accepted in the new state (protocol models, activation hold)
      - model
+   * - stall_out
+     - small, medium, full
+     - one kind of traffic (``+traffic``) under one stall pattern of ``m_axis`` (``+stall``) for 30,000
+       cycles. The kinds are pass-through frames of 14 to 4,200 bytes (around beat boundaries, and longer
+       than the output buffer), contributions of 64 to 512 bytes to random queues, Replicate frames to
+       groups of 2, 3, 8 and 16 children, credit traffic (credit batch 1 and one parent credit per
+       aggregate) and their mix with a ``local`` queue. The patterns are stalls of 30 to 1,500 cycles,
+       one-cycle bubbles, ready in every other cycle, ready low for 1 to 6 cycles (now and then 40 to 300)
+       while beat 0 or beat 1 of each frame is presented, and each of these in turn. SCRATCH, ID and a
+       ``stat_read`` between bursts, each counter read no lower than the one before. Prints ``STALL_OUT``
+       and fails unless every class of frame that the traffic makes met a stall
+     - model
+   * - stall_hold
+     - small, medium, full
+     - six rounds in which ``m_axis`` stops at once, at a frame boundary or after beat 0 until the input is
+       held. While it is held: SCRATCH, ID and VERSION, every global counter and the counters of every
+       queue compared with the model, and a ``sid_add`` and ``commit``. The output is then released by
+       another pattern, the input must be taken again, and the commit's result follows. Prints
+       ``STALL_HOLD``
+     - model, counters
+   * - reset_stalled
+     - small, full
+     - reset while ``m_axis`` is stopped (at once, at a frame boundary or after beat 0), the input is held
+       and a commit waits for the output. ``m_axis_tready`` stays low through reset and the walk. A command
+       word, a STATUS read and a frame in the first cycle after reset, then the frame leaves once the
+       output is released. Mixed traffic and stalls to finish
+     - model
 
 In the last run of the suite at every build, with Scapy and tshark, all 69 lines passed and no line is a
 listed known failure. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14

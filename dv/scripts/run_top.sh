@@ -68,7 +68,7 @@ while read -r name build args; do
     fi
   fi
   secs=$(( $(date +%s) - start ))
-  measure=$(grep -E '^(LATENCY|INTAKE|HITLESS|HITLESS_LOAD|HITLESS_DETAIL|ROOT|GROUP_COMMIT|LOCAL_COMMIT|STAGED_DROPS|REFILL|ACL|ACL_SHAPES|INPUT_STALL|HITLESS_BATCH|HITLESS_BASE|HITLESS_BATCH_SHARE) ' "$log" | tr '\n' ' ')
+  measure=$(grep -E '^(LATENCY|INTAKE|HITLESS|HITLESS_LOAD|HITLESS_DETAIL|ROOT|GROUP_COMMIT|LOCAL_COMMIT|STAGED_DROPS|REFILL|ACL|ACL_SHAPES|INPUT_STALL|HITLESS_BATCH|HITLESS_BASE|HITLESS_BATCH_SHARE|STALL_OUT|STALL_HOLD) ' "$log" | tr '\n' ' ')
   if [ $status = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $name $build (${secs}s) $measure"

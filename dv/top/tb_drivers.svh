@@ -13,11 +13,21 @@ class tb_axis_driver;
   longint unsigned accepted = 0;
   longint unsigned stalled = 0;
   longint unsigned frames = 0;  // first beats accepted while stalls are counted
+  longint unsigned stall_run = 0;  // cycles since the last beat taken while a beat is offered
+  longint unsigned beats_taken = 0;
+  longint unsigned frame_ends[$];  // beats_taken at the last beat of each recent frame
   bit count_stalls = 0;
   int next_index = 0;
 
   function int beats_of(tb_in_frame f);
     return (f.frame.size() + BeatBytes - 1) / BeatBytes;
+  endfunction
+
+  // frames that ended within the last n beats taken
+  function int frames_within(int n);
+    int count = 0;
+    foreach (frame_ends[i]) if (frame_ends[i] + n > beats_taken) count++;
+    return count;
   endfunction
 
   function bit idle();
@@ -34,6 +44,8 @@ class tb_axis_driver;
   // sample the handshake of the cycle that ends now
   function void sample (longint unsigned cycle);
     if (vif.s_tvalid !== 1'b1) return;
+    if (vif.s_tready === 1'b1) stall_run = 0;
+    else stall_run++;
     if (count_stalls) begin
       offered++;
       if (vif.s_tready === 1'b1) accepted++;
@@ -46,8 +58,11 @@ class tb_axis_driver;
       env.model.count(CntFramesIn);
     end
     beat++;
+    beats_taken++;
     valid = 0;
     if (beat == beats_of(cur)) begin
+      frame_ends.push_back(beats_taken);
+      if (frame_ends.size() > 256) void'(frame_ends.pop_front());
       cur.last_cycle = cycle;
       env.frame_accepted(cur);
       cur  = null;
@@ -96,6 +111,16 @@ class tb_axis_driver;
 endclass
 
 // AXI4-STREAM EGRESS MONITOR WITH BACKPRESSURE
+typedef enum int {
+  StallRandom,  // tready high in ready_pct of the cycles
+  StallLong,  // runs of ready cycles between stalls of 30 to 1,500 cycles
+  StallBubble,  // one cycle low every 2 to 13 cycles
+  StallAlternate,  // high and low in turn
+  StallBoundary,  // low while beat 0 of a frame is presented, 1 to hold_max cycles
+  StallBeat1,  // the same at beat 1
+  StallMixed  // each of the above in turn, for 300 to 3,000 cycles
+} stall_mode_e;
+
 class tb_axis_monitor;
   virtual pna_tb_if vif;
   tb_env env;
@@ -112,16 +137,50 @@ class tb_axis_monitor;
   longint unsigned last_beat_cycle = 0;
   int frames = 0;
 
+  // stall patterns, where ready_pct alone does not set tready
+  stall_mode_e stall_mode = StallRandom;
+  int stop_at = -1;  // tready low from the next time this beat of a frame is due (0 a boundary) on
+  bit stopped = 0;
+  int hold_max = 6;  // longest stall at a boundary or at beat 1, now and then much longer
+  int run_left = 0;  // ready cycles before the next long stall
+  int stall_left = 0;
+  int mode_left = 0;  // cycles before the mixed pattern picks another
+  stall_mode_e mixed_mode = StallRandom;
+  bit armed = 1;
+  int hold = 0;
+  int held = 0;
+  bit toggle = 0;
+
+  // what the stalls hit
+  longint unsigned stall_cycles = 0;  // tvalid high and tready low
+  longint unsigned stall_at_first = 0;  // beat 0 presented and not taken
+  longint unsigned stall_at_second = 0;
+  longint unsigned stall_at_last = 0;
+  bit next_stalled = 0;
+  bit frame_stalled = 0;  // the frame now taken was stalled at some beat
+  longint unsigned beat_cycles[$];  // cycle of each beat of the frame now taken
+
   function void reset();
     frame.delete();
     in_frame = 0;
     gap = 0;
     prev_stall = 0;
+    armed = 1;
+    next_stalled = 0;
   endfunction
 
   function void sample (longint unsigned cycle);
     logic v = vif.m_tvalid;
     logic r = vif.m_tready;
+    if (v === 1'b1 && r !== 1'b1) begin
+      int pos = in_frame ? frame.size() / BeatBytes : 0;
+      stall_cycles++;
+      held++;
+      next_stalled = 1;
+      if (pos == 0) stall_at_first++;
+      if (pos == 1) stall_at_second++;
+      if (vif.m_tlast === 1'b1) stall_at_last++;
+    end
     if (prev_stall) begin
       if (v !== 1'b1) env.error("m_axis: tvalid dropped before the handshake");
       else if (vif.m_tdata !== prev_data || vif.m_tkeep !== prev_keep || vif.m_tlast !== prev_last)
@@ -145,7 +204,12 @@ class tb_axis_monitor;
       gap = 0;
       first_cycle = cycle;
       frame.delete();
+      beat_cycles.delete();
+      frame_stalled = 0;
     end
+    if (next_stalled) frame_stalled = 1;
+    next_stalled = 0;
+    beat_cycles.push_back(cycle);
     beats++;
     last_beat_cycle = cycle;
     if (vif.m_tlast !== 1'b1 && vif.m_tkeep !== '1)
@@ -163,13 +227,76 @@ class tb_axis_monitor;
     if (frame.size() <= BeatBytes) env.frame_begin(frame);
     if (vif.m_tlast === 1'b1) begin
       in_frame = 0;
+      armed = 1;
       frames++;
       env.frame_out(frame, gap, first_cycle, cycle);
     end
   endfunction
 
   function void drive(tb_rng rng);
-    vif.m_tready <= (ready_pct >= 100) ? 1'b1 : rng.chance(ready_pct);
+    stall_mode_e mode = stall_mode;
+    int pos = in_frame ? frame.size() / BeatBytes : 0;
+    bit ready;
+    if (stop_at >= 0 && pos == stop_at) stopped = 1;
+    if (stop_at < 0) stopped = 0;
+    if (stopped) begin
+      vif.m_tready <= 1'b0;
+      return;
+    end
+    if (mode == StallMixed) begin
+      if (mode_left <= 0) begin
+        mixed_mode = stall_mode_e'(rng.range(StallRandom, StallBeat1));
+        ready_pct = rng.range(10, 90);
+        mode_left = rng.range(300, 3000);
+        armed = 1;
+      end
+      mode_left--;
+      mode = mixed_mode;
+    end
+    case (mode)
+      StallLong: begin
+        if (stall_left > 0) begin
+          stall_left--;
+          ready = 0;
+        end else if (run_left > 0) begin
+          run_left--;
+          ready = 1;
+        end else begin
+          run_left = rng.range(10, 400);
+          stall_left = rng.chance(20) ? rng.range(600, 1500) : rng.range(30, 600);
+          ready = 0;
+        end
+      end
+      StallBubble: begin
+        if (run_left > 0) begin
+          run_left--;
+          ready = 1;
+        end else begin
+          run_left = rng.range(1, 12);
+          ready = 0;
+        end
+      end
+      StallAlternate: begin
+        toggle = !toggle;
+        ready  = toggle;
+      end
+      StallBoundary, StallBeat1: begin
+        // a stall of its own at each frame boundary, or at each beat 1, counted in cycles with tvalid high
+        if (pos != ((mode == StallBoundary) ? 0 : 1)) begin
+          armed = 1;
+          ready = 1;
+        end else begin
+          if (armed) begin
+            hold  = rng.chance(5) ? rng.range(40, 300) : rng.range(1, hold_max);
+            held  = 0;
+            armed = 0;
+          end
+          ready = held >= hold;
+        end
+      end
+      default: ready = (ready_pct >= 100) ? 1'b1 : rng.chance(ready_pct);
+    endcase
+    vif.m_tready <= ready;
   endfunction
 endclass
 

@@ -366,6 +366,18 @@ class tb_env;
     string kind;
     if (pcap != null) pcap.write(f, first);
     kind = model.observe(f, gap, first);
+    if (!out_count.exists(kind)) begin
+      out_count[kind]   = 0;
+      out_stalled[kind] = 0;
+    end
+    out_count[kind]++;
+    if (egr.frame_stalled) out_stalled[kind]++;
+    if (kind == "") begin
+      string beats = "";
+      foreach (egr.beat_cycles[i]) beats = {beats, $sformatf(" %0d", egr.beat_cycles[i])};
+      $display("MISMATCH output frame %0d (%0d bytes, %sstalled): beats taken at cycles%s",
+               egr.frames - 1, f.size(), egr.frame_stalled ? "" : "not ", beats);
+    end
     if (record_kinds) begin
       out_kind[egr.frames - 1] = kind;
       out_src[egr.frames - 1] = model.last_src;
@@ -395,6 +407,8 @@ class tb_env;
   endfunction
 
   longint unsigned last_latency = 0;
+  int out_count[string];  // output frames by class
+  int out_stalled[string];  // of those, frames stalled at some beat
 
   function void agg_latency(tb_exp e);
     longint unsigned lat = e.out_first_cycle - e.in_last_cycle;

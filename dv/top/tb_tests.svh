@@ -2,6 +2,7 @@
 typedef class hitless_gen;
 typedef class acl_shapes_gen;
 typedef class input_stall_gen;
+typedef class stall_gen;
 class tb_tests;
 
   static function tb_qcfg qcfg(int qid, int fanin, int slots, int bytes, int op = OpSum,
@@ -3044,6 +3045,406 @@ class tb_tests;
     e.finish();
   endtask
 
+  // OUTPUT STALLS
+  static longint unsigned counter_seen[NumCnt];
+
+  // The output's stall pattern, by name
+  static function void stall_pattern(tb_env e, string name);
+    e.egr.stop_at = -1;
+    e.egr.armed   = 1;
+    case (name)
+      "long": e.egr.stall_mode = StallLong;
+      "bubble": e.egr.stall_mode = StallBubble;
+      "alternate": e.egr.stall_mode = StallAlternate;
+      "boundary": e.egr.stall_mode = StallBoundary;
+      "beat1": e.egr.stall_mode = StallBeat1;
+      "mixed": e.egr.stall_mode = StallMixed;
+      "random": begin
+        e.egr.stall_mode = StallRandom;
+        e.egr.ready_pct  = 50;
+      end
+      "none": begin
+        e.egr.stall_mode = StallRandom;
+        e.egr.ready_pct  = 100;
+      end
+      default: e.error({"TB: unknown stall pattern ", name});
+    endcase
+  endfunction
+
+  // The output stops at once (0), at the next frame boundary (1) or after the next beat 0 (2)
+  static function void stall_stop(tb_env e, int how);
+    e.egr.stall_mode = StallRandom;
+    e.egr.ready_pct = 0;
+    e.egr.stop_at = (how == 0) ? -1 : how - 1;
+  endfunction
+
+  // Groups of two to sixteen children, and the queues of one kind of traffic
+  static task automatic stall_setup(tb_env e, stall_gen g, string traffic);
+    int nq = (e.model.num_queues >= 256) ? 16 : (e.model.num_queues >= 64) ? 10 : 6;
+    e.setup_engine();
+    group(e, 1, 3, 128'hfc00_000d_0001_0000_0000_0000_0000_0000);
+    group(e, 2, 2, 128'hfc00_000d_0002_0000_0000_0000_0000_0000);
+    group(e, 3, 8, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
+    group(e, 4, 16, 128'hfc00_000d_0004_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    g.gids = '{1, 2, 3, 4};
+    case (traffic)
+      "pass": g.w_pass = 100;
+      "repl": g.w_repl = 100;
+      "reduce": begin
+        random_queues(e, nq, -1, 512);
+        g.w_reduce = 100;
+      end
+      "credit": begin
+        // a credit packet to every producer for each freed slot, and a parent credit for each aggregate
+        int fanin = (e.model.max_fanin < 6) ? e.model.max_fanin : 6;
+        for (int q = 0; q < 4; q++) begin
+          tb_qcfg c = qcfg(
+              q + 1,
+              fanin,
+              4,
+              (q % 2) ? 128 : 64,
+              OpSum,
+              TypeU32,
+              0,
+              (q == 3) ? DestSink : DestUp,
+              1,
+              q + 5
+          );
+          if (c.dest == DestUp) c.up_credits = 1;
+          e.open_queue_(c, -1);
+        end
+        e.parent_delay_lo = 4;
+        e.parent_delay_hi = 60;
+        g.w_reduce = 100;
+      end
+      "hold": begin
+        random_queues(e, nq, -1, 512);
+        g.w_pass   = 40;
+        g.w_reduce = 40;
+        g.w_repl   = 20;
+      end
+      default: begin
+        random_queues(e, nq, -1, 512, 1);
+        g.w_pass   = 30;
+        g.w_reduce = 50;
+        g.w_repl   = 20;
+      end
+    endcase
+    vary_headers(e, 1);
+  endtask
+
+  // Register accesses and a stat_read between bursts of traffic. SCRATCH reads back what was written and
+  // ID its fixed value. A counter read is at least the one before and at most the model's count with
+  // the frames cut on either stream.
+  static task automatic stall_axil(tb_env e);
+    bit [31:0] value = e.rng.next32();
+    int ids[$] = '{
+        CntFramesIn,
+        CntPassThrough,
+        CntContribOk,
+        CntAggSent,
+        CntReplicaSent,
+        CntCreditSent,
+        CntCreditIn,
+        CntErrMalformed,
+        CntErrUnmatched,
+        CntErrAclDeny,
+        CntErrInactive,
+        CntErrStale,
+        CntErrLength,
+        CntErrSeq,
+        CntErrNoCredit
+    };
+    int id = ids[e.rng.range(0, ids.size()-1)];
+    tb_cmd c = new;
+    e.wr(RegScratch, value);
+    e.expect_reg(RegId, IdRelease);
+    e.expect_reg(RegScratch, value);
+    c.parse($sformatf("stat_read global=1 id=%0d", id));
+    e.cmd_obj(c);
+    e.sync();
+    if (c.got_status != StatusOk) return;
+    if (c.got_data < counter_seen[id] || longint'(c.got_data) > e.model.cnt_hi[id] + 2)
+      e.error($sformatf(
+              "stat_read of %s under output stalls = %0d, expected %0d to %0d",
+              cnt_name(
+                  id
+              ),
+              c.got_data,
+              counter_seen[id],
+              e.model.cnt_hi[id] + 2
+              ));
+    counter_seen[id] = c.got_data;
+  endtask
+
+  // Every global counter and the counters of the queues in use, read while the input is held and the
+  // output stopped. The specification does not say when in a frame's passage a counter counts, so an
+  // ingress counter may lack the frames still in the ingress FIFO and the output buffer (64 beats) and
+  // may hold the frame cut on the input, and an egress counter may hold the frame presented on m_axis.
+  // Replicate frames that wait for the replica buffer may be missing from ReplFrames.
+  static task automatic check_counters_held(tb_env e);
+    tb_cmd reads[$];
+    int in_cut = (e.ing.beat > 0) ? 1 : 0;
+    int in_fifo = e.ing.frames_within(64);
+    int repl_waiting = 0;
+    foreach (e.model.repl_q[i])
+      if (e.model.repl_q[i].qid < 0 && e.model.repl_q[i].next == 0) repl_waiting++;
+    for (int id = 0; id < NumCnt; id++) begin
+      tb_cmd c = new;
+      c.parse($sformatf("stat_read global=1 id=%0d", id));
+      e.cmd_obj(c);
+      reads.push_back(c);
+    end
+    foreach (e.queues_used[k])
+      for (int id = 0; id < NumCnt; id++)
+        if (cnt_per_queue(id)) begin
+          tb_cmd c = new;
+          c.parse($sformatf("stat_read qid=%0d id=%0d", e.queues_used[k], id));
+          e.cmd_obj(c);
+          reads.push_back(c);
+        end
+    e.sync();
+    foreach (reads[i]) begin
+      tb_cmd  c = reads[i];
+      longint lo;
+      longint hi;
+      if (c.got_status != StatusOk) continue;
+      if (c.stat_global) begin
+        lo = e.model.cnt_lo[c.stat_id];
+        hi = e.model.cnt_hi[c.stat_id];
+      end else begin
+        lo = e.model.qcnt_lo[c.cfg.qid][c.stat_id];
+        hi = e.model.qcnt_hi[c.cfg.qid][c.stat_id];
+      end
+      case (c.stat_id)
+        CntFramesIn: ;
+        CntPassThrough, CntAggSent, CntReplicaSent, CntCreditSent: hi += 1;
+        CntReplFrames: begin
+          lo -= repl_waiting + in_fifo;
+          hi += in_cut;
+        end
+        CntLocalAgg, CntAggDropped: begin
+          lo = 0;
+          hi = 1 << 30;
+        end
+        default: begin
+          lo -= in_fifo;
+          hi += in_cut;
+        end
+      endcase
+      if (lo < 0) lo = 0;
+      if (longint'(c.got_data) < lo || longint'(c.got_data) > hi)
+        e.error($sformatf(
+                "counter %s%s = %0d while the input is held, expected %0d..%0d",
+                cnt_name(
+                    c.stat_id
+                ),
+                c.stat_global ? " (global)" : $sformatf(
+                    " of q%0d", c.cfg.qid
+                ),
+                c.got_data,
+                lo,
+                hi
+                ));
+    end
+  endtask
+
+  // Stalls met by each class of output frame; every class that the traffic makes must meet some
+  static function void stall_report(tb_env e, string traffic, string pattern);
+    string classes = "";
+    string need[$];
+    foreach (e.out_count[k])
+    classes = {
+      classes,
+      $sformatf(" %s=%0d/%0d", (k == "") ? "unmatched" : k, e.out_stalled[k], e.out_count[k])
+    };
+    $display(
+        "STALL_OUT traffic=%s stall=%s stall_cycles=%0d at_beat0=%0d at_beat1=%0d at_last=%0d input_stalled=%0d/%0d stalled/frames:%s",
+        traffic, pattern, e.egr.stall_cycles, e.egr.stall_at_first, e.egr.stall_at_second,
+        e.egr.stall_at_last, e.ing.stalled, e.ing.offered, classes);
+    case (traffic)
+      "pass": need = '{"pass"};
+      "repl": need = '{"replica"};
+      "reduce", "credit": need = '{"aggregate", "credit"};
+      default: need = '{"pass", "aggregate", "credit", "replica"};
+    endcase
+    foreach (need[i])
+    if (!e.out_stalled.exists(need[i]) || e.out_stalled[need[i]] == 0)
+      e.error($sformatf("TB: no %s frame met a stall", need[i]));
+    if (pattern == "boundary" && e.egr.stall_at_first == 0) e.error("TB: no stall at beat 0");
+    if (pattern == "beat1" && e.egr.stall_at_second == 0) e.error("TB: no stall at beat 1");
+  endfunction
+
+  // One kind of traffic (+traffic) under one stall pattern of the output (+stall), with register
+  // accesses and stat_read commands between bursts
+  static task automatic stall_out(tb_env e);
+    stall_gen g = new;
+    string traffic = "mix";
+    string pattern = "mixed";
+    int cycles = 30000;
+    longint unsigned start;
+    void'($value$plusargs("traffic=%s", traffic));
+    void'($value$plusargs("stall=%s", pattern));
+    void'($value$plusargs("cycles=%d", cycles));
+    stall_setup(e, g, traffic);
+    stall_pattern(e, pattern);
+    e.ing.count_stalls = 1;
+    e.gen = g;
+    e.traffic_on = 1;
+    start = e.cycle;
+    while (e.cycle - start < cycles) begin
+      e.tick(e.rng.range(100, 800));
+      stall_axil(e);
+    end
+    e.traffic_on = 0;
+    e.gen = null;
+    foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
+    e.drain();
+    stall_report(e, traffic, pattern);
+    e.finish();
+  endtask
+
+  // Until the input is held: a beat offered and not taken for a while
+  static task automatic wait_input_held(tb_env e, string what, int run = 400, int timeout = 40000);
+    longint unsigned start = e.cycle;
+    while (e.ing.stall_run < run && e.cycle - start < timeout) e.tick(4);
+    if (e.ing.stall_run < run) e.error($sformatf("TB: %s: the input was never held", what));
+    else if (e.vif.m_tvalid !== 1'b1)
+      e.error($sformatf("%s: the input is held while m_axis_tvalid is low", what));
+  endtask
+
+  // Rounds in which the output stops (at once, at a frame boundary or after beat 0) until the output
+  // buffer fills and the input is held. While it is held, registers, every counter and a table batch
+  // with its commit, whose result waits for the output. The output is then released by another pattern.
+  static task automatic stall_hold(tb_env e);
+    stall_gen g = new;
+    int rounds = 6;
+    string release_by[6] = '{"none", "alternate", "bubble", "boundary", "beat1", "long"};
+    void'($value$plusargs("rounds=%d", rounds));
+    stall_setup(e, g, "hold");
+    e.ing.count_stalls = 1;
+    e.gen = g;
+    e.traffic_on = 1;
+    for (int r = 0; r < rounds; r++) begin
+      int frames_out;
+      longint unsigned held;
+      longint unsigned stalled_before = e.ing.stalled;
+      longint unsigned start;
+      bit [31:0] value = e.rng.next32();
+      stall_pattern(e, release_by[(r+3)%6]);
+      e.tick(e.rng.range(1000, 3000));
+      stall_stop(e, r % 3);
+      wait_input_held(e, $sformatf("round %0d", r));
+      frames_out = e.egr.frames;
+      e.wr(RegScratch, value);
+      e.expect_reg(RegId, IdRelease);
+      e.expect_reg(RegScratch, value);
+      e.expect_reg(RegVersion, e.model.version);
+      check_counters_held(e);
+      e.cmd_($sformatf("sid_add fc00:e:%0x::/64 behav=LOCATOR arg=none", r));
+      e.cmd_("commit");
+      e.tick(200);
+      if (e.egr.frames != frames_out) e.error("a frame left on m_axis while tready was low");
+      held = e.ing.stall_run;
+      if (held < 400)
+        e.error($sformatf("round %0d: the input was taken while the output was stopped", r));
+      stall_pattern(e, release_by[r%6]);
+      start = e.cycle;
+      while (e.ing.stall_run > 0 && e.cycle - start < 20000) e.tick();
+      if (e.ing.stall_run > 0)
+        e.error($sformatf("round %0d: the input is still held after the output was released", r));
+      e.sync();
+      $display("STALL_HOLD round=%0d stop=%0d release=%s input_stalled=%0d held_before_release=%0d",
+               r, r % 3, release_by[r%6], e.ing.stalled - stalled_before, held);
+    end
+    e.traffic_on = 0;
+    e.gen = null;
+    foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
+    e.drain();
+    stall_report(e, "hold", "rounds");
+    e.finish();
+  endtask
+
+  // Reset while the output is stopped and the input held, in three rounds (stopped at once, at a frame
+  // boundary, after beat 0), with a commit executing. A command word, a STATUS read and a frame in the
+  // first cycle after reset, and the output still stopped through the walk and after it
+  static task automatic reset_stalled(tb_env e);
+    for (int round = 0; round < 3; round++) begin
+      stall_gen g = new;
+      tb_cmd c = new;
+      tb_axil_req first_read = new;
+      tb_axil_req first_write = new;
+      bytes_t first_frame;
+      int frames_out;
+      stall_setup(e, g, "hold");
+      e.gen = g;
+      e.traffic_on = 1;
+      stall_pattern(e, "bubble");
+      e.tick(e.rng.range(1000, 2500));
+      stall_stop(e, round);
+      wait_input_held(e, $sformatf("round %0d", round), 200);
+      e.cmd_($sformatf("sid_add fc00:e:1%0x::/64 behav=LOCATOR arg=none", round));
+      e.cmd_("commit");
+      e.tick(e.rng.range(1, 60));
+      if (e.vif.m_tvalid !== 1'b1 || e.vif.m_tready !== 1'b0)
+        e.error($sformatf("TB: round %0d: m_axis is not stalled when reset comes", round));
+      @(negedge e.vif.clk);
+      e.vif.rst_n = 1'b0;
+      e.tick(8);
+      e.gen = null;
+      // armed accesses start in the first cycle after reset
+      c.parse("commit");
+      c.tag = e.cmd_tag;
+      e.cmd_tag++;
+      e.model.issue_cmd(c);
+      c.encode();
+      first_write.write = 1;
+      first_write.addr  = RegCmdFifo;
+      first_write.data  = c.words[0];
+      e.armed_w.push_back(first_write);
+      first_read.addr = RegStatus;
+      e.armed_r.push_back(first_read);
+      e.outstanding.push_back(c);
+      first_frame = plain_frame(e.rng, 64 * round + 130, 16'h0800, 32'hfeed_1000 + round);
+      e.send(first_frame);
+      frames_out = e.egr.frames;
+      @(negedge e.vif.clk);
+      e.vif.rst_n = 1'b1;
+      while (!first_read.done || !first_write.done) e.tick();
+      if (first_write.start_cycle != e.reset_end_cycle || first_read.start_cycle != e.reset_end_cycle)
+        e.error("TB: first accesses did not start in the first cycle after reset");
+      if (first_write.resp != 0)
+        e.error($sformatf("write in the first cycle after reset returned %0d", first_write.resp));
+      if (!first_read.rdata[0]) e.error("STATUS.INIT_BUSY is 0 right after reset");
+      e.wait_init();
+      e.expect_reg(RegIrqStatus, 32'h10, 32'h10);
+      e.expect_reg(RegId, IdRelease);
+      e.sync();
+      e.expect_reg(RegVersion, 1);
+      // the first frame waits on the stopped output, then leaves under stalls at its boundaries
+      e.tick(e.rng.range(100, 600));
+      if (e.egr.frames != frames_out || e.egr.in_frame)
+        e.error("a frame left on m_axis while tready was low");
+      stall_pattern(e, "boundary");
+      e.tick(500);
+      if (e.egr.frames == frames_out) e.error("the first frame after reset never left");
+    end
+    begin
+      stall_gen g = new;
+      stall_setup(e, g, "mix");
+      stall_pattern(e, "mixed");
+      e.gen = g;
+      e.traffic_on = 1;
+      e.tick(10000);
+      e.traffic_on = 0;
+      e.gen = null;
+      foreach (e.producers[i]) e.producers[i].limit = e.producers[i].sent;
+      e.finish();
+    end
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -3098,6 +3499,9 @@ class tb_tests;
       "local_empty": local_empty(e);
       "intake_wide": intake_wide(e);
       "commit_passthrough": commit_passthrough(e);
+      "stall_out": stall_out(e);
+      "stall_hold": stall_hold(e);
+      "reset_stalled": reset_stalled(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
@@ -3352,5 +3756,75 @@ class input_stall_gen extends tb_gen;
         return f;
       end
     endcase
+  endfunction
+endclass
+
+// Traffic of the output-stall tests, by weight: pass-through frames of many lengths, contributions of
+// the producers that hold a credit, and Replicate frames to groups of several children
+class stall_gen extends tb_gen;
+  int w_pass = 0;
+  int w_reduce = 0;
+  int w_repl = 0;
+  int gids[$];
+  int n = 0;
+
+  // lengths around beat boundaries, and now and then longer than the output buffer
+  function int length(tb_rng rng, int least, int most);
+    int len;
+    case (rng.range(
+        0, 5
+    ))
+      0: len = rng.range(14, 64);
+      1: len = 64 * rng.range(1, 8) - 1 + rng.range(0, 2);
+      2: len = rng.range(65, 600);
+      3: len = rng.range(600, 1600);
+      4: len = rng.chance(30) ? rng.range(2048, 4200) : rng.range(129, 256);
+      default: len = 64 * rng.range(2, 4) - 1 + rng.range(0, 2);
+    endcase
+    if (len < least) len = least;
+    if (len > most) len = most;
+    return len;
+  endfunction
+
+  function bytes_t pass(tb_env env);
+    tb_srv6 s = new;
+    int len = length(env.rng, 14, 4200);
+    int kind = env.rng.range(0, 2);
+    n++;
+    if (kind == 0 || len < 94) return plain_frame(env.rng, len, 16'h0800, 32'h5a00_0000 + n);
+    // IPv6 without an SRH, or SRv6 to an address that matches no SID
+    if (kind == 1) s.ip_next = 8'd17;
+    s.flow_label = 20'(n);
+    s.segs.push_back(128'h2001_0db8_00ff_0000_0000_0000_0000_0001);
+    s.segs.push_back({64'h2001_0db8_0099_0000 | 64'(env.rng.range(0, 255)), 32'(n), 32'h0});
+    s.segments_left = 1;
+    for (int i = 94; i < len; i++) s.payload.push_back(env.rng.next8());
+    return s.build();
+  endfunction
+
+  function bytes_t replicate(tb_env env);
+    tb_srv6 s = new;
+    bit [127:0] d = env.repl_sid;
+    int len = length(env.rng, 94, env.rng.chance(10) ? 3000 : 1600);
+    n++;
+    d[63:56] = 8'(gids[env.rng.range(0, gids.size()-1)]);
+    d[31:0]  = 32'(n);
+    s.segs.push_back(128'h2001_0db8_00ff_0000_0000_0000_0000_0001);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    for (int i = 94; i < len; i++) s.payload.push_back(env.rng.next8());
+    return s.build();
+  endfunction
+
+  virtual function bytes_t next(tb_env env);
+    bytes_t f;
+    int pick = env.rng.range(0, w_pass + w_reduce + w_repl - 1);
+    if (pick < w_reduce) begin
+      f = env.reduce_frame();
+      if (f.size() > 0 || w_pass + w_repl == 0) return f;
+      pick = w_reduce + env.rng.range(0, w_pass + w_repl - 1);
+    end
+    if (pick < w_reduce + w_pass) return pass(env);
+    return replicate(env);
   endfunction
 endclass
