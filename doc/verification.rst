@@ -1042,8 +1042,9 @@ one parent credit per aggregate after a random delay.
        aggregate) and their mix with a ``local`` queue. The patterns are stalls of 30 to 1,500 cycles,
        one-cycle bubbles, ready in every other cycle, ready low for 1 to 6 cycles (now and then 40 to 300)
        while beat 0 or beat 1 of each frame is presented, and each of these in turn. SCRATCH, ID and a
-       ``stat_read`` between bursts, each counter read no lower than the one before. Prints ``STALL_OUT``
-       and fails unless every class of frame that the traffic makes met a stall
+       ``stat_read`` between bursts, each counter read no lower than the one before. The input offers a
+       beat in every cycle, or has gaps (``+in_gap``) on two lines. Prints ``STALL_OUT`` and fails unless
+       every class of frame that the traffic makes met a stall
      - model
    * - stall_hold
      - small, medium, full

@@ -3278,7 +3278,8 @@ class tb_tests;
   endfunction
 
   // One kind of traffic (+traffic) under one stall pattern of the output (+stall), with register
-  // accesses and stat_read commands between bursts
+  // accesses and stat_read commands between bursts. The input offers a beat in every cycle unless
+  // +in_gap gives the chance of a gap before each beat.
   static task automatic stall_out(tb_env e);
     stall_gen g = new;
     string traffic = "mix";
@@ -3288,6 +3289,7 @@ class tb_tests;
     void'($value$plusargs("traffic=%s", traffic));
     void'($value$plusargs("stall=%s", pattern));
     void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("in_gap=%d", e.ing.gap_pct));
     stall_setup(e, g, traffic);
     stall_pattern(e, pattern);
     e.ing.count_stalls = 1;
