@@ -374,9 +374,10 @@ class tb_env;
     if (egr.frame_stalled) out_stalled[kind]++;
     if (kind == "") begin
       string beats = "";
+      string stalled = egr.frame_stalled ? "stalled" : "not stalled";
       foreach (egr.beat_cycles[i]) beats = {beats, $sformatf(" %0d", egr.beat_cycles[i])};
-      $display("MISMATCH output frame %0d (%0d bytes, %sstalled): beats taken at cycles%s",
-               egr.frames - 1, f.size(), egr.frame_stalled ? "" : "not ", beats);
+      $display("MISMATCH output frame %0d (%0d bytes, %s): beats taken at cycles%s", egr.frames - 1,
+               f.size(), stalled, beats);
     end
     if (record_kinds) begin
       out_kind[egr.frames - 1] = kind;

@@ -3074,7 +3074,7 @@ class tb_tests;
   // The output stops at once (0), at the next frame boundary (1) or after the next beat 0 (2)
   static function void stall_stop(tb_env e, int how);
     e.egr.stall_mode = StallRandom;
-    e.egr.ready_pct = 0;
+    e.egr.ready_pct = (how == 0) ? 0 : 100;
     e.egr.stop_at = (how == 0) ? -1 : how - 1;
   endfunction
 
@@ -3182,7 +3182,8 @@ class tb_tests;
   // Every global counter and the counters of the queues in use, read while the input is held and the
   // output stopped. The specification does not say when in a frame's passage a counter counts, so an
   // ingress counter may lack the frames still in the ingress FIFO and the output buffer (64 beats) and
-  // may hold the frame cut on the input, and an egress counter may hold the frame presented on m_axis.
+  // may hold the frame cut on the input. An egress counter may hold the frame presented on m_axis and
+  // the one behind it, because PassThrough was seen to count a frame that had not yet reached m_axis.
   // Replicate frames that wait for the replica buffer may be missing from ReplFrames.
   static task automatic check_counters_held(tb_env e);
     tb_cmd reads[$];
@@ -3220,7 +3221,7 @@ class tb_tests;
       end
       case (c.stat_id)
         CntFramesIn: ;
-        CntPassThrough, CntAggSent, CntReplicaSent, CntCreditSent: hi += 1;
+        CntPassThrough, CntAggSent, CntReplicaSent, CntCreditSent: hi += 2;
         CntReplFrames: begin
           lo -= repl_waiting + in_fifo;
           hi += in_cut;
@@ -3308,9 +3309,15 @@ class tb_tests;
     e.finish();
   endtask
 
-  // Until the input is held: a beat offered and not taken for a while
+  // Until the output has stopped and then the input is held: a beat offered and not taken for a while.
+  // The input can be held before the output stops, by frames that wait behind higher classes.
   static task automatic wait_input_held(tb_env e, string what, int run = 400, int timeout = 40000);
     longint unsigned start = e.cycle;
+    while (e.egr.stop_at >= 0 && !e.egr.stopped && e.cycle - start < timeout) e.tick();
+    if (e.egr.stop_at >= 0 && !e.egr.stopped)
+      e.error($sformatf("TB: %s: the output never reached its stop", what));
+    e.tick(run);
+    start = e.cycle;
     while (e.ing.stall_run < run && e.cycle - start < timeout) e.tick(4);
     if (e.ing.stall_run < run) e.error($sformatf("TB: %s: the input was never held", what));
     else if (e.vif.m_tvalid !== 1'b1)
