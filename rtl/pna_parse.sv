@@ -102,7 +102,9 @@ module pna_parse
   // ---------------------------------------------------------------------------
   // The head beat is shown on the RAM output. The RAM keeps no output between reads, so the head's
   // word is read again in every cycle it waits, and it keeps its entry until it is taken. The count
-  // therefore includes the head.
+  // therefore includes the head. The RAM reads whenever the count is not zero, because the take
+  // decision depends on the decision input and only picks the address. A read of a word just taken
+  // has no effect.
   logic            [  FifoPtrW-1:0] wr_ptr_q;
   logic            [  FifoPtrW-1:0] rd_ptr_q;  // next word to fetch
   logic            [FifoCountW-1:0] count_q;  // words written and not taken, head included
@@ -110,12 +112,14 @@ module pna_parse
   logic                             head_take;
   logic                             fetch;
   logic                             read;
+  logic                             ram_read;
   logic            [  FifoPtrW-1:0] raddr;
   pna_parse_word_t                  head;
 
   assign fetch = (count_q != FifoCountW'(head_valid_q)) && (!head_valid_q || head_take);
   assign read  = fetch || (head_valid_q && !head_take);
   assign raddr = fetch ? rd_ptr_q : rd_ptr_q - 1'b1;
+  assign ram_read = (count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,7 +148,7 @@ module pna_parse
       .we_i   (word_valid),
       .waddr_i(wr_ptr_q),
       .wdata_i(word),
-      .re_i   (read),
+      .re_i   (ram_read),
       .raddr_i(raddr),
       .rdata_o(head)
   );
@@ -326,6 +330,7 @@ module pna_parse
   `PNA_ASSERT(ready_after_init, s_axis_tready_o |-> init_done_i)
   `PNA_ASSERT(fifo_no_overflow, word_valid |-> (32'(count_q) < FifoDepth))
   `PNA_ASSERT(fifo_head_read, head_valid_q |-> $past(read))
+  `PNA_ASSERT(fifo_read_when_used, read |-> ram_read)
   `PNA_ASSERT(fifo_head_in_count, head_valid_q |-> (count_q != '0))
   `PNA_ASSERT(fifo_head_kept, (head_valid_q && !head_take) |=> (head_valid_q && $stable(head)))
   `PNA_ASSERT(frame_queue_no_overflow, frame_push |-> frame_ready)

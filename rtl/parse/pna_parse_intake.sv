@@ -58,12 +58,12 @@ module pna_parse_intake
     end
   end
 
+  // The beat register loads in every cycle and in_valid_q qualifies it, so the input valid reaches
+  // one flop rather than the enable of 577
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      in_data_q <= s_axis_tdata_i;
-      in_keep_q <= s_axis_tkeep_i;
-      in_last_q <= s_axis_tlast_i;
-    end
+    in_data_q <= s_axis_tdata_i;
+    in_keep_q <= s_axis_tkeep_i;
+    in_last_q <= s_axis_tlast_i;
   end
 
   // ---------------------------------------------------------------------------

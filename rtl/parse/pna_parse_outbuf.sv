@@ -7,6 +7,7 @@ module pna_parse_outbuf
     input logic rst_ni,
 
     // Release
+    input  logic           in_offer_i,  // a beat may be written, before the decision
     input  logic           in_valid_i,
     output logic           in_ready_o,
     input  pna_parse_out_t in_i,
@@ -25,7 +26,9 @@ module pna_parse_outbuf
   // The head beat is shown on the RAM output and read again in every cycle it waits, because the RAM
   // keeps no output between reads. It keeps its entry until the skid takes it, so the count includes
   // the head. The read enable, the address and every select below come from flops, because
-  // out_ready_i arrives late from pna_emit and pna_repl and only reaches the output skid.
+  // out_ready_i arrives late from pna_emit and pna_repl and only reaches the output flags.
+  // The RAM writes every offered beat into the free word at the write pointer, and in_valid_i only
+  // moves the pointer, because the release decision arrives too late for the write enable.
   logic           [  OutPtrW-1:0] wr_ptr_q;
   logic           [  OutPtrW-1:0] rd_ptr_q;  // next word to fetch
   logic           [OutCountW-1:0] count_q;  // words written and not taken, head included
@@ -37,6 +40,7 @@ module pna_parse_outbuf
   logic                           read;
   logic           [  OutPtrW-1:0] raddr;
   logic                           write;
+  logic                           ram_write;
   logic                           empty;
 
   // An empty buffer hands the beat straight to the skid, so a free path adds no cycle.
@@ -47,6 +51,7 @@ module pna_parse_outbuf
   assign read       = fetch || (head_valid_q && !head_take);
   assign raddr      = fetch ? rd_ptr_q : rd_ptr_q - 1'b1;
   assign in_ready_o = (count_q != OutCountW'(OutDepth));
+  assign ram_write  = in_offer_i && in_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,7 +77,7 @@ module pna_parse_outbuf
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (write),
+      .we_i   (ram_write),
       .waddr_i(wr_ptr_q),
       .wdata_i(in_i),
       .re_i   (read),
@@ -81,26 +86,52 @@ module pna_parse_outbuf
   );
 
   // ---------------------------------------------------------------------------
-  // OUTPUT SKID
+  // OUTPUT ENTRIES
   // ---------------------------------------------------------------------------
+  // Two entries, written in turn and read in turn, with the handshakes of a skid buffer. An empty
+  // entry loads in every cycle, so that neither the release decision nor out_ready_i reaches the
+  // load enable of the data flops.
   logic           skid_in_valid;
   pna_parse_out_t skid_in;
+  logic           skid_load;
+  logic           skid_take;
+  logic [1:0]     full_q;
+  logic           wr_sel_q;
+  logic           rd_sel_q;
+  pna_parse_out_t entry_q[2];
 
   assign skid_in_valid = empty ? in_valid_i : head_valid_q;
   assign skid_in       = empty ? in_i : head;
+  assign skid_ready    = !full_q[wr_sel_q];
+  assign skid_load     = skid_in_valid && skid_ready;
+  assign out_valid_o   = full_q[rd_sel_q];
+  assign out_o         = entry_q[rd_sel_q];
+  assign skid_take     = out_valid_o && out_ready_i;
 
-  pna_skid #(
-      .Width($bits(pna_parse_out_t))
-  ) u_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (skid_in_valid),
-      .in_ready_o (skid_ready),
-      .in_data_i  (skid_in),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_o)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q   <= '0;
+      wr_sel_q <= 1'b0;
+      rd_sel_q <= 1'b0;
+    end else begin
+      if (skid_load) begin
+        full_q[wr_sel_q] <= 1'b1;
+        wr_sel_q <= !wr_sel_q;
+      end
+      if (skid_take) begin
+        full_q[rd_sel_q] <= 1'b0;
+        rd_sel_q <= !rd_sel_q;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      if (!full_q[e]) begin
+        entry_q[e] <= skid_in;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -121,6 +152,11 @@ module pna_parse_outbuf
   `PNA_ASSERT(retire_tag_held, (out_valid_o && out_ready_i && out_o.retire) |-> (tags_q != '0))
   `PNA_ASSERT(retire_tag_kept, (empty && !out_valid_o) |-> (tags_q == '0))
   `PNA_ASSERT(in_has_room, in_valid_i |-> in_ready_o)
+  `PNA_ASSERT(in_offered, in_valid_i |-> in_offer_i)
+  `PNA_ASSERT(write_in_ram, write |-> ram_write)
+  `PNA_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_o)))
+  `PNA_ASSERT(entries_in_order, (full_q == 2'b01 || full_q == 2'b10) |-> (full_q[rd_sel_q] && (wr_sel_q != rd_sel_q)))
+  `PNA_ASSERT_KNOWN(out_ready_known, out_ready_i)
   `PNA_ASSERT(count_in_range, 32'(count_q) <= OutDepth)
   `PNA_ASSERT(count_matches_pointers,
               wr_ptr_q == rd_ptr_q - OutPtrW'(head_valid_q) + OutPtrW'(count_q))

@@ -81,6 +81,8 @@ module pna_parse_release
   logic             to_out;
   logic             out_in_ready;
   logic             fire;
+  logic             cur_to_out;
+  logic             fire_next;
   logic             last;
 
   assign first          = !in_frame_q;
@@ -106,6 +108,10 @@ module pna_parse_release
   assign decided = !first || (frame_valid_i && (!frame_i.lkup || head_dec_valid));
   assign to_out = (steer == SteerPass) || (steer == SteerRepl);
   assign fire = head_valid_i && decided && (!to_out || out_in_ready);
+
+  // Fire of a beat after the first, from flops alone, for the wide registers that must hold
+  assign cur_to_out = (cur_steer_q == SteerPass) || (cur_steer_q == SteerRepl);
+  assign fire_next = head_valid_i && in_frame_q && (!cur_to_out || out_in_ready);
   assign last = head_i.beat.last;
 
   assign head_take_o = fire;
@@ -117,16 +123,19 @@ module pna_parse_release
     if (!rst_ni) begin
       in_frame_q  <= 1'b0;
       cur_steer_q <= SteerDrop;
-    end else if (fire) begin
-      in_frame_q <= !last;
+    end else begin
+      if (fire) begin
+        in_frame_q <= !last;
+      end
       if (first) begin
         cur_steer_q <= steer;
       end
     end
   end
 
+  // The frame registers load in every cycle between frames, so that their enable is a flop
   always_ff @(posedge clk_i) begin
-    if (fire && first) begin
+    if (first) begin
       cur_frame_q <= frame_i;
       cur_dec_q   <= head_dec;
     end
@@ -216,7 +225,8 @@ module pna_parse_release
   // H is 54 plus a multiple of 8, so payload byte 0 sits at 8 * shift_sel + 6 in its beat.
   // Each output beat joins the tail of the previous beat with the head of this one. The
   // beat that holds byte H - 1 is also shifted against itself, which lets a credit record
-  // that ends in that beat be read without waiting for the next one.
+  // that ends in that beat be read without waiting for the next one. Beat 0 is never the
+  // previous beat of a shifted one, because a shifted header ends in beat 1 or later.
   localparam int unsigned WindowW = 2 * DataW - 8 * 8;  // bytes 6 to 125 of the two beats
 
   localparam int unsigned LowBit = 8 * 6;  // payload never starts below byte 6
@@ -227,7 +237,7 @@ module pna_parse_release
   logic [DataW-1:0] shifted;
 
   always_ff @(posedge clk_i) begin
-    if (fire) begin
+    if (fire_next) begin
       prev_q <= head_i.beat.data[DataW-1:LowBit];
     end
   end
@@ -328,7 +338,7 @@ module pna_parse_release
   assign cin_fire    = fire && last && (steer == SteerCredit);
 
   always_ff @(posedge clk_i) begin
-    if (fire && record_here) begin
+    if (fire_next && record_here) begin
       record_q <= shifted[RecordW-1:0];
     end
   end
@@ -376,6 +386,7 @@ module pna_parse_release
   pna_parse_outbuf u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .in_offer_i (head_valid_i && (first || cur_to_out)),
       .in_valid_i (fire && to_out),
       .in_ready_o (out_in_ready),
       .in_i       (out_in),
@@ -449,6 +460,7 @@ module pna_parse_release
   `PNA_ASSERT(accum_header_whole, (acc_fire && first) |-> (frame_i.hdr_bytes[7:6] != 2'd0))
   `PNA_ASSERT(credit_header_whole,
               (fire && first && (steer == SteerCredit)) |-> (frame_i.hdr_bytes[7:6] != 2'd0))
+  `PNA_ASSERT(fire_next_matches, (fire && !first) == fire_next)
   `PNA_COVER(cover_dec_bypass, dec_bypass_o)
   `PNA_COVER(cover_cut_through_verdict, verdict_pop_o && in_frame_q && !fire)
   `PNA_COVER(cover_out_stall, fire == 1'b0 && head_valid_i && decided && to_out)
