@@ -334,8 +334,10 @@ module pna_parse_release
   logic               cin_fire;
 
   assign record_here = at_hdr_last || at_data_first;
+  // A credit header ends in beat 1 or later, so the record and the credit's last beat never come
+  // with the first beat, and their enables use fire_next
   assign record      = record_here ? shifted[RecordW-1:0] : record_q;
-  assign cin_fire    = fire && last && (steer == SteerCredit);
+  assign cin_fire    = fire_next && last && (cur_steer_q == SteerCredit);
 
   always_ff @(posedge clk_i) begin
     if (fire_next && record_here) begin
@@ -461,6 +463,7 @@ module pna_parse_release
   `PNA_ASSERT(credit_header_whole,
               (fire && first && (steer == SteerCredit)) |-> (frame_i.hdr_bytes[7:6] != 2'd0))
   `PNA_ASSERT(fire_next_matches, (fire && !first) == fire_next)
+  `PNA_ASSERT(credit_not_single, (fire && first && (steer == SteerCredit)) |-> !last)
   `PNA_COVER(cover_dec_bypass, dec_bypass_o)
   `PNA_COVER(cover_cut_through_verdict, verdict_pop_o && in_frame_q && !fire)
   `PNA_COVER(cover_out_stall, fire == 1'b0 && head_valid_i && decided && to_out)
