@@ -157,7 +157,20 @@ pna_parse
    * - 4
      - Registered outputs to the accumulator, the credit unit, the emitter and the statistics. Pass-through
        and replica beats leave through the output buffer. An empty buffer passes a beat straight to its
-       skid, which adds no cycle. Behind a waiting beat the RAM adds two cycles.
+       two output entries, which adds no cycle. Behind a waiting beat the RAM adds two cycles.
+
+No input port reaches a RAM enable or a wide load enable through logic. The release decision depends on
+``dec_valid_i`` in the cycle a decision arrives, and ``pass_ready_i`` and ``rpl_ready_i`` arrive late, so
+these signals only move pointers, valid flags and narrow registers:
+
+* The input register loads in every cycle, and only its valid bit follows the handshake.
+* The FIFO RAM reads whenever the FIFO holds a word, and the decision picks only the address. Reading a
+  word just taken has no effect.
+* The output buffer RAM writes every beat that may go out into the free word at its write pointer, and
+  the decision only moves the pointer.
+* The frame and decision registers load in every cycle between frames. The previous-beat register, the
+  credit record and the credit output load only on beats after the first, whose fire comes from flops.
+* The two output entries are written in turn and read in turn, and an empty entry loads in every cycle.
 
 The segment list is never searched. Segment j of beats 1 and 2 starts at byte 16 j - 2 of its beat. The last
 two bytes of the previous beat and the current beat therefore hold four whole segments, and four comparators

@@ -117,8 +117,9 @@ module pna_parse
   pna_parse_word_t                  head;
 
   assign fetch = (count_q != FifoCountW'(head_valid_q)) && (!head_valid_q || head_take);
-  assign read  = fetch || (head_valid_q && !head_take);
+  assign read = fetch || (head_valid_q && !head_take);
   assign raddr = fetch ? rd_ptr_q : rd_ptr_q - 1'b1;
+
   assign ram_read = (count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -91,14 +91,14 @@ module pna_parse_outbuf
   // Two entries, written in turn and read in turn, with the handshakes of a skid buffer. An empty
   // entry loads in every cycle, so that neither the release decision nor out_ready_i reaches the
   // load enable of the data flops.
-  logic           skid_in_valid;
-  pna_parse_out_t skid_in;
-  logic           skid_load;
-  logic           skid_take;
-  logic [1:0]     full_q;
-  logic           wr_sel_q;
-  logic           rd_sel_q;
-  pna_parse_out_t entry_q[2];
+  logic                 skid_in_valid;
+  pna_parse_out_t       skid_in;
+  logic                 skid_load;
+  logic                 skid_take;
+  logic           [1:0] full_q;
+  logic                 wr_sel_q;
+  logic                 rd_sel_q;
+  pna_parse_out_t       entry_q       [2];
 
   assign skid_in_valid = empty ? in_valid_i : head_valid_q;
   assign skid_in       = empty ? in_i : head;
@@ -155,7 +155,8 @@ module pna_parse_outbuf
   `PNA_ASSERT(in_offered, in_valid_i |-> in_offer_i)
   `PNA_ASSERT(write_in_ram, write |-> ram_write)
   `PNA_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_o)))
-  `PNA_ASSERT(entries_in_order, (full_q == 2'b01 || full_q == 2'b10) |-> (full_q[rd_sel_q] && (wr_sel_q != rd_sel_q)))
+  `PNA_ASSERT(entries_in_order,
+              (full_q == 2'b01 || full_q == 2'b10) |-> (full_q[rd_sel_q] && (wr_sel_q != rd_sel_q)))
   `PNA_ASSERT_KNOWN(out_ready_known, out_ready_i)
   `PNA_ASSERT(count_in_range, 32'(count_q) <= OutDepth)
   `PNA_ASSERT(count_matches_pointers,
