@@ -104,7 +104,7 @@ looked up:
   ``pna_emit``.
 - A dropped frame is discarded.
 
-The output buffer (32 beats in a 1R1W RAM and a two-entry skid, 34 beats in all) keeps pass-through and
+The output buffer (32 beats in a 1R1W RAM and two output entries, 34 beats in all) keeps pass-through and
 Replicate frames in release order behind one head. A frame that waits there for the output arbiter or for
 replica space holds the frames behind it in the buffer, but not those behind it in the ingress FIFO while the
 buffer has room. This matters at full input rate: the input then never leaves a gap in which the ingress FIFO
