@@ -809,7 +809,9 @@ Counters are 48 bits wide, cleared by reset only (not by ``queue_open`` or ``que
 contribution that passes its decision and then fails the length check at ``tlast`` counts in both ContribOk and
 ErrLength. A Replicate frame counts in ReplFrames when it enters the replica buffer, and also in ErrLength if
 it is then discarded at ``tlast``. ReplicaSent counts every copy on ``m_axis``, including the copies of
-``local`` aggregates. A result for an unknown opcode carries the opcode as written.
+``local`` aggregates. The counters of frames sent (PassThrough, AggSent, ReplicaSent and CreditSent) count
+a frame when its last beat enters the emitter's two-beat output stage, so a read can include up to two
+frames whose last beat has not yet been taken on ``m_axis``. A result for an unknown opcode carries the opcode as written.
 
 .. list-table::
    :header-rows: 1
