@@ -1071,10 +1071,10 @@ one parent credit per aggregate after a random delay.
      - small, medium, full
      - six rounds in which ``m_axis`` stops at once, at a frame boundary or after beat 0 until the input is
        held. While it is held: SCRATCH, ID and VERSION, every global counter and the counters of every
-       queue compared with the model, and a ``sid_add`` and ``commit``. The specification does not say at
-       which point of a frame's passage a counter counts, so a counter may lack the frames still in the
-       ingress FIFO and the output buffer, and an egress counter may be up to two frames ahead of
-       ``m_axis`` (PassThrough was seen one frame ahead of the frame presented). The output is then released by
+       queue compared with the model, and a ``sid_add`` and ``commit``. A counter may lack the frames still
+       in the ingress FIFO and the output buffer, and a counter of frames sent may include up to two
+       frames whose last beat has not been taken on ``m_axis``, as the specification allows. The output is
+       then released by
        another pattern, the input must be taken again, and the commit's result follows. Prints
        ``STALL_HOLD``
      - model, counters
