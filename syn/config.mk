@@ -1,7 +1,7 @@
 # DESIGN
 # PNA_UNIT names one unit (accum, ctx, ...) or top for the whole engine. PNA_SIZE picks one of the
 # regression builds (small, medium, full) for the size parameters that the unit has. PNA_BLOCK names a
-# module inside the unit to lay out alone, with its own parameter defaults.
+# module inside the unit to lay out alone, with the sizes that the unit passes it (BLOCK SIZES).
 PNA_UNIT  ?= top
 PNA_SIZE  ?= full
 PNA_BLOCK ?=
@@ -24,9 +24,27 @@ ifeq ($(PNA_SIZE_$(PNA_SIZE)),)
 endif
 PNA_TOP_FILE := $(PNA_ROOT)/rtl/pna_$(PNA_UNIT).sv
 PNA_HAS      = $(if $(PNA_BLOCK),,$(shell grep -qs 'parameter int unsigned $(1) ' $(PNA_TOP_FILE) && echo y))
-export VERILOG_TOP_PARAMS = $(if $(call PNA_HAS,NumQueues),NumQueues $(word 1,$(PNA_SIZE_$(PNA_SIZE)))) \
-                            $(if $(call PNA_HAS,PoolLines),PoolLines $(word 2,$(PNA_SIZE_$(PNA_SIZE)))) \
-                            $(if $(call PNA_HAS,MaxFanin),MaxFanin $(word 3,$(PNA_SIZE_$(PNA_SIZE))))
+PNA_UNIT_PARAMS = $(if $(call PNA_HAS,NumQueues),NumQueues $(word 1,$(PNA_SIZE_$(PNA_SIZE)))) \
+                  $(if $(call PNA_HAS,PoolLines),PoolLines $(word 2,$(PNA_SIZE_$(PNA_SIZE)))) \
+                  $(if $(call PNA_HAS,MaxFanin),MaxFanin $(word 3,$(PNA_SIZE_$(PNA_SIZE))))
+
+# BLOCK SIZES
+# A block laid out alone gets the sizes that its unit passes it, each one that the block declares, so
+# that it holds the same logic as in the engine. For pna_sid_lpm these are the trie's sizes at the
+# unit's parameters (64-bit key, 4,096 prefixes), with the widths that the trie derives from them.
+PNA_BLOCK_SIZES_sid_lpm := KeyW=64 RootBits=9 Stride=5 Levels=11 DataW=2 MinLen=16 MaxPrefixes=4096 \
+                           NodeDepth='{32,64,64,64,128,704,448,704,256,128,64,32} LeafDepth=5760 \
+                           DeferDepth=256 JournalDepth=64 NPtrW=10 LPtrW=13 NodeW=94 LeafW=64 RtW=16 \
+                           AccW=94 BankW=4 AddrW=13
+PNA_BLOCK_FILE   = $(PNA_ROOT)/rtl/$(PNA_UNIT)/pna_$(PNA_BLOCK).sv
+PNA_BLOCK_HAS    = $(shell grep -Eqs 'parameter +int unsigned +$(1)\b' $(PNA_BLOCK_FILE) && echo y)
+PNA_BLOCK_PARAMS = $(foreach size,$(PNA_BLOCK_SIZES_$(PNA_UNIT)),$(if $(call PNA_BLOCK_HAS,$(firstword $(subst =, ,$(size)))),$(subst =, ,$(size))))
+ifneq ($(PNA_BLOCK),)
+  ifeq ($(wildcard $(PNA_BLOCK_FILE)),)
+    $(error no file rtl/$(PNA_UNIT)/pna_$(PNA_BLOCK).sv for block $(PNA_BLOCK))
+  endif
+endif
+export VERILOG_TOP_PARAMS = $(if $(PNA_BLOCK),$(PNA_BLOCK_PARAMS),$(PNA_UNIT_PARAMS))
 
 ifeq ($(wildcard $(PNA_ROOT)/rtl/pna_$(PNA_UNIT).f)$(filter top,$(PNA_UNIT)),)
   $(error no file list rtl/pna_$(PNA_UNIT).f for unit $(PNA_UNIT))
