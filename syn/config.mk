@@ -99,8 +99,18 @@ PNA_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x34 f
              fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNA_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNA_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# MACRO HALOS AND CLOCK TREE
+# Wider halos and padded cells leave the hold buffers room at the macro pins (82 hold endpoints on pna_repl
+# against 218 with 2 um halos).
+export MACRO_PLACE_HALO                   = 6 6
+export MACRO_BLOCKAGE_HALO                = 6
+export PLACE_DENSITY                      = 0.50
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+# Ports follow the built tree, whose 600 ps at WC failed hold at every input against the SDC's 200 ps.
+export PRE_CTS_TCL = $(PNA_ROOT)/syn/cts_ports.tcl
 
 # CORNERS
 # Synthesis maps to the slow corner. The memories have one Liberty view, used at both corners.

@@ -9,8 +9,9 @@ create_clock -name clk -period $clk_period $clk_port
 # because the neighbouring unit's flops sit at the leaves of the same tree. Referred to the ideal clock
 # instead, every input that reaches a flop through a short path fails hold by the whole insertion delay
 # once the tree is built, and the hold buffers crowd out placement at the ports. The same latency is
-# given to the real clock while it is ideal, so that timing before the tree is neutral. The figure is
-# about the middle of what clock tree synthesis builds in the unit layouts (140 to 250 ps).
+# given to the real clock while it is ideal, so that timing before the tree is neutral. The figure holds
+# only until the tree is built. Clock tree synthesis then refers the port delays to a flop of the unit's
+# own tree (syn/cts_ports.tcl), whose latency is about 600 ps at WC in the larger units.
 set tree_latency 200
 set_clock_latency $tree_latency [get_clocks clk]
 create_clock -name clk_ports -period $clk_period
