@@ -139,9 +139,34 @@ a missing report, section or line. The port delays are taken from a virtual cloc
 tree's insertion delay (200 ps), because a unit's neighbours sit on the same tree (the SDC gives the
 reason).
 
+The clock tree that the flow builds in `pna_repl` is about 600 ps deep at WC, three times the 200 ps that
+the SDC gives the ports' virtual clock. With the SDC's figure alone, nearly every input fails hold once the
+tree is built, and the hold buffers then crowd the macro edges until detailed placement fails. `make pnr`
+therefore refers the port delays, with the same budgets, to the clock pin of the flop whose latency is
+nearest the unit's mean after clock tree synthesis (`syn/cts_ports.tcl`), so that the ports follow the tree
+at both corners. The macros get 6 um halos and a 6 um placement blockage, and the cells are placed at a
+density of 0.50 with two sites of padding in global placement and one in detailed placement, which leaves
+the hold buffers room at the macro pins. The clock tree options stay the flow's defaults. The figures
+below were measured on `pna_repl` with the `make pnr` settings, at WC after clock tree synthesis.
+
+| `pna_repl`, WC | Before | After |
+|---|---:|---:|
+| Macro clock latency, min / mean / max (ps) | 479 / 583 / 719 | 506 / 631 / 772 |
+| Flop clock latency, min / mean / max (ps) | 579 / 602 / 670 | 609 / 645 / 703 |
+| Hold endpoints before repair (both corners) | 2,865 | 82 |
+| Hold buffers inserted at clock tree synthesis | not reached | 117 |
+| Detailed placement after the repair | failed (earlier layouts) | passed |
+
+At WC, 2,617 of the 2,622 hold endpoints before the change started at an input port, and the outputs failed
+setup for the same reason, which the repair took on before hold. After the change, the setup WNS at WC is +131 ps after the repair. The
+macro and flop means differ by 14 ps. The macros spread over 266 ps, because the tree drives up to four
+macros from one buffer, so the earliest macro leads the flop mean by 139 ps and 82 macro pins fail hold at
+BC before the repair.
+
 A unit past about 40,000 cells at the full size runs at the small build (16 queues, 256 pool lines, fan-in
 2), where it has those parameters. `pna_acl`, `pna_parse`, `pna_repl` and `pna_sid_lpm` have no size
-parameter. `pna_sid_lpm` is 73,507 cells at its only size (`make synth`), so it is to run block by block.
+parameter. `pna_sid_lpm` is 73,507 cells at its only size (`make synth`), so it runs block by block, each block
+with the sizes that the trie passes it in the unit (`syn/config.mk`).
 
 | Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -162,7 +187,7 @@ the first layout of `pna_parse` fail detailed placement. The other runs did not 
 | `pna_csr` | full | 1 | Routed with no DRC violation and no unrouted net, and hold met at both corners, but setup fails at WC: WNS -67 ps, TNS -7,300 ps over 10 or more endpoints (34,108 cells, 41.8 %, 42 macros). The worst path runs from the AXI4-Lite write valid at the port into the write enable of the command FIFO's register files, which the RTL must register. |
 | `pna_emit` | small | 1 | Clock tree synthesis left setup violations, and after global routing the setup WNS was -63.5 ps (TNS -954 ps) at WC, on the path from the line count of `pna_emit_ctl` through the packer's ready into the load enable of the output skid, which fans out to its 600 data flops. It was stopped in detailed routing to free memory. The path is to be cut in the RTL. |
 | `pna_accum` | small | 0 | Not run, for lack of time. |
-| `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. Only its lookup block has the trie's sizes as its own parameter defaults, so the memory and update blocks need those sizes passed in before they can run alone. |
+| `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. |
 
 ## Release status
 
@@ -176,9 +201,9 @@ known issues.
 Each line is a missing feature, a failing check or a weakness, with its reason.
 
 - `make pnr` does not pass, so the release is held. Of the planned runs, `pna_tblmgr` and `pna_credit` are
-  routed clean. The clock tree that the stock flow builds puts the macros and the flops on two trees whose
-  insertion delays differ by 180 to 610 ps (`pna_repl`, `pna_ctx`, `pna_acl`), so thousands of macro pins
-  fail hold and the hold buffers crowd the macro edges. `pna_repl` failed detailed placement at clock tree
+  routed clean. In the first layouts, the ports were timed against 200 ps of clock latency while the built
+  tree is about 600 ps deep at WC, so thousands of pins failed hold and the hold buffers crowded the macro
+  edges (`pna_repl`, `pna_ctx`, `pna_acl`). The ports now follow the built tree (Layout above). `pna_repl` failed detailed placement at clock tree
   synthesis in both attempts. `pna_ctx` was stopped once by running out of memory in detailed routing (13 GB)
   and then failed detailed placement beside its slot-count macros. `pna_emit` fails setup by 63.5 ps after
   global routing at the small build, on a path from its control through the packer into the output skid's
