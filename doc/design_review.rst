@@ -433,6 +433,73 @@ Replicate frame waiting for space, and reset in mid-traffic.
      - Updated.
      - reading
 
+Review of the memory read contract and the port paths
+------------------------------------------------------
+
+A code review of the release RTL, and the first layouts, found the faults below. The fixes changed the
+RAM wrappers' contract, the read side of three buffers and the port paths of ``pna_parse``, ``pna_emit``
+and ``pna_csr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A pass-through frame's head beat waits in the ingress FIFO of ``pna_parse`` while ``m_axis`` is
+       stopped. The FIFO had read the word once and relied on the register file holding it, but the
+       platform's macros define no output in a cycle that follows no read, so the beat sent when the
+       output resumes is undefined. The head of the output buffer and the line store of ``pna_emit`` did
+       the same.
+     - serious
+     - The wrappers' read data is valid only in the cycle after a read. Their behavioral models and the
+       gate-level macro models drive noise (Verilator) or X (Icarus) in every other cycle. A waiting head
+       is read again in every cycle, and the emitter's packer reads a waiting line again until it is
+       taken.
+     - ``unit:parse/stall_*``, ``unit:emit/stall_*``, ``top:stall_out``, ``top:stall_hold``, and every
+       other test on the noise models
+   * - G2
+     - The proofs took the RAM models' undriven read data as a free value, but ``read_slang`` drives an
+       undriven net with x, which the optimizer folds to constants, so a proof saw one fixed word after an
+       idle cycle and one fixed word for the table-version proof's unwatched bits.
+     - minor
+     - Every proof that reads the RAM models turns x into free values (``setundef -anyseq``) before
+       ``prep``.
+     - ``make formal``
+   * - G3
+     - The AXI4-Lite write valid reached the command FIFO's RAM write enable through the handshake logic,
+       and failed setup at WC in layout by 67 ps.
+     - minor
+     - The accepted word is written into the RAM one cycle later from a register. It is counted at
+       acceptance, so space, full and overflow are unchanged.
+     - ``unit:csr``, ``top:regs``, ``make pnr``
+   * - G4
+     - The emitter's line count reached the load enable of its 600-flop output skid through the packer's
+       ready, and failed setup at WC by 63.5 ps after global routing.
+     - minor
+     - Two output entries written and read in turn, each loading in every cycle while empty. The same
+       stage replaced the output skid of ``pna_parse``, whose input register, frame registers and RAM
+       enables were also taken off its input ports.
+     - ``top:latency`` (24 cycles, unchanged), ``top:intake``, ``make pnr``
+   * - G5
+     - The counters of frames sent count a frame when its last beat enters the emitter's output stage, up
+       to two frames before ``m_axis`` takes it. The specification did not say when they count.
+     - minor
+     - Specified.
+     - ``top:stall_hold``
+   * - G6
+     - The ports of a unit were timed in layout against 200 ps of clock latency, while the built tree is
+       about 600 ps deep at WC. Nearly every input failed hold after clock tree synthesis, and the hold
+       buffers crowded the macro edges until detailed placement failed.
+     - minor
+     - After clock tree synthesis the port delays are referred to a flop of the built tree, and the
+       macros get wider halos.
+     - ``make pnr``
+
 SID trie strides and storage
 ----------------------------
 
