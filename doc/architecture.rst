@@ -1330,14 +1330,50 @@ The units at the full build:
      - none
      - +500
 
-No unit has a failing path. The whole engine comes to 531,446 cells, 72,350 flops, 72,295 um2 of cells and
-535 macros (197,996 um2), with a worst slack of +28 ps and no failing path. The worst path is in the SID
-lookup, from the node bank of level 11 through the child address into the next bank, which is built from
-flops. The worst path between units has +426 ps, from the queue descriptors of ``pna_emit`` through
-``lagg_resv_lines`` into the replica space register of ``pna_repl``. The paths into the group and child
-table addresses of ``pna_repl``, which failed by up to 393 ps before their requests came from flops, pass
-with the rest. ``pna_accum``, ``pna_credit``, ``pna_csr``, ``pna_ctx`` and ``pna_parse`` were
-synthesized on an earlier revision whose RTL differs only in assertions.
+No unit has a failing path before placement (``make synth``, figures in the README). The worst path of the
+whole engine is in the SID lookup, from one level's node bank to the next level's bank address, and the
+worst path between units runs from ``pna_emit`` to ``pna_repl``.
+
+Port paths
+~~~~~~~~~~
+
+A port of a unit should drive no RAM enable and no load enable of about 100 flops or more through logic,
+because in layout such a path carries the port's 30 % budget and a buffer tree. ``pna_parse``, ``pna_csr``
+and ``pna_emit`` follow the rule, except the local aggregate's ready in ``pna_emit``, which reaches the
+packer's 512-flop carry register through two gates. A check of the other units with a Yosys script, with
+the RAMs as black boxes and enables only, found these paths, which stay until a layout shows them failing:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Unit
+     - Input
+     - Reaches
+   * - ``pna_sid_lpm``
+     - ``lkup_valid_i`` (bank grant), ``live_ver_i``
+     - requests of the node and leaf banks, root table request and write enable
+   * - ``pna_acl``
+     - ``cmd_valid_i``; ``live_ver_i``, ``reclaim_i``
+     - command registers (108 flops); ``waiting_q`` (256 flops)
+   * - ``pna_tblmgr``
+     - ``cmdw_valid_i``, ``res_ready_i``, ``init_done_i``
+     - decode registers (283 flops) and ``child_sid_q`` (128 flops)
+   * - ``pna_ctx``
+     - ``lkup_valid_i``, ``lkup_i``, ``qcmd_valid_i``, ``qcmd_i``, ``lpm_valid_i``
+     - stage 1 registers (112 flops), configuration RAM request and write enable, count RAM request and
+       write enable, decision registers (138 flops)
+   * - ``pna_accum``
+     - ``acc_valid_i``; ``rb_req_valid_i``, ``rb_req_line_i``
+     - ``s1_q`` (570 flops); requests of both pool banks
+   * - ``pna_credit``
+     - ``qev_valid_i``, ``qev_i``, ``cpkt_ready_i``
+     - ``cpkt_o`` (156 flops), configuration request, read enables of the grant memories
+   * - ``pna_repl``
+     - ``rpl_valid_i``, ``rpl_i``, ``lagg_valid_i``, ``child_rd_valid_i``, ``grp_rd_valid_i``,
+       ``child_wr_valid_i``, ``commit_i``, ``grp_wr_valid_i``
+     - requests and write enables of the replica buffer banks, the child table and the group entries;
+       ``wb_q`` (139 flops), ``pending_q`` (256 flops), ``changed_q`` and ``sel_q`` (512 flops)
 
 Area and power have not been measured beyond the cell and macro counts above.
 

@@ -200,17 +200,14 @@ known issues.
 
 Each line is a missing feature, a failing check or a weakness, with its reason.
 
-- `make pnr` does not pass, so the release is held. Of the planned runs, `pna_tblmgr` and `pna_credit` are
-  routed clean. In the first layouts, the ports were timed against 200 ps of clock latency while the built
-  tree is about 600 ps deep at WC, so thousands of pins failed hold and the hold buffers crowded the macro
-  edges (`pna_repl`, `pna_ctx`, `pna_acl`). The ports now follow the built tree (Layout above). `pna_repl` failed detailed placement at clock tree
-  synthesis in both attempts. `pna_ctx` was stopped once by running out of memory in detailed routing (13 GB)
-  and then failed detailed placement beside its slot-count macros. `pna_emit` fails setup by 63.5 ps after
-  global routing at the small build, on a path from its control through the packer into the output skid's
-  load enable, which the RTL must cut. `pna_csr` routes clean but fails setup by 67 ps, from the AXI4-Lite
-  write valid into the command FIFO's write enable. `pna_accum` and the blocks of
-  `pna_sid_lpm` have not been laid out: the flow routes about 10,000 cells an hour on the shared machine,
-  and they did not fit in the time. Layout above gives each run's figures.
+- `make pnr` does not pass, so the release is held. Of the planned runs, only `pna_tblmgr` and `pna_credit`
+  have routed clean, both before the changes of the RAM wrappers and the port timing. In the first layouts
+  the ports were timed against 200 ps of clock latency while the built tree is about 600 ps deep at WC, so
+  thousands of pins failed hold and the hold buffers crowded the macro edges (`pna_repl`, `pna_ctx`,
+  `pna_acl`). The ports now follow the built tree (Layout above), and the paths that failed setup in
+  `pna_csr` and `pna_emit` are cut in the RTL, but those two units, `pna_parse`, `pna_ctx`, `pna_accum`,
+  `pna_tblmgr`, `pna_credit` and the blocks of `pna_sid_lpm` have not yet been laid out with these
+  settings. Layout above gives each run's figures.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
@@ -221,9 +218,12 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
 - The SID table guarantees 58 prefixes of any plan from /40 to /64. Measured before TABLE_FULL: all 4,096 of
   the benchmark, 3,644 of 4,096 random /64 prefixes, and 1,913 /40 prefixes spread over the /24 block
   (`make unit UNIT=sid_lpm`, test `capacity`).
-- The RTL relies on the 1R1W register files holding their read data between reads (the ingress FIFO of
-  `pna_parse` and the store of `pna_emit`). The platform's macro views do not define the idle output, and
-  `make gls` runs with our own models, which hold it.
+- Input ports of most units still reach a RAM enable or a load enable of 100 flops or more through
+  combinational logic: `pna_sid_lpm`, `pna_acl`, `pna_tblmgr`, `pna_ctx`, `pna_accum`, `pna_credit` and
+  `pna_repl` (listed in the architecture notes), and in `pna_emit` the local aggregate's ready, which
+  reaches the packer's 512-flop carry register. `pna_parse`, `pna_csr` and the rest of `pna_emit` are clear
+  of such paths. Each unit meets timing before placement with its ports given 30 % of the period, so these
+  are fixed where a layout shows a failing path.
 - A stream of two-beat Replicate frames to one child at the full input rate is limited to about two thirds
   of the input rate, because the replica writer spends one cycle at each frame's first beat setting its
   space aside. The input is then held once the output buffer is full, as the specification allows.
