@@ -228,6 +228,7 @@ module pna_emit
   // EMIT BUFFER AND PACKER
   // ---------------------------------------------------------------------------
   logic rd_en;
+  logic rd_fetch;
   logic [BufIdxW-1:0] rd_idx;
   logic [DataW-1:0] rd_data;
 
@@ -242,6 +243,7 @@ module pna_emit
       .wr_open_i     (store_wr_open),
       .rd_en_i       (rd_en),
       .rd_idx_i      (rd_idx),
+      .rd_fetch_i    (rd_fetch),
       .rd_data_o     (rd_data),
       .present_o     (present),
       .head_valid_o  (head_valid),
@@ -266,6 +268,7 @@ module pna_emit
       .head_rewrite_i(head_rewrite),
       .rd_en_o       (rd_en),
       .rd_idx_o      (rd_idx),
+      .rd_fetch_o    (rd_fetch),
       .rd_data_i     (rd_data),
       .beat_valid_o  (beat_valid),
       .beat_ready_i  (beat_ready),

@@ -22,6 +22,7 @@ module pna_emit_pack
     input  logic [      DataW-1:0] head_rewrite_i,
     output logic                   rd_en_o,
     output logic [    BufIdxW-1:0] rd_idx_o,
+    output logic                   rd_fetch_o,      // the read fetches a new line
     input  logic [      DataW-1:0] rd_data_i,       // valid in the cycle after a read only
 
     // Beats
@@ -118,6 +119,7 @@ module pna_emit_pack
   assign rd_en_o = run_i && head_valid_i &&
       ((step_q != StepDone) || (line_valid_q && (line_kind_q != KindCarry)));
   assign rd_idx_o = (reread || (step_q == StepDone)) ? line_idx_q : rd_idx;
+  assign rd_fetch_o = fetch;
 
   // ---------------------------------------------------------------------------
   // BEAT

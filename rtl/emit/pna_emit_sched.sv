@@ -286,20 +286,21 @@ module pna_emit_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_we_q <= 1'b0;
-      desc_waddr_q <= '0;
-      desc_wr_q <= '0;
     end else begin
       desc_we_q <= qev_valid_i && (qev_i.kind == QevOpen);
-      if (qev_valid_i) begin
-        desc_waddr_q <= ev_q;
-        desc_wr_q <= '{
-            line_base: qev_i.cfg.line_base,
-            lines: qev_i.cfg.lines,
-            slots: qev_i.cfg.slots,
-            gid: qev_i.cfg.local_gid
-        };
-      end
     end
+  end
+
+  // The write flag qualifies the word, so address and data load in every cycle and no port reaches
+  // their enable.
+  always_ff @(posedge clk_i) begin
+    desc_waddr_q <= ev_q;
+    desc_wr_q <= '{
+        line_base: qev_i.cfg.line_base,
+        lines: qev_i.cfg.lines,
+        slots: qev_i.cfg.slots,
+        gid: qev_i.cfg.local_gid
+    };
   end
 
   pna_ram_1r1w #(

@@ -17,6 +17,7 @@ module pna_emit_store
     // Packer read, data valid in the next cycle only
     input  logic               rd_en_i,
     input  logic [BufIdxW-1:0] rd_idx_i,
+    input  logic               rd_fetch_i,  // the read fetches a new line, for the assertions
     output logic [  DataW-1:0] rd_data_o,
 
     // Line presence and header fields
@@ -175,6 +176,9 @@ module pna_emit_store
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `PNA_ASSERT(write_in_range, wr_valid_i |-> (32'(wr_idx_i) < AggMaxLines))
+  `PNA_ASSERT(
+      fetch_present,
+      rd_fetch_i |-> rd_en_i && (present_q[rd_idx_i] || (wr_live_i && (wr_idx_i == rd_idx_i))))
   `PNA_ASSERT(read_in_range, rd_en_i |-> (rd_idx_i != '0) && (32'(rd_idx_i) < AggMaxLines))
   `PNA_ASSERT(live_write_later_line, wr_live_i |-> wr_valid_i && (wr_idx_i != '0))
   `PNA_ASSERT(write_when_open, wr_valid_i |-> wr_open_i)

@@ -220,6 +220,7 @@ module pna_emit_ctl_formal
   logic [QidW-1:0] drop_qid;
   logic rd_en;
   logic [BufIdxW-1:0] rd_idx;
+  logic rd_fetch;
   logic [DataW-1:0] rd_data;
 
   pna_emit_ctl #(
@@ -290,6 +291,7 @@ module pna_emit_ctl_formal
       .wr_open_i     (store_wr_open),
       .rd_en_i       (rd_en),
       .rd_idx_i      (rd_idx),
+      .rd_fetch_i    (rd_fetch),
       .rd_data_o     (rd_data),
       .present_o     (present),
       .head_valid_o  (head_valid),
@@ -314,6 +316,7 @@ module pna_emit_ctl_formal
       .head_rewrite_i(head_rewrite),
       .rd_en_o       (rd_en),
       .rd_idx_o      (rd_idx),
+      .rd_fetch_o    (rd_fetch),
       .rd_data_i     (rd_data),
       .beat_valid_o  (beat_valid),
       .beat_ready_i  (beat_ready),
