@@ -1,4 +1,4 @@
-// Skid buffer: registers valid, ready and data with full throughput.
+// Skid buffer of two entries, written in turn and read in turn, with full throughput.
 module pna_skid #(
     parameter int unsigned Width = 8
 ) (
@@ -14,42 +14,52 @@ module pna_skid #(
 
   `include "pna_assert.svh"
 
-  logic out_valid_q, skid_valid_q;
-  logic [Width-1:0] out_data_q, skid_data_q;
+  logic [      1:0] full_q;
+  logic             wr_sel_q;
+  logic             rd_sel_q;
+  logic [Width-1:0] entry_q  [2];
+  logic             load;
+  logic             take;
 
-  assign in_ready_o  = !skid_valid_q;
-  assign out_valid_o = out_valid_q;
-  assign out_data_o  = out_data_q;
+  assign in_ready_o  = !full_q[wr_sel_q];
+  assign out_valid_o = full_q[rd_sel_q];
+  assign out_data_o  = entry_q[rd_sel_q];
+  assign load        = in_valid_i && in_ready_o;
+  assign take        = out_valid_o && out_ready_i;
 
   // CONTROL
+  // Only the flags and the pointers see the valid and the ready.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
+      full_q   <= '0;
+      wr_sel_q <= 1'b0;
+      rd_sel_q <= 1'b0;
     end else begin
-      if (!out_valid_q || out_ready_i) begin
-        out_valid_q  <= skid_valid_q || in_valid_i;
-        skid_valid_q <= 1'b0;
-      end else if (in_valid_i && in_ready_o) begin
-        skid_valid_q <= 1'b1;
+      if (load) begin
+        full_q[wr_sel_q] <= 1'b1;
+        wr_sel_q <= !wr_sel_q;
+      end
+      if (take) begin
+        full_q[rd_sel_q] <= 1'b0;
+        rd_sel_q <= !rd_sel_q;
       end
     end
   end
 
   // DATA
-  always_ff @(posedge clk_i) begin
-    if (!out_valid_q || out_ready_i) begin
-      out_data_q <= skid_valid_q ? skid_data_q : in_data_i;
-    end
-    if (in_valid_i && in_ready_o && out_valid_q && !out_ready_i) begin
-      skid_data_q <= in_data_i;
+  // An empty entry loads the input in every cycle, so the load enable of the data flops is a flop.
+  for (genvar e = 0; e < 2; e++) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      if (!full_q[e]) begin
+        entry_q[e] <= in_data_i;
+      end
     end
   end
 
   // ASSERTIONS
   `PNA_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_data_o)))
-  `PNA_ASSERT(no_overrun, skid_valid_q |-> !in_ready_o)
-  `PNA_ASSERT(skid_behind_output, skid_valid_q |-> out_valid_q)
+  `PNA_ASSERT(read_behind_write, (full_q == 2'b11) || (full_q == 2'b00) || (wr_sel_q != rd_sel_q))
+  `PNA_ASSERT(full_at_read, full_q[!rd_sel_q] |-> full_q[rd_sel_q])
   `PNA_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `PNA_ASSERT_KNOWN(out_ready_known, out_ready_i)
 

@@ -141,40 +141,20 @@ module pna_emit_arb
   // Two entries, written in turn and read in turn, with the handshakes of a skid buffer. An empty entry
   // loads the mux output in every cycle, so the load enable of the 500-odd data flops is a flop. The
   // late aggregate valid and m_axis_tready_i reach only the flags and the pointers.
-  logic [1:0] full_q;
-  logic wr_sel_q;
-  logic rd_sel_q;
-  pna_emit_out_t entry_q[2];
+  pna_skid #(
+      .Width($bits(pna_emit_out_t))
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_load),
+      .in_ready_o (out_room),
+      .in_data_i  (out_in),
+      .out_valid_o(out_valid),
+      .out_ready_i(m_axis_tready_i),
+      .out_data_o (out)
+  );
 
-  assign out_room = !full_q[wr_sel_q];
-  assign out_valid = full_q[rd_sel_q];
-  assign out = entry_q[rd_sel_q];
   assign out_take = out_valid && m_axis_tready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      full_q   <= '0;
-      wr_sel_q <= 1'b0;
-      rd_sel_q <= 1'b0;
-    end else begin
-      if (out_load) begin
-        full_q[wr_sel_q] <= 1'b1;
-        wr_sel_q <= !wr_sel_q;
-      end
-      if (out_take) begin
-        full_q[rd_sel_q] <= 1'b0;
-        rd_sel_q <= !rd_sel_q;
-      end
-    end
-  end
-
-  for (genvar e = 0; e < 2; e++) begin : g_entry
-    always_ff @(posedge clk_i) begin
-      if (!full_q[e]) begin
-        entry_q[e] <= out_in;
-      end
-    end
-  end
 
   assign out_beat = out.beat;
 
@@ -226,7 +206,6 @@ module pna_emit_arb
   `PNA_ASSERT(agg_later_is_valid, agg_later_i |-> agg_valid_i)
   `PNA_ASSERT(agg_later_ready_matches, agg_later_i |-> (agg_later_ready_o == agg_ready_o))
   `PNA_ASSERT(output_no_overrun, out_load |-> out_room)
-  `PNA_ASSERT(output_pointers, (full_q[0] == full_q[1]) == (wr_sel_q == rd_sel_q))
   `PNA_ASSERT(credit_no_gap, (lock_q && (src_q == SrcCredit) && out_room) |-> cred_valid_i)
   `PNA_ASSERT(agg_no_gap, (lock_q && (src_q == SrcAgg) && out_room) |-> agg_valid_i)
   `PNA_ASSERT(replica_no_gap, (lock_q && (src_q == SrcRepl) && out_room) |-> rpl_valid_i)

@@ -91,47 +91,24 @@ module pna_parse_outbuf
   // Two entries, written in turn and read in turn, with the handshakes of a skid buffer. An empty
   // entry loads in every cycle, so that neither the release decision nor out_ready_i reaches the
   // load enable of the data flops.
-  logic                 skid_in_valid;
-  pna_parse_out_t       skid_in;
-  logic                 skid_load;
-  logic                 skid_take;
-  logic           [1:0] full_q;
-  logic                 wr_sel_q;
-  logic                 rd_sel_q;
-  pna_parse_out_t       entry_q       [2];
+  logic           skid_in_valid;
+  pna_parse_out_t skid_in;
 
   assign skid_in_valid = empty ? in_valid_i : head_valid_q;
   assign skid_in       = empty ? in_i : head;
-  assign skid_ready    = !full_q[wr_sel_q];
-  assign skid_load     = skid_in_valid && skid_ready;
-  assign out_valid_o   = full_q[rd_sel_q];
-  assign out_o         = entry_q[rd_sel_q];
-  assign skid_take     = out_valid_o && out_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      full_q   <= '0;
-      wr_sel_q <= 1'b0;
-      rd_sel_q <= 1'b0;
-    end else begin
-      if (skid_load) begin
-        full_q[wr_sel_q] <= 1'b1;
-        wr_sel_q <= !wr_sel_q;
-      end
-      if (skid_take) begin
-        full_q[rd_sel_q] <= 1'b0;
-        rd_sel_q <= !rd_sel_q;
-      end
-    end
-  end
-
-  for (genvar e = 0; e < 2; e++) begin : g_entry
-    always_ff @(posedge clk_i) begin
-      if (!full_q[e]) begin
-        entry_q[e] <= skid_in;
-      end
-    end
-  end
+  pna_skid #(
+      .Width($bits(pna_parse_out_t))
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (skid_in_valid),
+      .in_ready_o (skid_ready),
+      .in_data_i  (skid_in),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o)
+  );
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -155,9 +132,6 @@ module pna_parse_outbuf
   `PNA_ASSERT(in_offered, in_valid_i |-> in_offer_i)
   `PNA_ASSERT(write_in_ram, write |-> ram_write)
   `PNA_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_o)))
-  `PNA_ASSERT(entries_in_order,
-              (full_q == 2'b01 || full_q == 2'b10) |-> (full_q[rd_sel_q] && (wr_sel_q != rd_sel_q)))
-  `PNA_ASSERT_KNOWN(out_ready_known, out_ready_i)
   `PNA_ASSERT(count_in_range, 32'(count_q) <= OutDepth)
   `PNA_ASSERT(count_matches_pointers,
               wr_ptr_q == rd_ptr_q - OutPtrW'(head_valid_q) + OutPtrW'(count_q))

@@ -691,8 +691,8 @@ module tb_parse;
       outbuf_max = int'(dut.u_release.u_out.count_q);
     begin
       int beats;
-      beats = int'(dut.u_release.u_out.count_q) + int'(dut.u_release.u_out.full_q[0]) +
-          int'(dut.u_release.u_out.full_q[1]);
+      beats = int'(dut.u_release.u_out.count_q) + int'(dut.u_release.u_out.u_skid.full_q[0]) +
+          int'(dut.u_release.u_out.u_skid.full_q[1]);
       if (beats > outbuf_beats_max) outbuf_beats_max = beats;
     end
     if (!dut.u_release.u_out.in_ready_o) outbuf_full_cycle = cycle;
