@@ -1421,7 +1421,8 @@ RAM wrappers.
    * - ``skid`` (``pna_skid``)
      - Against a reference queue: ready exactly when fewer than two entries are held, so the buffer costs
        no cycle while the output takes every beat, valid exactly when one is held, and entries leave in
-       order. The skid entry is valid only behind a valid output register.
+       order. The entry to be read is full whenever the other one is, and the pointers agree with the
+       flags.
      - 2-bit data
      - prove, unbounded
      - PASS
@@ -1725,10 +1726,10 @@ neither.
 240 seconds (see Proof times).
 
 The six properties of ``emit_sched`` on the holds, the claims and the counts are also assertions of
-``pna_emit_sched`` itself, so every unit and top-level test checks them. Three invariants that the harnesses
+``pna_emit_sched`` itself, so every unit and top-level test checks them. Two invariants that the harnesses
 prove on internal state are not yet assertions of the units, so those tests do not check them: the ring
-invariant of ``pna_fifo``, the skid entry behind the output register in ``pna_skid``, and the empty old
-count during reclaim in ``pna_tblmgr_ver``. The other properties against reference models (``fifo``,
+invariant of ``pna_fifo`` and the empty old count during reclaim in ``pna_tblmgr_ver``. The two invariants
+of ``pna_skid`` are assertions of the unit too. The other properties against reference models (``fifo``,
 ``skid``, ``accum_bank``, the round robins and the model checks of ``emit_sched``) run in Verilator only in
 ``tb_formal``.
 

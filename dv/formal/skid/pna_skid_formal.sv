@@ -80,6 +80,8 @@ module pna_skid_formal #(
   `PNA_ASSERT(skid_head_in_order, out_valid -> (out_data == ref_q[0]))
 
   // Invariant of the buffer, for the unit's own assertions
-  `PNA_ASSERT(skid_behind_output, u_skid.skid_valid_q -> u_skid.out_valid_q)
+  `PNA_ASSERT(skid_read_entry_first, u_skid.full_q[!u_skid.rd_sel_q] -> u_skid.full_q[u_skid.rd_sel_q])
+  `PNA_ASSERT(skid_pointers,
+              (u_skid.full_q[0] == u_skid.full_q[1]) == (u_skid.wr_sel_q == u_skid.rd_sel_q))
 
 endmodule
