@@ -1,2 +1,3 @@
++incdir+dv/unit/common
 dv/unit/parse/parse_tb_pkg.sv
 dv/unit/parse/tb_parse.sv
