@@ -135,19 +135,20 @@ has +414 ps. Against the revision before the retimed lookup and the wrappers' ar
 and one SDC in `syn/constraints.sdc`) to detailed route, extracts the routed parasitics, and times setup and
 hold at the slow (WC) and fast (BC) corners. A run passes with every net routed, no router DRC violation and
 no negative setup or hold slack at either corner. `syn/pnr_summary.py` reads each run's reports and fails on
-a missing report, section or line. The port delays are taken from a virtual clock that carries a clock
-tree's insertion delay (200 ps), because a unit's neighbours sit on the same tree (the SDC gives the
-reason).
+a missing report, section or line.
 
-The clock tree that the flow builds in `pna_repl` is about 600 ps deep at WC, three times the 200 ps that
-the SDC gives the ports' virtual clock. With the SDC's figure alone, nearly every input fails hold once the
-tree is built, and the hold buffers then crowd the macro edges until detailed placement fails. `make pnr`
-therefore refers the port delays, with the same budgets, to the clock pin of the flop whose latency is
-nearest the unit's mean after clock tree synthesis (`syn/cts_ports.tcl`), so that the ports follow the tree
-at both corners. The macros get 6 um halos and a 6 um placement blockage, and the cells are placed at a
-density of 0.50 with two sites of padding in global placement and one in detailed placement, which leaves
-the hold buffers room at the macro pins. The clock tree options stay the flow's defaults. The figures
-below were measured on `pna_repl` with the `make pnr` settings, at WC after clock tree synthesis.
+A unit's ports are timed against the flops of its neighbours, which sit at the leaves of the same clock
+tree. Until the tree is built, the SDC gives the port delays a virtual clock with 200 ps of latency. The
+tree that the flow builds in `pna_repl` is about 600 ps deep at WC, so with that figure alone nearly every
+input failed hold after clock tree synthesis, and the hold buffers crowded the macro edges until detailed
+placement failed. Once the tree is built, `make pnr` therefore refers the port delays, with the same
+budgets, to the clock pin of the flop whose latency is nearest the unit's mean (`syn/cts_ports.tcl`), so
+that the ports follow the tree at both corners. The macros get 6 um halos and a 6 um placement blockage,
+and the cells are placed at a density of 0.50 with two sites of padding in global placement and one in
+detailed placement, which leaves the hold buffers room at the macro pins. The clock tree options stay the
+flow's defaults, since none of those we tried narrowed the spread of the macro latencies. The figures below
+were measured on `pna_repl` at WC after clock tree synthesis, before (2 um halos, ports on the SDC's
+virtual clock) and with the `make pnr` settings.
 
 | `pna_repl`, WC | Before | After |
 |---|---:|---:|
@@ -157,9 +158,9 @@ below were measured on `pna_repl` with the `make pnr` settings, at WC after cloc
 | Hold buffers inserted at clock tree synthesis | not reached | 117 |
 | Detailed placement after the repair | failed (earlier layouts) | passed |
 
-At WC, 2,617 of the 2,622 hold endpoints before the change started at an input port, and the outputs failed
-setup for the same reason, which the repair took on before hold. After the change, the setup WNS at WC is +131 ps after the repair. The
-macro and flop means differ by 14 ps. The macros spread over 266 ps, because the tree drives up to four
+Before the change, 2,617 of the 2,622 hold endpoints at WC started at an input port, and the outputs failed
+setup for the same reason. After it, the setup WNS at WC is +131 ps after the repair, and the macro and
+flop means differ by 14 ps. The macros spread over 266 ps, because the tree drives up to four
 macros from one buffer, so the earliest macro leads the flop mean by 139 ps and 82 macro pins fail hold at
 BC before the repair.
 
@@ -180,21 +181,22 @@ the first layout of `pna_parse` fail detailed placement. The other runs did not 
 
 | Unit | Size | Attempts | Outcome |
 |---|---|---|---|
-| `pna_repl` | full | 2 | Clock tree synthesis failed detailed placement both times. The macro tree and the flop tree differ by up to 610 ps of insertion delay at WC, 4,554 endpoints failed hold, and the hold buffers crowded the child table's macros. |
+| `pna_repl` | full | 2 | Clock tree synthesis failed detailed placement both times, with the ports on the SDC's virtual clock: 4,554 endpoints failed hold, and the hold buffers crowded the child table's macros. |
 | `pna_acl` | full | 2 | The first failed detailed placement of its hold buffers at clock tree synthesis (ports still timed against the ideal clock). The second was globally routed with no overflow after 70 minutes and was stopped during its hold repair (220 endpoints) to free memory for the other runs. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on the release RTL, failed detailed placement beside its slot-count macros. |
 | `pna_parse` | full | 2 | The first failed detailed placement (the tie cells above). The second reached detailed routing with, after global routing, setup WNS 0 ps and hold WNS -17.9 ps (TNS -24 ps), and was stopped there to free memory. |
-| `pna_csr` | full | 1 | Routed with no DRC violation and no unrouted net, and hold met at both corners, but setup fails at WC: WNS -67 ps, TNS -7,300 ps over 10 or more endpoints (34,108 cells, 41.8 %, 42 macros). The worst path runs from the AXI4-Lite write valid at the port into the write enable of the command FIFO's register files, which the RTL must register. |
-| `pna_emit` | small | 1 | Clock tree synthesis left setup violations, and after global routing the setup WNS was -63.5 ps (TNS -954 ps) at WC, on the path from the line count of `pna_emit_ctl` through the packer's ready into the load enable of the output skid, which fans out to its 600 data flops. It was stopped in detailed routing to free memory. The path is to be cut in the RTL. |
+| `pna_csr` | full | 1 | Routed with no DRC violation and no unrouted net, and hold met at both corners, but setup fails at WC: WNS -67 ps, TNS -7,300 ps over 10 or more endpoints (34,108 cells, 41.8 %, 42 macros). The worst path runs from the AXI4-Lite write valid at the port into the write enable of the command FIFO's register files. The RTL now writes the FIFO from a register (design review G3); not laid out since. |
+| `pna_emit` | small | 1 | Clock tree synthesis left setup violations, and after global routing the setup WNS was -63.5 ps (TNS -954 ps) at WC, on the path from the line count of `pna_emit_ctl` through the packer's ready into the load enable of the output skid, which fans out to its 600 data flops. It was stopped in detailed routing to free memory. The path is cut in the RTL now (design review G4); not laid out since. |
 | `pna_accum` | small | 0 | Not run, for lack of time. |
 | `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. |
 
 ## Release status
 
-Release 1.0 is held, because `make pnr` has not passed. Every other check of the release passes: `make ci`
-(lint, elab, the tests once on coverage builds with the coverage check, the planted faults and the formal
-proofs) and `make gls`. The layouts that ran, and what stopped the others, are in Layout above and in the
-known issues.
+Release 1.0 is held, because `make pnr` has not passed. `make ci` passes on this revision (lint, elab, the
+tests once on coverage builds with the coverage check, the planted faults and the formal proofs). `make gls`
+passed on the release RTL before the RAM models stopped holding their read data and before the port-path
+changes of `pna_parse`, `pna_emit` and `pna_csr`, and has not been run on this revision. The layouts that
+ran, and what stopped the others, are in Layout above and in the known issues.
 
 ## Known issues
 
