@@ -90,7 +90,7 @@ Figures from the full build (256 queues, 4,096 pool lines, fan-in 64) unless a l
 | Decision at most 18 cycles after beat 0 | 18 cycles (17 after the lookup issue) | assertion in the `ctx` unit testbench |
 | The input never stalls on one queue's state | no stall outside the specification's rule (input held only while 32 beats of pass-through and Replicate frames wait) in any phase | `make test-top`, test `input_stall` |
 | 600 MHz at the ASAP7 slow corner | met before placement, worst slack +296 ps in the whole engine; not met in layout (see Layout) | `make synth`, `make pnr` |
-| Gate-level: the synthesized netlist passes one top-level test and leaves reset from X with every control output known | passes at the small build (289,313 cells): `reduce_basic` in Verilator, and the reset from X in Icarus with every control output known from the second cycle of reset | `make gls` |
+| Gate-level: the synthesized netlist passes one top-level test and leaves reset from X with every control output known | passed at the small build (289,313 cells) on the release RTL before this revision's changes: `reduce_basic` in Verilator, and the reset from X in Icarus with every control output known from the second cycle of reset; not run on this revision | `make gls` |
 
 The hitless test loads the storage benchmark's table less the room the batch needs (4,077 SID prefixes) and
 248 live ACL rules. Its 64-command batch mixes `sid_add`, `sid_del`, `acl_add`, `acl_del` and `group_set`,
