@@ -106,19 +106,21 @@ batch's own share. The 2% limit applies to the batch window's total.
 ### Synthesis
 
 Synthesis by `make synth` (stock OpenROAD flow, ASAP7, slow corner, before placement, no wire load, data
-pins only), on the release RTL. Each unit is synthesized and fan-out repaired alone, with 30% of the period
-given to the outside of its ports, and the whole engine is timed on the repaired unit netlists joined by the
-top level's own nets, which are point to point. Cells, area and flops are counted after the repair.
+pins only). `pna_parse`, `pna_emit` and `pna_csr` were synthesized on this revision, and the other units and
+the whole engine on the release RTL, since when the other units changed only in assertions and in a
+parameter for the proofs. Each unit is synthesized and fan-out repaired alone, with 30% of the period given
+to the outside of its ports, and the whole engine is timed on the repaired unit netlists joined by the top
+level's own nets, which are point to point. Cells, area and flops are counted after the repair.
 
 | Unit | Cells | Flops | Cell area (um2) | Macros | Worst slack (ps) | Total negative slack (ps) |
 |---|---:|---:|---:|---:|---:|---:|
 | `pna_accum` | 65,697 | 5,985 | 8,546 | 60 | +356 | 0 |
 | `pna_acl` | 26,216 | 2,737 | 3,297 | 13 | +375 | 0 |
 | `pna_credit` | 63,667 | 7,118 | 8,460 | 33 | +314 | 0 |
-| `pna_csr` | 31,891 | 4,776 | 4,541 | 42 | +577 | 0 |
+| `pna_csr` | 31,967 | 4,809 | 4,564 | 42 | +567 | 0 |
 | `pna_ctx` | 35,173 | 4,701 | 4,815 | 108 | +445 | 0 |
-| `pna_emit` | 45,088 | 4,471 | 5,660 | 24 | +165 | 0 |
-| `pna_parse` | 43,311 | 7,048 | 6,163 | 25 | +354 | 0 |
+| `pna_emit` | 43,687 | 4,527 | 5,579 | 24 | +276 | 0 |
+| `pna_parse` | 41,814 | 7,026 | 6,011 | 25 | +496 | 0 |
 | `pna_repl` | 30,118 | 4,160 | 3,983 | 44 | +265 | 0 |
 | `pna_sid_lpm` | 73,507 | 6,868 | 9,575 | 226 | +296 | 0 |
 | `pna_tblmgr` | 5,575 | 682 | 715 | 0 | +501 | 0 |
