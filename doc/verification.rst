@@ -2103,8 +2103,8 @@ The top-level builds use these flags in ``make test-top`` and ``make test`` too,
 Results
 ~~~~~~~
 
-The last run was the coverage stage of a run of ``.ci/run`` on a clean clone of the release revision (see
-Run time). All 129 unit lines and all 71 top-level lines passed on the instrumented builds, and each left
+The last run was the coverage stage of a run of ``.ci/run`` on a clean clone of this revision (see Run
+time), reported again with the two exclusions of the RAM models' noise generator. All 145 unit lines and all 92 top-level lines passed on the instrumented builds, and each left
 its data file.
 
 .. list-table::
@@ -2127,17 +2127,17 @@ its data file.
      - 1
      - 0
    * - common
-     - 53 / 53 (100.0 %)
-     - 32 / 32 (100.0 %)
+     - 64 / 64 (100.0 %)
+     - 30 / 30 (100.0 %)
      - 4
-     - 2
+     - 6
    * - pna_credit
      - 340 / 340 (100.0 %)
      - 124 / 124 (100.0 %)
      - 0
      - 0
    * - pna_csr
-     - 249 / 249 (100.0 %)
+     - 253 / 253 (100.0 %)
      - 66 / 66 (100.0 %)
      - 12
      - 0
@@ -2147,13 +2147,13 @@ its data file.
      - 0
      - 0
    * - pna_emit
-     - 576 / 584 (98.6 %)
-     - 183 / 188 (97.3 %)
+     - 591 / 599 (98.7 %)
+     - 189 / 194 (97.4 %)
      - 0
      - 0
    * - pna_parse
-     - 343 / 343 (100.0 %)
-     - 124 / 124 (100.0 %)
+     - 345 / 345 (100.0 %)
+     - 128 / 128 (100.0 %)
      - 0
      - 0
    * - pna_repl
@@ -2162,8 +2162,8 @@ its data file.
      - 0
      - 2
    * - pna_sid_lpm
-     - 1,709 / 1,712 (99.8 %)
-     - 472 / 474 (99.6 %)
+     - 1,778 / 1,780 (99.9 %)
+     - 501 / 502 (99.8 %)
      - 8
      - 2
    * - pna_tblmgr
@@ -2172,10 +2172,10 @@ its data file.
      - 1
      - 0
    * - whole RTL
-     - 4,904 / 4,915 (99.8 %)
-     - 1,557 / 1,564 (99.6 %)
+     - 5,005 / 5,015 (99.8 %)
+     - 1,594 / 1,600 (99.6 %)
      - 26
-     - 6
+     - 10
 
 Every unit is above 90 % of its lines and branches, every cover point of the test plan is hit, and the
 target passes.
@@ -2201,6 +2201,8 @@ these kinds of entry:
 - The discard of a Replicate frame on its first beat in ``pna_repl_wr``. ``pna_parse`` looks up no frame
   shorter than its header, and a well-formed SRH with one segment already makes the header 78 bytes, so a
   Replicate frame has at least two beats.
+- The zero-state guard of the noise generator in the RAM models (simulation only), which is taken only if
+  the simulator's random initial value is all zeros.
 
 No line is excluded only because no test reaches it.
 
@@ -2279,16 +2281,14 @@ top-level runs together. Every one is hit in the last run.
 Gaps
 ~~~~
 
-Every unhit line and branch after the exclusions in the last run, with the line numbers of the release
-revision:
+Every unhit line and branch after the exclusions in the last run, with the line numbers of this revision:
 
 - ``pna_emit``: the bodies of the next-value functions of the scheduler's per-queue flags
-  (``pna_emit_sched`` lines 221 to 247). They are called for every queue, and Verilator counts the lines of
+  (``pna_emit_sched`` lines 224 to 250). They are called for every queue, and Verilator counts the lines of
   a function inlined into such a loop against none of its calls. One branch of the slot-order shadow in
-  ``pna_emit.sv`` (line 459), a simulation-only block, is unhit too.
-- ``pna_sid_lpm``: a leaf-block allocation failing while a node is made (``pna_sid_lpm_mknode`` lines 246 to
-  251), the default arm of the gather's state machine (``pna_sid_lpm_gather`` line 223) and the deferred-release list too full for
-  a command (``pna_sid_lpm_update`` line 498). No test fills the leaf banks while a node is being made.
+  ``pna_emit.sv`` (line 470), a simulation-only block, is unhit too.
+- ``pna_sid_lpm``: the default arm of the gather's state machine (``pna_sid_lpm_gather`` line 223), and one
+  branch of the version shadow of ``pna_sid_lpm_trie`` (lines 785 and 786), a simulation-only block.
 
 The gaps of the earlier run in ``pna_parse`` (the beat index of the intake and the data-line index of the
 release reaching their saturation value) and the saturating beat count of ``pna_repl_wr`` are hit by the

@@ -236,7 +236,7 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
   the slot and credit invariants and of the slot order of a queue's aggregates each cover one or two units
   at small sizes, with the neighbours abstracted by stated assumptions, and they leave out larger fan-in
   and local destinations.
-- Eleven lines and seven branches of `pna_emit` and `pna_sid_lpm` are unhit by the tests and not excluded
+- Ten lines and six branches of `pna_emit` and `pna_sid_lpm` are unhit by the tests and not excluded
   (listed in the verification notes). Every unit is above 97 % of lines and branches.
 - The engine rejects a replay to the queue's current epoch, but a reopen after a close, or a later reuse of an
   epoch, is checked by nobody but the fabric manager (a rule of the specification).
