@@ -2302,57 +2302,48 @@ its address multiply cycle is gone with the drop check that the add cycle makes 
 Run time
 ~~~~~~~~
 
-We ran the whole of ``.ci/run`` on a clean clone of the release revision, with ``CI=true``, an empty
-``HOME`` and ``taskset -c 0,1``, while layout jobs kept other cores of the shared machine busy. It passed in
-19.7 minutes (1,182 seconds). A run on all eight cores of the same revision, with the machine's load
-average near 14, passed in 18.3 minutes (1,100 seconds). The CI before the coverage change took 54 minutes
-on two cores, with the tests run plain and no coverage, and ``make coverage`` alone about 80 minutes.
+We ran the whole of ``.ci/run`` on a clean clone of this revision, with an empty ``HOME`` and ``taskset -c
+0,1``, while two layouts ran on the shared eight-core machine at a higher priority than the tests. It passed
+in 55.6 minutes (3,335 seconds), with every stage running two jobs at a time. The revision before the RAM
+models stopped holding their read data passed in 19.7 minutes on two cores with the machine less loaded,
+and 18.3 minutes on eight. That revision had 129 unit and 71 top-level lines, and proved the ring at 512
+lines under a limit of 300 seconds. The whole of ``.ci/run`` with eight jobs at a time was not run on this
+revision. ``make formal`` with eight tasks at once took 288 to 670 seconds on the loaded machine (see Proof
+times).
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 50 12 12 12
+   :widths: 14 62 12 12
 
    * - Stage
      - What it ran
      - Result
      - Seconds, 2 cores
-     - Seconds, 8 cores
    * - ``lint``
      - Verilator and slang at the three builds
      - PASS
-     - 11
-     - 12
+     - 33
    * - ``elab``
      - Yosys at the three builds
      - PASS
-     - 17
-     - 26
+     - 50
    * - ``coverage``
-     - 13 instrumented builds, 129 unit lines and 71 top-level lines, merge and report
+     - 13 instrumented builds (852 s), 145 unit lines and 92 top-level lines, merge and report
      - PASS
-     - 489
-     - 586
+     - 1,757
    * - ``mutants``
      - the 34 rows of the planted-fault table: 30 killed, M03 proved by the ``accum_miter`` proof, M08 and
        M12 waived, M30 proved by eqy
      - PASS
-     - 474
-     - 283
+     - 1,238
    * - ``formal``
-     - 27 SymbiYosys tasks, two at a time, and ``tb_formal`` (seed 1)
+     - 25 SymbiYosys tasks, two at a time, and ``tb_formal`` (seed 1)
      - PASS
-     - 185
-     - 185
+     - 244
 
-The rest is the Python environment for Scapy. The longest test lines are ``hitless`` (210 s on the loaded
-eight-core run), ``table_full`` (101 s), ``seq_wrap`` and ``acl_shapes`` (61 s each), and ``storage`` and
-``capacity_all64`` of ``pna_sid_lpm``. Of the proofs ``repl_ring`` (106 s), ``emit_sched`` (47 s) and
-``emit_ctl`` (33 s) take the longest. Nothing had to leave CI to fit in 120 minutes.
-
-That run proved the ring at 512 lines, under a limit of 300 seconds. The formal stage has
-since changed (the ring at 16 lines, 24 tasks, a limit for each task) and was timed alone with ``make
-formal``, in 387 seconds pinned to two cores of the loaded machine (see Proof times). The whole of
-``.ci/run`` has not been run again since that change.
+The rest is the Python environment for Scapy. Of the proofs ``emit_sched`` (68 s), ``ctx_slot`` with fan-in
+3 (62 s) and ``emit_ctl`` (51 s) took the longest, each under a tenth of its limit. Nothing had to leave CI
+to fit in 120 minutes.
 
 Gate-level test
 ---------------
