@@ -184,7 +184,7 @@ the first layout of `pna_parse` fail detailed placement. The other runs did not 
 | Unit | Size | Attempts | Outcome |
 |---|---|---|---|
 | `pna_repl` | full | 2 | Clock tree synthesis failed detailed placement both times, with the ports on the SDC's virtual clock: 4,554 endpoints failed hold, and the hold buffers crowded the child table's macros. |
-| `pna_acl` | full | 2 | The first failed detailed placement of its hold buffers at clock tree synthesis (ports still timed against the ideal clock). The second was globally routed with no overflow after 70 minutes and was stopped during its hold repair (220 endpoints) to free memory for the other runs. |
+| `pna_acl` | full | 3 | The first failed detailed placement of its hold buffers at clock tree synthesis (ports still timed against the ideal clock). The second was globally routed with no overflow after 70 minutes and was stopped during its hold repair (220 endpoints) to free memory for the other runs. The third, with the `make pnr` settings, passed clock tree synthesis (41 hold endpoints, 71 hold buffers) and global routing, after which the repair left setup WNS +3 ps at WC and no hold violation. It was stopped before detailed routing, which could not have finished in the time left. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on the release RTL, failed detailed placement beside its slot-count macros. |
 | `pna_parse` | full | 2 | The first failed detailed placement (the tie cells above). The second reached detailed routing with, after global routing, setup WNS 0 ps and hold WNS -17.9 ps (TNS -24 ps), and was stopped there to free memory. |
 | `pna_csr` | full | 1 | Routed with no DRC violation and no unrouted net, and hold met at both corners, but setup fails at WC: WNS -67 ps, TNS -7,300 ps over 10 or more endpoints (34,108 cells, 41.8 %, 42 macros). The worst path runs from the AXI4-Lite write valid at the port into the write enable of the command FIFO's register files. The RTL now writes the FIFO from a register (design review G3); not laid out since. |
