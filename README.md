@@ -183,7 +183,7 @@ the first layout of `pna_parse` fail detailed placement. The other runs did not 
 
 | Unit | Size | Attempts | Outcome |
 |---|---|---|---|
-| `pna_repl` | full | 2 | Clock tree synthesis failed detailed placement both times, with the ports on the SDC's virtual clock: 4,554 endpoints failed hold, and the hold buffers crowded the child table's macros. |
+| `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock: 4,554 endpoints failed hold, and the hold buffers crowded the child table's macros. The third, with the `make pnr` settings, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations and used 22 GB, and it was stopped in the second pass, which could not have finished in the time left. |
 | `pna_acl` | full | 3 | The first failed detailed placement of its hold buffers at clock tree synthesis (ports still timed against the ideal clock). The second was globally routed with no overflow after 70 minutes and was stopped during its hold repair (220 endpoints) to free memory for the other runs. The third, with the `make pnr` settings, passed clock tree synthesis (41 hold endpoints, 71 hold buffers) and global routing, after which the repair left setup WNS +3 ps at WC and no hold violation. It was stopped before detailed routing, which could not have finished in the time left. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on the release RTL, failed detailed placement beside its slot-count macros. |
 | `pna_parse` | full | 2 | The first failed detailed placement (the tie cells above). The second reached detailed routing with, after global routing, setup WNS 0 ps and hold WNS -17.9 ps (TNS -24 ps), and was stopped there to free memory. |
@@ -209,9 +209,11 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
   the ports were timed against 200 ps of clock latency while the built tree is about 600 ps deep at WC, so
   thousands of pins failed hold and the hold buffers crowded the macro edges (`pna_repl`, `pna_ctx`,
   `pna_acl`). The ports now follow the built tree (Layout above), and the paths that failed setup in
-  `pna_csr` and `pna_emit` are cut in the RTL, but those two units, `pna_parse`, `pna_ctx`, `pna_accum`,
-  `pna_tblmgr`, `pna_credit` and the blocks of `pna_sid_lpm` have not yet been laid out with these
-  settings. Layout above gives each run's figures.
+  `pna_csr` and `pna_emit` are cut in the RTL. With these settings `pna_repl` and `pna_acl` pass clock tree
+  synthesis and global routing, but neither finished detailed routing: `pna_repl` left 8,858 violations
+  after its first pass, in 22 GB. `pna_csr`, `pna_emit`, `pna_parse`, `pna_ctx`, `pna_accum`, `pna_tblmgr`,
+  `pna_credit` and the blocks of `pna_sid_lpm` have not been laid out with these settings. Layout above
+  gives each run's figures.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
