@@ -2307,42 +2307,47 @@ We ran the whole of ``.ci/run`` on a clean clone of this revision, with an empty
 in 55.6 minutes (3,335 seconds), with every stage running two jobs at a time. The revision before the RAM
 models stopped holding their read data passed in 19.7 minutes on two cores with the machine less loaded,
 and 18.3 minutes on eight. That revision had 129 unit and 71 top-level lines, and proved the ring at 512
-lines under a limit of 300 seconds. The whole of ``.ci/run`` with eight jobs at a time was not run on this
-revision. ``make formal`` with eight tasks at once took 288 to 670 seconds on the loaded machine (see Proof
-times).
+lines under a limit of 300 seconds. A second run of this revision on all eight cores, with nothing else
+running, passed in 20.4 minutes (1,222 seconds), with eight jobs and eight proofs at a time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 62 12 12
+   :widths: 14 50 12 12 12
 
    * - Stage
      - What it ran
      - Result
      - Seconds, 2 cores
+     - Seconds, 8 cores
    * - ``lint``
      - Verilator and slang at the three builds
      - PASS
      - 33
+     - 34
    * - ``elab``
      - Yosys at the three builds
      - PASS
      - 50
+     - 47
    * - ``coverage``
-     - 13 instrumented builds (852 s), 145 unit lines and 92 top-level lines, merge and report
+     - 13 instrumented builds (852 s and 222 s), 145 unit lines and 92 top-level lines, merge and report
      - PASS
      - 1,757
+     - 579
    * - ``mutants``
      - the 34 rows of the planted-fault table: 30 killed, M03 proved by the ``accum_miter`` proof, M08 and
        M12 waived, M30 proved by eqy
      - PASS
      - 1,238
+     - 465
    * - ``formal``
      - 25 SymbiYosys tasks, two at a time, and ``tb_formal`` (seed 1)
      - PASS
      - 244
+     - 83
 
 The rest is the Python environment for Scapy. Of the proofs ``emit_sched`` (68 s), ``ctx_slot`` with fan-in
-3 (62 s) and ``emit_ctl`` (51 s) took the longest, each under a tenth of its limit. Nothing had to leave CI
+3 (62 s) and ``emit_ctl`` (51 s) took the longest on two cores, each under a tenth of its limit. Nothing had to leave CI
 to fit in 120 minutes.
 
 Gate-level test
