@@ -2341,14 +2341,14 @@ running, passed in 20.4 minutes (1,222 seconds), with eight jobs and eight proof
      - 1,238
      - 465
    * - ``formal``
-     - 25 SymbiYosys tasks, two at a time, and ``tb_formal`` (seed 1)
+     - 25 SymbiYosys tasks, two or eight at a time, and ``tb_formal`` (seed 1)
      - PASS
      - 244
      - 83
 
 The rest is the Python environment for Scapy. Of the proofs ``emit_sched`` (68 s), ``ctx_slot`` with fan-in
-3 (62 s) and ``emit_ctl`` (51 s) took the longest on two cores, each under a tenth of its limit. Nothing had to leave CI
-to fit in 120 minutes.
+3 (62 s) and ``emit_ctl`` (51 s) took the longest on two cores, each under a tenth of its limit. Nothing had
+to leave CI to fit in 120 minutes.
 
 Gate-level test
 ---------------
