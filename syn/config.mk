@@ -120,4 +120,6 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
+# 40 % at most, less where the macros' halos need the room (syn/floorplan_area.tcl)
+export CORE_UTILIZATION  = 40
+export PRE_FLOORPLAN_TCL = $(PNA_ROOT)/syn/floorplan_area.tcl
