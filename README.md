@@ -173,7 +173,7 @@ with the sizes that the trie passes it in the unit (`syn/config.mk`).
 
 | Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `pna_tblmgr` | full | +488 | +68 | +598 | +15 | 0 | 0 | 0 | 5,183 | 43.6 % | 0 | pass |
+| `pna_tblmgr` | full | +412 | +69 | +592 | +31 | 0 | 0 | 0 | 5,186 | 43.6 % | 0 | pass |
 | `pna_credit` | small | +287 | +66 | +686 | +5 | 0 | 0 | 0 | 12,475 | 41.6 % | 5 | pass |
 
 TNS is the total negative slack of setup and hold at both corners. `pna_credit` ran on a revision whose RAM
