@@ -1085,10 +1085,73 @@ one parent credit per aggregate after a random delay.
        word, a STATUS read and a frame in the first cycle after reset, then the frame leaves once the
        output is released. Mixed traffic and stalls to finish
      - model
+   * - reg_access
+     - small
+     - the reset value of every RW register and of RES_DATA. Writes whose strobes miss the field still
+       write the whole register, and zero strobes change neither SCRATCH, IRQ_STATUS nor the command FIFO.
+       Writes to every RO register and a read of ``CMD_FIFO`` change nothing and pop nothing. Unmapped
+       addresses, among them the images of ``CMD_FIFO``, ``RES_HDR``, ``IRQ_STATUS`` and ``SCRATCH`` under
+       each of address bits 7 to 11, read 0 and ignore writes with OKAY. RES_DATA after a commit, an empty
+       pop and a table command. A full result FIFO holds eight commands back, and their results keep
+       command order. The RESULT and REJECT interrupts one at a time, enabled before and after the event
+     - model
+   * - reset_regs
+     - small
+     - reset in mid-traffic with the registers programmed, a result unread and four words of a
+       ``queue_open`` in the command FIFO. A commit header and a SCRATCH read in the first cycle after
+       reset: SCRATCH reads 0 and the commit posts the only result. INIT_DONE, enabled right after reset,
+       raises ``irq_o`` at the end of the walk and not before. Every register back at its reset value, then
+       credit packets built from the reset values of the address registers and HOP_LIMIT, and from new
+       values
+     - model
+   * - check_order
+     - small
+     - REDUCE, CREDIT and REPLICATE frames that fail two or more checks at once are counted by the first in
+       the order of the specification, also on a latched queue, and a sequence gap that also finds G - seq
+       at 0 is a gap. Frames to local SIDs that miss one classification condition (IPv6 version, next
+       header, routing type, EtherType, longer than 64 bytes) pass untouched. A LOCATOR match with a bad or
+       cut SRH is unmatched, and a Replicate with SL 0 or a DA other than Segment List[SL] is copied. ARG
+       bits below the layout are set at random in CREDIT frames and contributions. The LATCH interrupt.
+       Every counter is read twice
+     - model, counters
+   * - param_edges
+     - small, medium
+     - the first value outside each range of ``queue_open`` that no other test tries (slots 257, bytes 0
+       and 2,112, ops 6 and 7, saturating MAX, destination 3, credit batch 0, fan-in 127, the context and
+       guard ranges, up prefix length 65 on an ``up`` queue), per-queue ``stat_read`` of ids without a
+       queue counter, id 18 and qid ``NumQueues``, ``sid_add`` at /65 and with a bit below /16, a wrong
+       CREDIT layout. Then the last values inside: a global ``stat_read`` with qid 255, a /16 prefix, a
+       64-child group, and three queues at the ends of the pool, context, return SID and guard ranges,
+       with epochs 0 and 65,535, credit batch slots/2 and 2,048-byte contributions, run with traffic. A
+       ``queue_open`` of an open queue leaves its descriptor, and refused opens leave their queue closed
+     - model
+   * - commit_hold
+     - small
+     - three commits held by transit frames on a stopped output, each with a ``stat_read``, a ``sid_add``
+       and a second commit behind it. For 1,300 cycles or more STATUS.COMMIT_BUSY reads 1, no result is
+       posted and IRQ_STATUS.RESULT stays 0. VERSION reads the old or the new number while the commit
+       drains, because the specification does not say which. Then the results in command order with both
+       version numbers
+     - model
+   * - open_up_plen
+     - small
+     - ``queue_open`` of a sink or ``local`` queue with an up prefix length of 65 or 127 is refused with
+       BAD_PARAM, and a contribution to it is counted as inactive
+     - model
 
 In the last run of the suite at every build, with Scapy and tshark, all 69 lines passed and no line is a
 listed known failure. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
+
+The six tests from ``reg_access`` to ``open_up_plen`` (seven lines) were written later from the interface
+specification, for its rules that no earlier line checked at the ports. We ran these seven lines, and
+``regs``, ``status_order``, ``reduce_basic``, ``err_nonlatch``, ``reset_mid``, ``acl_random`` and
+``init_cmds`` at the small build after the model change below, but not the rest of the suite. Six of the
+seven passed, and also on seeds 201 to 208 by hand for the five tests at the small build. Together the
+seven lines take about 4 seconds of simulation on one core. ``open_up_plen`` fails and is a listed known
+failure: the engine opens a sink or ``local`` queue whose up prefix length is above 64, which the BAD_PARAM
+list of ``queue_open`` refuses whatever the destination. The model used to check that length for ``up``
+queues only, and now checks it for every queue, as the specification reads.
 
 Seeds outside the test lists were run once by hand, all without a failure. In the unit testbenches these
 were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random, dense and exhaust on seeds

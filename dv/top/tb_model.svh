@@ -452,7 +452,7 @@ class tb_model;
             q.line_base + q.slots * q.slot_lines() > pool_lines || q.line_base % 4 != 0 ||
             q.ctx_base + q.fanin > NumCtx || q.ret_base + q.fanin > NumChildren ||
             (q.signed_sat() && q.guard_base + q.slots * q.lines() > GuardLines) ||
-            (q.dest == DestUp && q.up_plen > 64))
+            q.up_plen > 64)
           c.exp_status = StatusBadParam;
         else if (cmd_open[q.qid]) c.exp_status = StatusQueueBusy;
         else begin

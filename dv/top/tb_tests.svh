@@ -3,6 +3,7 @@ typedef class hitless_gen;
 typedef class acl_shapes_gen;
 typedef class input_stall_gen;
 typedef class stall_gen;
+typedef class arg_bits_gen;
 class tb_tests;
 
   static function tb_qcfg qcfg(int qid, int fanin, int slots, int bytes, int op = OpSum,
@@ -3454,6 +3455,722 @@ class tb_tests;
     end
   endtask
 
+  // SPECIFICATION CHECKS
+  // command written word by word; its result is popped by the test
+  static task automatic raw_cmd(tb_env e, string text, output tb_cmd c);
+    bit [1:0] resp;
+    c = new;
+    c.parse(text);
+    c.tag = e.cmd_tag;
+    e.cmd_tag = (e.cmd_tag + 1) & 16'hffff;
+    e.model.issue_cmd(c);
+    c.encode();
+    foreach (c.words[i]) begin
+      e.axil_write(RegCmdFifo, c.words[i], resp);
+      if (resp != 2'b00) e.error($sformatf("CMD_FIFO write of '%s' returned %0d", text, resp));
+    end
+  endtask
+
+  // pops the oldest result, which must be the one of c
+  static task automatic pop_result(tb_env e, tb_cmd c, int timeout = 5000);
+    bit [31:0] hdr;
+    longint unsigned start = e.cycle;
+    forever begin
+      e.rd(RegResHdr, hdr);
+      if (hdr[31] || e.cycle - start > timeout) break;
+      e.tick(4);
+    end
+    if (!hdr[31]) begin
+      e.error($sformatf("no result for '%s' after %0d cycles", c.text, timeout));
+      return;
+    end
+    c.got_status = hdr[23:16];
+    if (hdr[27:24] != c.opcode || hdr[15:0] != 16'(c.tag))
+      e.error($sformatf("result 0x%08x is not the one of '%s' (tag %0d)", hdr, c.text, c.tag));
+    else if (c.got_status != c.exp_status)
+      e.error($sformatf("'%s' returned status %0d, expected %0d", c.text, c.got_status, c.exp_status));
+    else e.model.cmd_done(c);
+  endtask
+
+  static task automatic wait_results(tb_env e, int count, int timeout = 5000);
+    bit [31:0] data;
+    longint unsigned start = e.cycle;
+    do begin
+      e.rd(RegResCount, data);
+      if (data >= count) return;
+      e.tick(4);
+    end while (e.cycle - start < timeout);
+    e.error($sformatf("RES_COUNT reads %0d, expected %0d results", data, count));
+  endtask
+
+  static task automatic expect_irq(tb_env e, bit level, string why);
+    e.tick(4);
+    if (e.vif.irq !== level) e.error($sformatf("irq_o is %b %s", e.vif.irq, why));
+  endtask
+
+  // Register side effects: reset values, strobes, read-only, write-only and unmapped addresses, result
+  // FIFO data and fill, and the interrupt bits one at a time
+  static task automatic reg_access(tb_env e);
+    bit [11:0] rw_regs[10] = '{
+        RegSrcAddr0,
+        RegSrcAddr1,
+        RegSrcAddr2,
+        RegSrcAddr3,
+        RegEthDstHi,
+        RegEthDstLo,
+        RegEthSrcHi,
+        RegEthSrcLo,
+        RegHopLimit,
+        RegScratch
+    };
+    bit [31:0] rw_mask[10] = '{
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        32'hffff,
+        '1,
+        32'hffff,
+        32'hff,
+        '1
+    };
+    bit [31:0] rw_reset[10] = '{0, 0, 0, 0, 0, 0, 0, 0, 64, 0};
+    // strobes that mostly miss the register's field
+    bit [3:0] strobes[10] = '{
+        4'b0001,
+        4'b0010,
+        4'b0100,
+        4'b1000,
+        4'b1000,
+        4'b1100,
+        4'b0010,
+        4'b0100,
+        4'b1110,
+        4'b0110
+    };
+    bit [11:0] ro_regs[9] = '{
+        RegId,
+        RegParam,
+        RegStatus,
+        RegCmdSpace,
+        RegResHdr,
+        RegResData0,
+        RegResData1,
+        RegResCount,
+        RegVersion
+    };
+    bit [11:0] side_regs[4] = '{RegCmdFifo, RegResHdr, RegIrqStatus, RegScratch};
+    bit [11:0] unmapped[$];
+    bit [31:0] data;
+    bit [31:0] param;
+    bit [ 1:0] resp;
+    tb_cmd c;
+    tb_cmd stats[$];
+    e.wait_init();
+    param = e.model.num_queues | ($clog2(e.model.pool_lines) << 9) | (e.model.max_fanin << 13);
+
+    // reset values
+    foreach (rw_regs[i]) e.expect_reg(rw_regs[i], rw_reset[i], rw_mask[i]);
+    e.expect_reg(RegIrqEnable, 0, 32'h1f);
+    e.expect_reg(RegResData0, 0);
+    e.expect_reg(RegResData1, 0);
+
+    // any strobe but zero writes the whole register
+    foreach (rw_regs[i]) begin
+      bit [31:0] value = 32'h8c4d_2e17 ^ (32'h1111_1111 * i);
+      e.axil_write(rw_regs[i], value, resp, strobes[i]);
+      if (resp != 2'b00)
+        e.error($sformatf("write to 0x%03x with strobe %b returned %0d", rw_regs[i], strobes[i], resp));
+      e.expect_reg(rw_regs[i], value, rw_mask[i]);
+    end
+    e.axil_write(RegIrqEnable, 32'h0000_0009, resp, 4'b0100);
+    e.expect_reg(RegIrqEnable, 32'h9, 32'h1f);
+    e.wr(RegIrqEnable, 0);
+
+    // zero strobes change nothing, not even the command FIFO or the interrupt status
+    e.axil_write(RegScratch, 32'h0, resp, 4'h0);
+    e.expect_reg(RegScratch, 32'h8c4d_2e17 ^ (32'h1111_1111 * 9));
+    e.axil_write(RegIrqStatus, 32'h1f, resp, 4'h0);
+    e.expect_reg(RegIrqStatus, 32'h10, 32'h10);
+    e.axil_write(RegCmdFifo, {4'(OpcCommit), 12'd1, 16'hbeef}, resp, 4'h0);
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+    e.tick(300);
+    e.expect_reg(RegResCount, 0);
+    e.expect_reg(RegVersion, 0);
+
+    // a result waits; read-only registers ignore writes and a write to RES_HDR pops nothing
+    raw_cmd(e, "commit", c);
+    wait_results(e, 1);
+    e.expect_reg(RegStatus, 32'h4, 32'h4);
+    foreach (ro_regs[i]) e.axil_write(ro_regs[i], 32'hffff_ffff, resp);
+    e.expect_reg(RegId, IdRelease);
+    e.expect_reg(RegParam, param, 32'hf_ffff);
+    e.expect_reg(RegVersion, 1);
+    e.expect_reg(RegResCount, 1);
+    e.expect_reg(RegResData0, 0);
+    e.expect_reg(RegResData1, 0);
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+    // a read of the write-only CMD_FIFO pushes and pops nothing
+    e.axil_read(RegCmdFifo, data, resp);
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+    e.expect_reg(RegResCount, 1);
+
+    // unmapped addresses, among them every image of a register with a side effect under one high
+    // address bit: read 0 and ignore writes, both OKAY
+    e.wr(RegScratch, 32'h5a5a_0001);
+    for (int a = 12'h058; a < 12'h080; a += 4) unmapped.push_back(12'(a));
+    for (int b = 7; b < 12; b++) foreach (side_regs[k]) unmapped.push_back(side_regs[k] | 12'(1 << b));
+    foreach (unmapped[i]) begin
+      e.axil_read(unmapped[i], data, resp);
+      if (data != 0 || resp != 2'b00)
+        e.error($sformatf("unmapped read of 0x%03x gives 0x%08x resp %0d", unmapped[i], data, resp));
+      e.axil_write(unmapped[i],
+                   (unmapped[i][6:0] == RegCmdFifo[6:0]) ? {4'(OpcCommit), 12'd1, 16'hbeef} : '1, resp);
+      if (resp != 2'b00)
+        e.error($sformatf("unmapped write to 0x%03x returned %0d", unmapped[i], resp));
+    end
+    e.expect_reg(RegScratch, 32'h5a5a_0001);
+    e.expect_reg(RegIrqStatus, 32'h10, 32'h10);
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+    e.tick(300);
+    e.expect_reg(RegResCount, 1);
+
+    // RES_DATA holds the data of the last popped result: the version, then 0 for a table command
+    pop_result(e, c);
+    e.expect_reg(RegResData0, 1);
+    e.expect_reg(RegResData1, 0);
+    e.expect_reg(RegResCount, 0);
+    e.expect_reg(RegStatus, 32'h0, 32'h4);
+    e.expect_reg(RegResHdr, 0, 32'h8000_0000);
+    e.expect_reg(RegResData0, 1);
+    raw_cmd(e, "sid_add fc00:a:7::/64 behav=LOCATOR arg=none", c);
+    pop_result(e, c);
+    e.expect_reg(RegResData0, 0);
+    e.expect_reg(RegResData1, 0);
+
+    // a full result FIFO stops execution until a pop, and results keep command order
+    for (int i = 0; i < ResFifoEntries + 8; i++) begin
+      raw_cmd(e, "stat_read global=1 id=FramesIn", c);
+      stats.push_back(c);
+    end
+    wait_results(e, ResFifoEntries);
+    e.tick(500);
+    e.expect_reg(RegResCount, ResFifoEntries);
+    e.rd(RegCmdSpace, data);
+    if (data < CmdFifoWords - 16 || data > CmdFifoWords - 14)
+      e.error($sformatf("CMD_SPACE reads %0d with 8 commands held by a full result FIFO", data));
+    foreach (stats[i]) begin
+      pop_result(e, stats[i]);
+      e.expect_reg(RegResData0, 0);
+    end
+    e.expect_reg(RegResCount, 0);
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+
+    // interrupt bits one at a time; irq_o follows IRQ_STATUS & IRQ_ENABLE
+    e.wr(RegIrqStatus, 32'h1f);
+    e.expect_reg(RegIrqStatus, 0, 32'h1f);
+    e.wr(RegIrqEnable, 32'h1f);
+    expect_irq(e, 0, "with nothing pending");
+    e.wr(RegIrqEnable, 0);
+    raw_cmd(e, "commit", c);
+    wait_results(e, 1);
+    e.expect_reg(RegIrqStatus, 32'h1, 32'h1f);
+    expect_irq(e, 0, "with RESULT pending and not enabled");
+    e.wr(RegIrqEnable, 32'h1);
+    expect_irq(e, 1, "with RESULT pending and enabled afterwards");
+    e.wr(RegIrqStatus, 32'h0);
+    e.wr(RegIrqStatus, 32'h1e);
+    e.expect_reg(RegIrqStatus, 32'h1, 32'h1f);
+    expect_irq(e, 1, "after clearing the other bits");
+    e.wr(RegIrqEnable, 32'h1e);
+    e.expect_reg(RegIrqEnable, 32'h1e, 32'h1f);
+    expect_irq(e, 0, "with RESULT pending and its enable cleared");
+    pop_result(e, c);
+    e.wr(RegIrqStatus, 32'h1);
+    e.expect_reg(RegIrqStatus, 0, 32'h1f);
+    e.wr(RegIrqEnable, 32'h1);
+    expect_irq(e, 0, "after RESULT was cleared");
+    raw_cmd(e, "acl_del rule=9", c);
+    wait_results(e, 1);
+    e.expect_reg(RegIrqStatus, 32'h3, 32'h1f);
+    expect_irq(e, 1, "with RESULT and REJECT pending");
+    e.wr(RegIrqStatus, 32'h1);
+    e.expect_reg(RegIrqStatus, 32'h2, 32'h1f);
+    expect_irq(e, 0, "with only REJECT pending and not enabled");
+    e.wr(RegIrqEnable, 32'h2);
+    expect_irq(e, 1, "with REJECT pending and enabled");
+    e.wr(RegIrqStatus, 32'h2);
+    expect_irq(e, 0, "after REJECT was cleared");
+    pop_result(e, c);
+    e.wr(RegIrqEnable, 0);
+    e.finish();
+  endtask
+
+  // Reset in mid-traffic with registers programmed, a result waiting and half a command in the FIFO.
+  // Accesses in the first cycle after reset, INIT_DONE as an interrupt, and credit packets built from
+  // the reset values and then from new ones.
+  static task automatic reset_regs(tb_env e);
+    tb_cmd c = new;
+    tb_cmd stale;
+    tb_axil_req first_read = new;
+    tb_axil_req first_write = new;
+    bit [1:0] resp;
+    bit [31:0] data;
+    longint unsigned irq_rise = 0;
+    longint unsigned busy_seen = 0;
+    longint unsigned idle_seen = 0;
+    longint unsigned t0;
+    e.setup_engine();
+    e.wr(RegHopLimit, 32'h21);
+    e.model.reg_hop_limit = 8'h21;
+    e.wr(RegScratch, 32'h1357_9bdf);
+    e.wr(RegIrqEnable, 32'h1f);
+    e.open_queue_(qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1), -1);
+    e.open_queue_(qcfg(2, 2, 2, 128, OpMax, TypeU16, 0, DestSink, 1), -1);
+    e.w_pass = 30;
+    e.traffic_on = 1;
+    e.tick(3000);
+
+    // a result that is never read, and the first four words of a queue_open
+    stale = new;
+    stale.parse("stat_read global=1 id=FramesIn");
+    stale.tag = 16'h7001;
+    stale.encode();
+    foreach (stale.words[i]) e.axil_write(RegCmdFifo, stale.words[i], resp);
+    wait_results(e, 1);
+    stale = new;
+    stale.parse("queue_open qid=9 fanin=2 slots=4 bytes=64 line_base=128 ctx_base=64 ret_base=64");
+    stale.tag = 16'h7002;
+    stale.encode();
+    for (int i = 0; i < 4; i++) e.axil_write(RegCmdFifo, stale.words[i], resp);
+    e.tick(e.rng.range(1, 200));
+
+    @(negedge e.vif.clk);
+    e.vif.rst_n = 1'b0;
+    e.tick(8);
+    c.parse("commit");
+    c.tag = e.cmd_tag;
+    e.cmd_tag++;
+    e.model.issue_cmd(c);
+    c.encode();
+    first_write.write = 1;
+    first_write.addr  = RegCmdFifo;
+    first_write.data  = c.words[0];
+    e.armed_w.push_back(first_write);
+    first_read.addr = RegScratch;
+    e.armed_r.push_back(first_read);
+    e.outstanding.push_back(c);
+    fork
+      begin
+        while (e.vif.irq !== 1'b1) e.tick();
+        irq_rise = e.cycle;
+      end
+    join_none
+    @(negedge e.vif.clk);
+    e.vif.rst_n = 1'b1;
+    while (!first_read.done || !first_write.done) e.tick();
+    if (first_write.start_cycle != e.reset_end_cycle || first_read.start_cycle != e.reset_end_cycle)
+      e.error("TB: first accesses did not start in the first cycle after reset");
+    if (first_write.resp != 2'b00)
+      e.error($sformatf("CMD_FIFO write in the first cycle after reset returned %0d", first_write.resp));
+    if (first_read.resp != 2'b00 || first_read.rdata != 0)
+      e.error($sformatf("SCRATCH read in the first cycle after reset gives 0x%08x resp %0d",
+                        first_read.rdata, first_read.resp));
+    e.wr(RegIrqEnable, 32'h10);
+
+    // INIT_DONE raises irq_o at the end of the walk
+    do begin
+      t0 = e.cycle;
+      e.rd(RegStatus, data);
+      if (data[0]) busy_seen = t0;
+      else idle_seen = e.cycle;
+      if (e.cycle - e.reset_end_cycle > 20000) e.finish_fail("initialization walk never ends");
+    end while (data[0]);
+    e.tick(8);
+    if (irq_rise == 0) e.error("irq_o did not rise with INIT_DONE enabled after the walk");
+    else if (irq_rise + 2 < busy_seen)
+      e.error($sformatf("irq_o rose at cycle %0d, while STATUS.INIT_BUSY read 1 at cycle %0d", irq_rise,
+                        busy_seen));
+    else if (irq_rise > idle_seen + 4)
+      e.error($sformatf("irq_o rose at cycle %0d, after INIT_BUSY read 0 at cycle %0d", irq_rise,
+                        idle_seen));
+    e.expect_reg(RegIrqStatus, 32'h10, 32'h1e);
+
+    // registers are back at reset; the commit is the only result and the half command is gone
+    e.expect_reg(RegScratch, 0);
+    e.expect_reg(RegHopLimit, 64, 32'hff);
+    e.expect_reg(RegSrcAddr0, 0);
+    e.expect_reg(RegSrcAddr3, 0);
+    e.expect_reg(RegEthDstHi, 0);
+    e.expect_reg(RegEthSrcLo, 0, 32'hffff);
+    e.expect_reg(RegIrqEnable, 32'h10, 32'h1f);
+    e.sync();
+    e.expect_reg(RegResCount, 0);
+    e.expect_reg(RegResHdr, 0, 32'h8000_0000);
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+    e.expect_reg(RegVersion, 1);
+    e.wr(RegIrqStatus, 32'h1f);
+    e.wr(RegIrqEnable, 0);
+    e.w_pass = 0;
+
+    // credit packets with the reset values of the address registers
+    e.cmd_($sformatf("sid_add %s/64 behav=REDUCE arg=qid:8,pid:6,seq:16", ip6_str(e.reduce_sid)));
+    e.cmd_($sformatf("sid_add %s/64 behav=CREDIT arg=qid:8", ip6_str(e.credit_sid)));
+    e.cmd_("acl_add prio=255 src=::/0 qid=0-255 pid=0-63 permit");
+    e.cmd_("commit");
+    e.sync();
+    e.open_queue_(qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1), 12);
+    e.run_traffic(60000);
+    e.drain();
+
+    // and with new values
+    e.program_regs();
+    e.wr(RegHopLimit, 32'h7);
+    e.model.reg_hop_limit = 8'h7;
+    set_limit(e, 1, 12);
+    e.run_traffic(60000);
+    e.finish();
+  endtask
+
+  // contribution with every header field chosen by the test
+  static function tb_srv6 contribution(tb_env e, bit [127:0] sa, bit [127:0] next_sid, int qid,
+                                       int pid, int seq, int tag, int pay_bytes);
+    tb_srv6 s = new;
+    bit [127:0] d = e.reduce_sid;
+    d[63:56] = 8'(qid);
+    d[55:50] = 6'(pid);
+    d[49:34] = 16'(seq);
+    s.sa = sa;
+    s.segs.push_back(next_sid);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    s.tag = 16'(tag);
+    for (int i = 0; i < pay_bytes; i++) s.payload.push_back(e.rng.next8());
+    return s;
+  endfunction
+
+  static function bytes_t truncated(tb_srv6 s, int size);
+    bytes_t f = s.build();
+    while (f.size() > size) void'(f.pop_back());
+    return f;
+  endfunction
+
+  // Frames that fail several checks at once are counted by the first (Checks and errors), frames that
+  // miss one classification condition pass untouched, a LOCATOR match ignores its SRH, and a Replicate
+  // skips the DA check. A latch raises irq_o, and counters read twice agree.
+  static task automatic check_order(tb_env e);
+    tb_producer p;
+    tb_producer r;
+    tb_srv6 s;
+    bytes_t f;
+    bit [127:0] deny_sa = 128'h2001_0db8_0bad_0000_0000_0000_0000_0001;
+    bit [127:0] up2;
+    int big_qid;
+    int seq;
+    if (e.model.num_queues >= 256) e.finish_fail("check_order needs a build with fewer than 256 queues");
+    big_qid = e.model.num_queues + 3;
+    e.setup_engine();
+    group(e, 1, 2, 128'hfc00_000d_0001_0000_0000_0000_0000_0000);
+    e.cmd_("acl_add prio=10 src=2001:db8:bad::/48 qid=0-255 pid=0-63 deny");
+    e.cmd_("commit");
+    e.sync();
+    e.open_queue_(qcfg(1, 2, 4, 64), 8);
+    e.open_queue_(qcfg(2, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 2), 8);
+    e.open_queue_(qcfg(3, 2, 4, 64), 0);
+    e.cmd_("queue_close qid=3");
+    e.sync();
+    e.run_traffic(60000);
+    e.drain();
+    p = e.producer(1, 0);
+    r = e.producer(2, 0);
+    up2 = e.model.queues[2].cfg.up_prefix;
+    enable_queue(e, 1, 0);
+    enable_queue(e, 2, 0);
+
+    // REDUCE, first failing check decides
+    s = contribution(e, p.sa, p.next_sid, big_qid, 0, 0, 1, 64);
+    s.segments_left = 0;
+    s.da_from_list = 0;
+    s.da = s.segs[1];
+    e.send(s.build());  // malformed before qid range
+    e.send(contribution(e, deny_sa, p.next_sid, big_qid, 0, 0, 1, 64).build());  // qid range
+    e.send(contribution(e, deny_sa, p.next_sid, 3, 0, 0, 1, 64).build());  // ACL before closed
+    e.send(contribution(e, p.sa, p.next_sid, 3, 5, 0, 9, 64).build());  // closed before pid, tag
+    e.send(contribution(e, p.sa, p.next_sid, 1, 5, p.seq, 9, 128).build());  // pid before tag
+    e.send(contribution(e, p.sa, p.next_sid, 1, 0, p.seq + 3, 9, 128).build());  // tag before length
+    s = contribution(e, p.sa, p.next_sid, 1, 0, p.seq, 9, 64);
+    s.length_delta = 8;
+    e.send(s.build());  // tag before the late length check
+    e.drain(500);
+
+    // classification: each misses one condition and passes untouched
+    s = contribution(e, p.sa, p.next_sid, 1, 0, p.seq, 1, 64);
+    s.ip_version = 4;
+    e.send(s.build());
+    s.ip_version = 6;
+    s.routing_type = 3;
+    e.send(s.build());
+    s.routing_type = 4;
+    s.ip_next = 60;
+    e.send(s.build());
+    s.ip_next = 43;
+    s.ethertype = 16'h88b5;
+    e.send(s.build());
+    s.ethertype = 16'h86dd;
+    e.send(truncated(s, 64));
+    s = new;
+    s.segs.push_back(128'hfc00_000a_0001_0077_0000_0000_0000_0000);
+    s.last_entry = 8;
+    for (int i = 0; i < 40; i++) s.payload.push_back(8'(i));
+    e.send(truncated(s, 64));  // a LOCATOR frame of one beat is not looked up either
+
+    // a LOCATOR match is unmatched whatever its SRH holds
+    e.send(s.build());
+    e.send(truncated(s, 70));
+
+    // REPLICATE skips the DA check and allows SL 0
+    s = new;
+    s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+    s.segments_left = 0;
+    s.da_from_list = 0;
+    s.da = {e.repl_sid[127:64], 8'd1, 56'h77};
+    for (int i = 0; i < 100; i++) s.payload.push_back(8'(i));
+    e.send(s.build());
+    s.segs.push_back(128'hfc00_000a_0009_0002_0000_0000_0000_0000);
+    s.segments_left = 1;
+    e.send(s.build());
+    // malformed before the empty group, empty group before the stated length
+    s.da[63:56] = 8'd77;
+    s.last_entry = 8;
+    e.send(s.build());
+    s.last_entry = -1;
+    s.length_delta = 40000;
+    e.send(s.build());
+
+    // CREDIT, first failing check decides
+    f = e.credit_frame(big_qid, 1, 1, up2);
+    f[57] = 8'd1;
+    e.send(f);  // malformed before qid range
+    e.send(e.credit_frame(big_qid, 7, 1, up2));  // qid range before tag
+    e.send(e.credit_frame(3, 7, 1, up2));  // closed before tag
+    e.send(e.credit_frame(1, 7, 1, 128'h2001_0db8_00aa_0000_0000_0000_0000_0000));  // not up first
+    e.send(e.credit_frame(2, 7, 1, 128'h2001_0db8_00aa_0000_0000_0000_0000_0000));  // tag before SA
+    f = e.credit_frame(2, 1, 1, 128'h2001_0db8_00aa_0000_0000_0000_0000_0000);
+    for (int i = 0; i < 8; i++) f.push_back(8'h0);
+    put16(f, 18, get16(f, 18) + 8);
+    e.send(f);  // SA before the stated length
+    f = e.credit_frame(2, 1, 1, up2);
+    for (int i = 0; i < 8; i++) f.push_back(8'h0);
+    put16(f, 18, get16(f, 18) + 8);
+    put16(f, 78, 5);
+    e.send(f);  // stated length before the record
+    f = e.credit_frame(2, 1, 1, up2);
+    put16(f, 80, 9);
+    f.push_back(8'h0);
+    e.send(f);  // received length before the record
+    e.drain(500);
+
+    // a length error at the decision comes before a sequence gap and latches; later checks see the latch
+    e.wr(RegIrqStatus, 32'h1f);
+    e.wr(RegIrqEnable, 32'h8);
+    expect_irq(e, 0, "before the latch");
+    e.send(contribution(e, p.sa, p.next_sid, 1, 0, p.seq + 2, 1, 128).build());
+    e.drain(500);
+    e.expect_reg(RegIrqStatus, 32'h8, 32'h8);
+    expect_irq(e, 1, "with LATCH pending and enabled");
+    e.send(contribution(e, p.sa, p.next_sid, 1, 0, p.seq, 9, 64).build());  // latched before tag
+    e.send(contribution(e, p.sa, p.next_sid, 1, 5, p.seq, 1, 64).build());  // pid before latched
+    e.send(contribution(e, deny_sa, p.next_sid, 1, 0, p.seq, 1, 64).build());  // ACL before latched
+    s = contribution(e, p.sa, p.next_sid, 1, 0, p.seq, 1, 64);
+    s.last_entry = 8;
+    e.send(s.build());  // malformed first
+    e.drain(500);
+    e.wr(RegIrqStatus, 32'h8);
+    expect_irq(e, 0, "after LATCH was cleared");
+    e.wr(RegIrqEnable, 0);
+
+    // a sequence gap that also finds G - seq at 0 counts as a gap
+    e.replay(1, 2);
+    enable_queue(e, 1, 0);
+    e.tick(100);
+    e.send(contribution(e, p.sa, p.next_sid, 1, 0, 4, 2, 64).build());
+    e.drain(500);
+    e.replay(1, 3);
+
+    // ARG bits below the layout are ignored, in CREDIT frames and in contributions from here on
+    for (int i = 0; i < 2; i++) begin
+      bit [55:0] low = {e.rng.next32(), 24'(e.rng.next32())};
+      f = e.credit_frame(2, 1, 1, up2);
+      for (int b = 0; b < 7; b++) begin
+        f[47+b] = low[55-8*b-:8];
+        f[71+b] = low[55-8*b-:8];
+      end
+      e.send(f);
+    end
+    set_limit(e, 1, 8);
+    set_limit(e, 2, 8);
+    enable_queue(e, 2, 1);
+    begin
+      arg_bits_gen g = new;
+      g.qids = '{1, 2};
+      e.gen = g;
+    end
+    e.run_traffic(60000);
+    e.drain();
+    e.check_counters(e.queues_used);
+    e.finish();
+  endtask
+
+  // queue_open, stat_read, sid_add and group_set at the edges of every field: the first value outside
+  // each range is refused, the last one inside is taken and the queues placed at the ends of the pool,
+  // context, return SID and guard ranges run. A refused open leaves its queue closed.
+  static task automatic param_edges(tb_env e);
+    int nq = e.model.num_queues;
+    int pl = e.model.pool_lines;
+    int mf = e.model.max_fanin;
+    string at0 = "line_base=0 ctx_base=0 ret_base=0 guard_base=0";
+    string text;
+    tb_qcfg a;
+    tb_qcfg b;
+    tb_qcfg w;
+    tb_producer x = new;
+    e.setup_engine();
+
+    // refused
+    e.cmd_({"queue_open qid=5 fanin=2 slots=257 bytes=64 ", at0});
+    e.cmd_({"queue_open qid=5 fanin=2 slots=4 bytes=0 ", at0});
+    e.cmd_({"queue_open qid=5 fanin=2 slots=4 bytes=2112 ", at0});
+    e.cmd_({"queue_open qid=5 fanin=2 slots=4 bytes=64 op=6 ", at0});
+    e.cmd_({"queue_open qid=5 fanin=2 slots=4 bytes=64 op=7 ", at0});
+    e.cmd_({"queue_open qid=5 fanin=2 slots=4 bytes=64 op=MAX type=U32_SAT ", at0});
+    e.cmd_({"queue_open qid=5 fanin=2 slots=4 bytes=64 dest=3 ", at0});
+    e.cmd_({"queue_open qid=5 fanin=2 slots=4 bytes=64 credit_batch=0 ", at0});
+    e.cmd_({"queue_open qid=5 fanin=127 slots=4 bytes=64 ", at0});
+    e.cmd_("queue_open qid=5 fanin=2 slots=4 bytes=64 line_base=0 ret_base=0 ctx_base=4095");
+    e.cmd_({"queue_open qid=5 fanin=2 slots=4 bytes=64 type=S16_SAT ",
+            "line_base=0 ctx_base=0 ret_base=0 guard_base=1021"});
+    e.cmd_({"queue_open qid=5 fanin=2 slots=4 bytes=64 up=fc00:a:9:5::/64 up_plen=65 ", at0});
+    if (nq < 256) e.cmd_($sformatf("stat_read qid=%0d id=ContribOk", nq));
+    e.cmd_("stat_read qid=1 id=FramesIn");
+    e.cmd_("stat_read qid=1 id=ErrUnmatched");
+    e.cmd_("stat_read qid=1 id=ReplFrames");
+    e.cmd_("stat_read global=1 id=18");
+    e.cmd_("sid_add fc00:8000::/16 behav=LOCATOR arg=none");
+    e.cmd_("sid_add fc00:a:5:6::/65 behav=LOCATOR arg=none");
+    e.cmd_("sid_del fc00:a:5:6::/65");
+    e.cmd_("sid_add fc00:a:5:7::/64 behav=CREDIT arg=qid:8,pid:6");
+    e.sync();
+
+    // taken
+    e.cmd_("stat_read global=1 qid=255 id=FramesIn");
+    e.cmd_("stat_read global=1 id=AggDropped");
+    e.cmd_("stat_read qid=1 id=AggDropped");
+    e.cmd_("sid_add fc00::/16 behav=LOCATOR arg=none");
+    e.cmd_("sid_del fc00::/16");
+    text = "group_set gid=9 base=1920";
+    for (int i = 0; i < 64; i++) text = {text, $sformatf(" child=fc00:d:9:%0x::", i)};
+    e.cmd_(text);
+    e.cmd_("commit");
+    e.sync();
+
+    // queues at the ends of every range
+    a = qcfg(nq - 1, mf, 2, 64, OpSum, TypeS32, 1, DestUp, 1, 16'hffff);
+    a.line_base = pl - 8;
+    a.ctx_base = NumCtx - mf;
+    a.ret_base = NumChildren - mf;
+    a.guard_base = GuardLines - 2;
+    a.up_credits = 2;
+    e.open_queue_(a, 10);
+    b = qcfg(nq - 2, 1, 4, 64, OpSum, TypeU16, 1, DestSink, 2, 0);
+    b.line_base = pl - 24;
+    e.open_queue_(b, 10);
+    w = qcfg(0, 2, 2, 2048, OpXor, TypeU32, 0, DestSink, 1, 7);
+    w.line_base = 0;
+    e.open_queue_(w, 6);
+    // a busy queue keeps its descriptor
+    e.cmd_($sformatf("queue_open qid=%0d fanin=1 slots=2 bytes=128 %s", nq - 1, at0));
+    e.sync();
+    e.run_traffic(100000);
+    e.drain();
+
+    // the queue whose opens were refused is still closed
+    x.qid = 5;
+    x.pid = 0;
+    x.sid = e.reduce_sid;
+    x.next_sid = 128'hfc00_000c_0000_0005_0000_0000_0000_0000;
+    x.sa = 128'h2001_0db8_0000_0040_0000_0005_0000_0000;
+    for (int i = 0; i < 3; i++) e.send(craft(e, x, i, 1, 64));
+    e.queues_used.push_back(5);
+    e.finish();
+  endtask
+
+  // The up prefix length is checked whatever the destination, and a refused open leaves the queue closed
+  static task automatic open_up_plen(tb_env e);
+    tb_producer x = new;
+    e.setup_engine();
+    e.cmd_("queue_open qid=6 fanin=2 slots=4 bytes=64 dest=sink up_plen=65");
+    e.cmd_("queue_open qid=7 fanin=2 slots=4 bytes=64 local_gid=1 up_plen=127");
+    e.cmd_("queue_open qid=8 fanin=2 slots=4 bytes=64 up=fc00:a:9:8::/64 dest=sink up_plen=65");
+    e.sync();
+    x.pid = 0;
+    x.sid = e.reduce_sid;
+    x.next_sid = 128'hfc00_000c_0000_0006_0000_0000_0000_0000;
+    x.sa = 128'h2001_0db8_0000_0040_0000_0006_0000_0000;
+    for (int q = 6; q <= 8; q++) begin
+      x.qid = q;
+      e.send(craft(e, x, 0, 1, 64));
+      e.queues_used.push_back(q);
+    end
+    e.finish();
+  endtask
+
+  // A commit held by transit frames on a stopped output: STATUS.COMMIT_BUSY, no result for it or for
+  // the commands behind it, no RESULT interrupt, then the results in command order with the new version
+  static task automatic commit_hold(tb_env e);
+    bit [127:0] pfx = 128'hfc00_000a_0002_0040_0000_0000_0000_0000;
+    bit [31:0] data;
+    e.setup_engine();
+    for (int round = 0; round < 3; round++) begin
+      int version = e.model.version;
+      tb_cmd commit;
+      tb_cmd behind[$];
+      tb_cmd c;
+      int frames = e.rng.range(2, 5);
+      e.egr.ready_pct = 0;
+      for (int i = 0; i < frames; i++)
+        e.send(transit_frame(e, pfx + (128'(round) << 64), round, 16 * round + i));
+      wait_sent(e);
+      e.wr(RegIrqStatus, 32'h1f);
+      raw_cmd(e, "commit", commit);
+      raw_cmd(e, "stat_read global=1 id=FramesIn", c);
+      behind.push_back(c);
+      raw_cmd(e, $sformatf("sid_add fc00:a:2:5%0d::/64 behav=LOCATOR arg=none", round), c);
+      behind.push_back(c);
+      raw_cmd(e, "commit", c);
+      behind.push_back(c);
+      e.tick(100);
+      for (int k = 0; k < 6; k++) begin
+        e.expect_reg(RegStatus, 32'h2, 32'h2);
+        e.expect_reg(RegResCount, 0);
+        e.expect_reg(RegIrqStatus, 32'h0, 32'h1);
+        e.rd(RegVersion, data);
+        if (data != version && data != version + 1)
+          e.error($sformatf("VERSION reads %0d while the commit from %0d drains", data, version));
+        e.tick(e.rng.range(200, 600));
+      end
+      e.egr.ready_pct = 100;
+      pop_result(e, commit);
+      e.expect_reg(RegResData0, version + 1);
+      foreach (behind[i]) pop_result(e, behind[i]);
+      e.expect_reg(RegResData0, version + 2);
+      e.expect_reg(RegVersion, version + 2);
+      e.expect_reg(RegStatus, 32'h0, 32'h6);
+    end
+    e.egr.ready_pct = 70;
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -3511,6 +4228,12 @@ class tb_tests;
       "stall_out": stall_out(e);
       "stall_hold": stall_hold(e);
       "reset_stalled": reset_stalled(e);
+      "reg_access": reg_access(e);
+      "reset_regs": reset_regs(e);
+      "check_order": check_order(e);
+      "param_edges": param_edges(e);
+      "commit_hold": commit_hold(e);
+      "open_up_plen": open_up_plen(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
@@ -3835,5 +4558,33 @@ class stall_gen extends tb_gen;
     end
     if (pick < w_reduce + w_pass) return pass(env);
     return replicate(env);
+  endfunction
+endclass
+
+// Contributions of the producers of some queues with random ARG bits below the REDUCE layout, in the DA
+// and in Segment List[1]
+class arg_bits_gen extends tb_gen;
+  int qids[$];
+
+  virtual function bytes_t next(tb_env env);
+    bytes_t none;
+    bytes_t f;
+    tb_producer ready[$];
+    tb_producer p;
+    bit [33:0] low;
+    foreach (env.producers[i])
+    if (env.producers[i].qid inside {qids} && env.producers[i].can_send())
+      ready.push_back(env.producers[i]);
+    if (ready.size() == 0) return none;
+    p = ready[env.rng.range(0, ready.size() - 1)];
+    env.gen_key = p.qid * 64 + p.pid;
+    low = {2'(env.rng.next32()), env.rng.next32()};
+    f = p.make(env.rng);
+    for (int k = 0; k < 2; k++) begin
+      int da_end = (k == 0) ? 53 : 93;
+      f[da_end-4] = {f[da_end-4][7:2], low[33:32]};
+      for (int b = 0; b < 4; b++) f[da_end-b] = low[8*b+:8];
+    end
+    return f;
   endfunction
 endclass
