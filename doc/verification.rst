@@ -1148,10 +1148,11 @@ specification, for its rules that no earlier line checked at the ports. We ran t
 ``regs``, ``status_order``, ``reduce_basic``, ``err_nonlatch``, ``reset_mid``, ``acl_random`` and
 ``init_cmds`` at the small build after the model change below, but not the rest of the suite. Six of the
 seven passed, and also on seeds 201 to 208 by hand for the five tests at the small build. Together the
-seven lines take about 4 seconds of simulation on one core. ``open_up_plen`` fails and is a listed known
-failure: the engine opens a sink or ``local`` queue whose up prefix length is above 64, which the BAD_PARAM
-list of ``queue_open`` refuses whatever the destination. The model used to check that length for ``up``
-queues only, and now checks it for every queue, as the specification reads.
+seven lines take about 4 seconds of simulation on one core. ``open_up_plen`` failed at first: the engine
+opened a sink or ``local`` queue whose up prefix length is above 64, which the BAD_PARAM list of
+``queue_open`` refuses whatever the destination. The model used to check that length for ``up`` queues
+only, and now checks it for every queue, as the specification reads. The decoder now checks it for every
+queue too, and ``open_up_plen`` passes.
 
 Seeds outside the test lists were run once by hand, all without a failure. In the unit testbenches these
 were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random, dense and exhaust on seeds

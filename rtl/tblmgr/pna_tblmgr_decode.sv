@@ -208,7 +208,7 @@ module pna_tblmgr_decode
     if (cfg.line_base[1:0] != 2'b00) open_fields_ok = 1'b0;
     if (32'(ctx_end) > NumCtx) open_fields_ok = 1'b0;
     if (32'(ret_end) > NumChildren) open_fields_ok = 1'b0;
-    if ((cfg.dest == DestUp) && (cfg.up_plen > PlenW'(LocFuncW))) open_fields_ok = 1'b0;
+    if (cfg.up_plen > PlenW'(LocFuncW)) open_fields_ok = 1'b0;
   end
 
   logic grp_length_ok;

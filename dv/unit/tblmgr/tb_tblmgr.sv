@@ -1231,7 +1231,7 @@ module tb_tblmgr;
     q.dest = 1;
     q.up_plen = 65;
     submit(mk_qopen(q));
-    // Unsigned saturating and local destination lift the guard and prefix limits
+    // Unsigned saturating lifts the guard limit, but every destination checks the prefix length
     q = base_q;
     q.qid = 5;
     q.typ = 1;

@@ -253,7 +253,7 @@ class tb_cmd;
         ok &= (q.ret_base + q.fanin <= 2048);
         signed_sat = q.sat[0] && ((q.typ == 0) || (q.typ == 2));
         ok &= !signed_sat || (q.guard_base + q.slots * q.lines <= 1024);
-        ok &= (q.dest != 1) || (q.up_plen <= 64);
+        ok &= (q.up_plen <= 64);
         if (!ok) expected_status = StatusBadParam;
         else unit_decides = 1'b1;
       end
