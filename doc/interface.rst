@@ -547,12 +547,14 @@ header lines and then bytes/64 data lines. The engine checks the bounds of every
 between queues. A signed saturating queue takes one guard entry per data line from its guard base. Producer
 p of the queue uses context ``ctx base + p`` and return SID ``return SID base + p``.
 
-Every command posts exactly one result, in command order. A rejected command changes no state and sets
-``IRQ_STATUS.REJECT``. A command that fails several checks gets the first of BAD_OPCODE, BAD_LENGTH,
-BAD_PARAM and BAD_ARG, and only then a status of the table or queue it acts on (DUPLICATE before TABLE_FULL
-for ``sid_add``). Commands run one at a time, so a queue command written after a batch of ``acl_add``
-waits for the whole batch (1,026 cycles for each add under full lookup load). The fabric manager should
-write urgent queue commands first.
+Every command posts exactly one result, in command order. A command takes exactly as many words from the FIFO
+as its length field gives, header included, whatever its status, and a length of 0 takes the header alone.
+After a command with a wrong length, the next word taken is therefore read as a header. A rejected command
+changes no state and sets ``IRQ_STATUS.REJECT``. A command that fails several checks gets the first of
+BAD_OPCODE, BAD_LENGTH, BAD_PARAM and BAD_ARG, and only then a status of the table or queue it acts on
+(DUPLICATE before TABLE_FULL for ``sid_add``). Commands run one at a time, so a queue command written after a
+batch of ``acl_add`` waits for the whole batch (1,026 cycles for each add under full lookup load). The fabric
+manager should write urgent queue commands first.
 
 .. list-table:: Result status
    :header-rows: 1
@@ -565,7 +567,7 @@ write urgent queue commands first.
      -
    * - 1
      - BAD_OPCODE
-     - unknown opcode (the command's words are consumed by its length field)
+     - unknown opcode
    * - 2
      - BAD_LENGTH
      - the length field differs from the opcode's length
@@ -614,8 +616,9 @@ BAD_PARAM covers these fields:
 - ``stat_read``: counter id above 17, a per-queue read of an id with no per-queue counter, or qid at or above
   ``NumQueues``.
 
-The result data is the new version number for ``commit`` and the counter value for ``stat_read``, and 0
-otherwise.
+The result data is the new version number for an accepted ``commit`` and the counter value for an accepted
+``stat_read``. It is 0 for every other result, rejected commands included. A result for an unknown opcode
+carries the opcode as written.
 
 Tables and versions
 -------------------
@@ -631,8 +634,10 @@ credit, or its last replica sent). A pass-through frame has passed through once 
 taken on ``m_axis``, so a commit waits as long as such a frame waits for the output. The commit then
 reclaims the old version's nodes and source prefixes, frees the indices of the rules deleted in the batch,
 and posts its result with the new version number. The version number is 0 after reset, and each commit
-returns the previous number plus one. Commands after a commit wait until its result is posted, so at most
-two versions are live.
+returns the previous number plus one. ``VERSION`` gives the live number, so it takes the new number when
+the commit makes the pending version live, before the drain. A ``VERSION`` read taken after a ``STATUS``
+read that showed ``COMMIT_BUSY`` for the commit returns the new number. Commands after a commit wait until
+its result is posted, so at most two versions are live.
 
 Queue commands are not versioned: they take effect in command order.
 
@@ -742,8 +747,7 @@ Registers
    * - 0x00C
      - ``CMD_FIFO``
      - WO
-     - push one command word; a word that finds the 512-word FIFO full is dropped with SLVERR and sets
-       ``IRQ_STATUS.CMD_OVERFLOW``
+     - push one command word into the 512-word FIFO
    * - 0x010
      - ``CMD_SPACE``
      - RO
@@ -752,7 +756,7 @@ Registers
      - ``RES_HDR``
      - RO, pops
      - [31] valid, [27:24] opcode, [23:16] status, [15:0] tag; a read pops the oldest result and latches its
-       data into ``RES_DATA0`` and ``RES_DATA1``; an empty FIFO reads with valid 0
+       data into ``RES_DATA0`` and ``RES_DATA1``; an empty FIFO reads as 0
    * - 0x018
      - ``RES_DATA0``
      - RO
@@ -798,20 +802,48 @@ Registers
      - RW
      - reset 0
 
-Unmapped addresses read as 0 and ignore writes, both with an OKAY response. When the result FIFO is full,
-commands stop executing until software pops a result.
+Every access is to a whole 32-bit word. Address bits 1:0 are ignored, so an address that is not a multiple of
+4 reaches the register at the word that contains it. Bits that a register does not define read as 0 and ignore
+writes. Unmapped addresses read as 0 and ignore writes. A write to a read-only register (``RES_HDR`` included)
+changes nothing, and a read of ``CMD_FIFO`` returns 0 and changes nothing. Every access gets an OKAY response
+except a ``CMD_FIFO`` write with a strobe set that finds the FIFO full, which is dropped with SLVERR. DECERR
+is never given. When the result FIFO is full, commands stop executing until software pops a result.
+
+A bit of ``IRQ_STATUS`` is set by its event and cleared by a write of 1, and a write of 0 leaves it
+unchanged.
+
+.. list-table:: Interrupt events
+   :header-rows: 1
+
+   * - Bit
+     - Set in the cycle that
+   * - RESULT
+     - a result enters the result FIFO
+   * - REJECT
+     - a result with a status other than OK enters the result FIFO
+   * - CMD_OVERFLOW
+     - a ``CMD_FIFO`` word is dropped because the FIFO is full
+   * - LATCH
+     - a queue latches
+   * - INIT_DONE
+     - the initialization walk ends (once after each reset)
+
+RESULT marks each posted result and is not the level of ``STATUS.RESULT_VALID``, so results still waiting
+when it is cleared do not set it again. Software therefore clears RESULT before it reads ``RES_HDR`` until
+valid is 0.
 
 Counters
 --------
 
 Counters are 48 bits wide, cleared by reset only (not by ``queue_open`` or ``queue_replay``), and read with
-``stat_read``. Every id has a global counter, and the ids marked Q also have one counter per queue. A
-contribution that passes its decision and then fails the length check at ``tlast`` counts in both ContribOk and
-ErrLength. A Replicate frame counts in ReplFrames when it enters the replica buffer, and also in ErrLength if
-it is then discarded at ``tlast``. ReplicaSent counts every copy on ``m_axis``, including the copies of
-``local`` aggregates. The counters of frames sent (PassThrough, AggSent, ReplicaSent and CreditSent) count
-a frame when its last beat enters the emitter's two-beat output stage, so a read can include up to two
-frames whose last beat has not yet been taken on ``m_axis``. A result for an unknown opcode carries the opcode as written.
+``stat_read``, which returns the count in result data bits 47:0 with bits 63:48 zero. A counter wraps to 0
+after 2\ :sup:`48` - 1 and never saturates. Every id has a global counter, and the ids marked Q also have one
+counter per queue. A contribution that passes its decision and then fails the length check at ``tlast`` counts
+in both ContribOk and ErrLength. A Replicate frame counts in ReplFrames when it enters the replica buffer, and
+also in ErrLength if it is then discarded at ``tlast``. ReplicaSent counts every copy on ``m_axis``, including
+the copies of ``local`` aggregates. The counters of frames sent (PassThrough, AggSent, ReplicaSent and
+CreditSent) count a frame when its last beat enters the emitter's two-beat output stage, so a read can include
+up to two frames whose last beat has not yet been taken on ``m_axis``.
 
 .. list-table::
    :header-rows: 1
@@ -921,6 +953,15 @@ Requests that meet
    * - ``group_set`` and ``commit`` against a ``local`` queue's aggregates
      - each aggregate reaches exactly the children of the version live when its first beat is written into
        the replica buffer
+   * - a read and a write of one register taken in the same cycle
+     - the read returns the value from before the write (for ``IRQ_STATUS``, from before the clear)
+   * - an event and a write of 1 to its ``IRQ_STATUS`` bit in the same cycle
+     - the bit stays set
+   * - a ``RES_HDR`` read in the cycle a result is posted
+     - the read sees the FIFO as it was before the post, so with the FIFO empty it returns valid 0, pops
+       nothing and leaves the result for the next read
+   * - a ``CMD_FIFO`` write in the cycle a word leaves the full FIFO
+     - the FIFO counts as full, so the word is dropped with SLVERR
    * - a command written during the initialization walk
      - accepted into the FIFO, executed after the walk
    * - a command behind a draining ``commit``

@@ -727,6 +727,11 @@ from the events the testbench drives.
        with a write waiting for its response. Outputs low in reset and every register and counter back to
        its reset value
      - register map
+   * - meet
+     - byte offsets 1 to 3 on both channels, including a CMD_FIFO push, an IRQ_STATUS clear and a RES_HDR
+       pop. A read and a write of SCRATCH, and of IRQ_STATUS with a clearing write, taken in one cycle. A
+       RES_HDR read of the empty FIFO in the cycle a result is posted
+     - register map, FIFO model
 
 Top-level suite
 ---------------
@@ -1129,9 +1134,8 @@ one parent credit per aggregate after a random delay.
      - small
      - three commits held by transit frames on a stopped output, each with a ``stat_read``, a ``sid_add``
        and a second commit behind it. For 1,300 cycles or more STATUS.COMMIT_BUSY reads 1, no result is
-       posted and IRQ_STATUS.RESULT stays 0. VERSION reads the old or the new number while the commit
-       drains, because the specification does not say which. Then the results in command order with both
-       version numbers
+       posted and IRQ_STATUS.RESULT stays 0. VERSION, read after each STATUS read, gives the new number
+       while the commit drains. Then the results in command order with both version numbers
      - model
    * - open_up_plen
      - small
@@ -1153,6 +1157,12 @@ opened a sink or ``local`` queue whose up prefix length is above 64, which the B
 ``queue_open`` refuses whatever the destination. The model used to check that length for ``up`` queues
 only, and now checks it for every queue, as the specification reads. The decoder now checks it for every
 queue too, and ``open_up_plen`` passes.
+
+After that fix and the register changes that followed (address bits 1:0 ignored, and the ``VERSION`` check of
+``commit_hold`` made exact), we ran the unit tests of ``pna_csr`` and ``pna_tblmgr``, and the lines
+``reg_access``, ``reset_regs``, ``check_order``, ``param_edges`` (small and medium), ``commit_hold``,
+``open_up_plen``, ``regs``, ``status_order`` and ``reduce_basic``. All passed. The rest of the suite has not
+been run on this revision.
 
 Seeds outside the test lists were run once by hand, all without a failure. In the unit testbenches these
 were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random, dense and exhaust on seeds

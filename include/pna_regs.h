@@ -146,6 +146,7 @@
 #define PNA_CNT_REPL_FRAMES     16u
 #define PNA_CNT_AGG_DROPPED     17u /* Q */
 #define PNA_NUM_CNT             18u
+#define PNA_CNT_BITS            48u /* counters wrap to 0, stat_read data bits 47:0 */
 #define PNA_CNT_QUEUE_MASK      0x2FCDAu
 
 /* A SID or prefix as four big-endian words, w[0] holding address bits 127:96 */

@@ -4154,8 +4154,9 @@ class tb_tests;
         e.expect_reg(RegStatus, 32'h2, 32'h2);
         e.expect_reg(RegResCount, 0);
         e.expect_reg(RegIrqStatus, 32'h0, 32'h1);
+        // STATUS has just shown COMMIT_BUSY, so the new version is live
         e.rd(RegVersion, data);
-        if (data != version && data != version + 1)
+        if (data != version + 1)
           e.error($sformatf("VERSION reads %0d while the commit from %0d drains", data, version));
         e.tick(e.rng.range(200, 600));
       end

@@ -4,7 +4,10 @@ module pna_csr_axil
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
+    // Byte offset unused, every access is a whole word
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [AxilAddrW-1:0] s_axil_awaddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 s_axil_awvalid_i,
     output logic                 s_axil_awready_o,
     input  logic [AxilDataW-1:0] s_axil_wdata_i,
@@ -14,7 +17,10 @@ module pna_csr_axil
     output logic [          1:0] s_axil_bresp_o,
     output logic                 s_axil_bvalid_o,
     input  logic                 s_axil_bready_i,
+    // Byte offset unused, every access is a whole word
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [AxilAddrW-1:0] s_axil_araddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 s_axil_arvalid_i,
     output logic                 s_axil_arready_o,
     output logic [AxilDataW-1:0] s_axil_rdata_o,
@@ -36,6 +42,7 @@ module pna_csr_axil
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam int unsigned OffsetW = $clog2(AxilDataW / 8);  // byte offset in a word
 
   // Ready outputs are registered, so a transfer is taken one cycle after its valid is seen and
   // no input reaches an output through logic. Reset clears them, so the slave takes nothing in
@@ -54,8 +61,9 @@ module pna_csr_axil
   assign s_axil_awready_o = wready_q;
   assign s_axil_wready_o = wready_q;
 
+  // Word address, byte offset ignored
   assign wr_en_o = wr_accept && (s_axil_wstrb_i != '0);
-  assign wr_addr_o = s_axil_awaddr_i;
+  assign wr_addr_o = {s_axil_awaddr_i[AxilAddrW-1:OffsetW], OffsetW'(0)};
   assign wr_data_o = s_axil_wdata_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,7 +97,7 @@ module pna_csr_axil
   assign s_axil_arready_o = arready_q;
 
   assign rd_en_o = rd_accept;
-  assign rd_addr_o = s_axil_araddr_i;
+  assign rd_addr_o = {s_axil_araddr_i[AxilAddrW-1:OffsetW], OffsetW'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

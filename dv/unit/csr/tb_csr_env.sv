@@ -296,14 +296,16 @@ module tb_csr_env
       cmdw_ready <= 1'b0;
     end else begin
       bit write_taken;
+      logic [AxilAddrW-1:0] write_word;  // the byte offset is ignored
       if (irq !== |(irq_status_model & irq_enable_model)) begin
         fail($sformatf(
              "irq_o %b with status %b and enable %b", irq, irq_status_model, irq_enable_model));
       end
       write_taken = awvalid && awready && wvalid && wready && (wstrb != 0);
+      write_word  = {awaddr[AxilAddrW-1:2], 2'b00};
 
       // Command words: a word meets the FIFO as it was before this cycle's read
-      if (write_taken && (awaddr == RegCmdFifo)) begin
+      if (write_taken && (write_word == RegCmdFifo)) begin
         if (cmd_model_count < CmdFifoWords) begin
           cmd_model.push_back(wdata);
         end else begin
@@ -323,8 +325,8 @@ module tb_csr_env
       cmdw_ready <= ($urandom_range(99) < cmdw_ready_pct);
 
       // Interrupt sources
-      if (write_taken && (awaddr == RegIrqStatus)) irq_status_model &= ~wdata[IrqBits-1:0];
-      if (write_taken && (awaddr == RegIrqEnable)) irq_enable_model = wdata[IrqBits-1:0];
+      if (write_taken && (write_word == RegIrqStatus)) irq_status_model &= ~wdata[IrqBits-1:0];
+      if (write_taken && (write_word == RegIrqEnable)) irq_enable_model = wdata[IrqBits-1:0];
       if (res_valid && res_ready) begin
         irq_status_model[IrqResult] = 1'b1;
         if (res.status != StatusOk) irq_status_model[IrqReject] = 1'b1;
@@ -1021,6 +1023,128 @@ module tb_csr_env
     end
   endtask
 
+  // A write and a read presented together, so both are taken in one cycle. The read data and
+  // whether the write, the read and a posted result met in one cycle are returned.
+  task automatic meet(logic [11:0] waddr, logic [31:0] value, logic [11:0] raddr, bit post,
+                      output logic [31:0] data, output bit together);
+    int unsigned aw_cyc, ar_cyc, res_cyc;
+    bit b_seen, r_seen;
+    axi_sync();
+    axi_manual = 1'b1;
+    aw_cyc = 0;
+    ar_cyc = 0;
+    res_cyc = 0;
+    b_seen = 1'b0;
+    r_seen = 1'b0;
+    @(negedge clk);
+    awaddr  <= waddr;
+    wdata   <= value;
+    wstrb   <= 4'hf;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    araddr  <= raddr;
+    arvalid <= 1'b1;
+    bready  <= 1'b1;
+    rready  <= 1'b1;
+    if (post)
+      res_send_q.push_back('{opcode: OpcStatRead, tag: 16'h3a5c, status: StatusOk,
+                           data: 64'h0123_4567_89ab_cdef});
+    for (int i = 0; (i < 20) && !(b_seen && r_seen); i++) begin
+      tick();
+      if (awvalid && awready) begin
+        aw_cyc = cyc;
+        awvalid <= 1'b0;
+        wvalid  <= 1'b0;
+      end
+      if (arvalid && arready) begin
+        ar_cyc = cyc;
+        arvalid <= 1'b0;
+      end
+      if (res_valid && res_ready) res_cyc = cyc;
+      if (bvalid && bready) begin
+        b_seen = 1'b1;
+        if (bresp != RespOkay) fail($sformatf("write %h: response %0d", waddr, bresp));
+      end
+      if (rvalid && rready) begin
+        r_seen = 1'b1;
+        data   = rdata;
+        if (rresp != RespOkay) fail($sformatf("read %h: response %0d", raddr, rresp));
+      end
+    end
+    if (!(b_seen && r_seen)) fail("write and read presented together did not complete");
+    together = (aw_cyc == ar_cyc) && (!post || (res_cyc == ar_cyc));
+    bready <= 1'b0;
+    rready <= 1'b0;
+    tick();
+    axi_manual = 1'b0;
+  endtask
+
+  task automatic test_meet();
+    logic [31:0] value;
+    bit together;
+
+    // Byte offset ignored on both channels
+    for (int offset = 1; offset < 4; offset++) begin
+      wr(RegScratch | 12'(offset), 32'h5100_0000 + 32'(offset));
+      rd(RegScratch, 32'h5100_0000 + 32'(offset), "SCRATCH after an unaligned write");
+      rd(RegHopLimit | 12'(offset), 32'd64, "HOP_LIMIT read at an unaligned address");
+      rd(RegId | 12'(offset), IdRelease, "ID read at an unaligned address");
+    end
+    axi_sync();
+    cmdw_ready_pct = 0;
+    tick(2);
+    wr(RegCmdFifo | 12'h3, 32'h9001_beef);
+    rd(RegCmdSpace | 12'h1, CmdFifoWords - 1, "CMD_SPACE after a push at an unaligned address");
+    wr(RegIrqStatus | 12'h2, 32'h1 << IrqInitDone);
+    rd(RegIrqStatus, 32'h0, "IRQ_STATUS cleared at an unaligned address");
+    wr(RegIrqEnable | 12'h1, 32'h1 << IrqLatch);
+    rd(RegIrqEnable, 32'h1 << IrqLatch, "IRQ_ENABLE written at an unaligned address");
+    wr(RegIrqEnable, 32'h0);
+    axi_sync();
+    cmdw_ready_pct = 100;
+    tick(8);
+    if (cmd_model.size() != 0) fail("word pushed at an unaligned address not delivered");
+    res_send_q.push_back('{opcode: OpcCommit, tag: 16'h0042, status: StatusOk, data: 64'h77});
+    tick(6);
+    rd(RegResHdr | 12'h2, {1'b1, 3'd0, 4'(OpcCommit), 8'(StatusOk), 16'h0042},
+       "RES_HDR popped at an unaligned address");
+    rd(RegResData0 | 12'h3, 32'h77, "RES_DATA0 at an unaligned address");
+    rd(RegResCount, 32'h0, "RES_COUNT after the pop");
+    void'(res_model.pop_front());
+    wr(RegIrqStatus, 32'h1f);
+    axi_sync();
+
+    // Read and write of one register in one cycle: the read returns the value before the write
+    wr(RegScratch, 32'haaaa_0001);
+    meet(RegScratch, 32'hbbbb_0002, RegScratch, 1'b0, value, together);
+    if (!together) fail("SCRATCH write and read not taken in one cycle");
+    if (value != 32'haaaa_0001) fail($sformatf("SCRATCH read with its write gives %h", value));
+    rd(RegScratch, 32'hbbbb_0002, "SCRATCH after the write that met a read");
+
+    // Clearing write and read of IRQ_STATUS in one cycle
+    latch_tst <= 1'b1;
+    tick();
+    latch_tst <= 1'b0;
+    tick(2);
+    meet(RegIrqStatus, 32'h1 << IrqLatch, RegIrqStatus, 1'b0, value, together);
+    if (!together) fail("IRQ_STATUS write and read not taken in one cycle");
+    if (value[IrqBits-1:0] != (1 << IrqLatch))
+      fail($sformatf("IRQ_STATUS read with its clearing write gives %h", value));
+    rd(RegIrqStatus, 32'h0, "IRQ_STATUS after the clear that met a read");
+
+    // RES_HDR read of an empty FIFO in the cycle a result is posted
+    meet(RegScratch, 32'hcccc_0003, RegResHdr, 1'b1, value, together);
+    if (!together) fail("RES_HDR read and the posted result not in one cycle");
+    if (value != 32'h0) fail($sformatf("RES_HDR read as a result is posted gives %h", value));
+    rd(RegResCount, 32'h1, "RES_COUNT after the result that met a read");
+    rd(RegResHdr, {1'b1, 3'd0, 4'(OpcStatRead), 8'(StatusOk), 16'h3a5c},
+       "RES_HDR after the result that met a read");
+    rd(RegResData1, 32'h0123_4567, "RES_DATA1 after the result that met a read");
+    rd(RegIrqStatus, 32'h1 << IrqResult, "IRQ_STATUS after the result that met a read");
+    axi_sync();
+    void'(res_model.pop_front());
+  endtask
+
   task automatic run_counter_traffic(int unsigned cycles, bit with_reads);
     int unsigned start;
     traffic_on = 1'b1;
@@ -1215,6 +1339,7 @@ module tb_csr_env
       "counters": test_counters();
       "init": test_init();
       "reset": test_reset();
+      "meet": test_meet();
       default: fail($sformatf("unknown test %s", mode));
     endcase
     tick(10);
