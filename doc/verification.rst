@@ -2380,9 +2380,10 @@ Two facts that the netlist showed:
 - The release RTL relied on the 1R1W register files holding their read data between reads (the ingress
   FIFO and the output buffer of ``pna_parse`` and the store of ``pna_emit``), and our macro models then
   held it. With models that change the output on cycles without a read, ``reduce_basic`` failed on an
-  RTL-level netlist of the small build. The macro models now drive a random word in Verilator and X in
-  Icarus after every cycle without a read, as the wrappers' behavioral models do, and the run above
-  predates that change.
+  RTL-level netlist of the small build. The macro models now drive noise in Verilator and X in Icarus
+  after every cycle without a read, as the wrappers' behavioral models do, and the run above predates
+  that change. The noise comes from a generator in each model, so the test's random stimulus does not
+  depend on what the RAMs do.
 - The flow replaces undefined values with zeros during synthesis, and the netlist has no fan-out repair.
 
 Not yet done

@@ -2,7 +2,9 @@
 
 // SINGLE-PORT RAM
 // A read (ce_in and not we_in) loads rd_out one clock later. After a write or an idle cycle rd_out is
-// scrambled, a fresh random word in Verilator and X in Icarus, because the macros define no held output.
+// scrambled, a fresh word from the model's own generator in Verilator and X in Icarus, because the
+// macros define no held output. The generator keeps the testbench's random stream the same whatever
+// the RAMs do, and it starts from the simulator's random initial value.
 // In Icarus an unknown enable or address reads X, and a write that may happen at an unknown address
 // turns the whole array to X.
 module pna_gls_ram_sp #(
@@ -21,19 +23,23 @@ module pna_gls_ram_sp #(
   reg [Width-1:0] mem[0:Depth-1];
 
 `ifdef VERILATOR
-  function [Width-1:0] pna_gls_scramble(input integer unused);
-    integer chunk;
-    begin
-      pna_gls_scramble = {Width{1'b0}};
-      for (chunk = 0; chunk < (Width + 31) / 32; chunk = chunk + 1) begin
-        pna_gls_scramble = {pna_gls_scramble, $urandom};
-      end
-    end
-  endfunction
+  localparam NoiseCopies = (Width + 63) / 64;
+  reg  [              63:0] noise_q;
+  reg  [              63:0] noise_next;
+  wire [NoiseCopies*64-1:0] noise_wide = {NoiseCopies{noise_next}};
+
+  // Xorshift, restarted from a constant when the state is zero
+  always @(*) begin
+    noise_next = (noise_q == 64'd0) ? 64'h9e3779b97f4a7c15 : noise_q;
+    noise_next = noise_next ^ (noise_next << 13);
+    noise_next = noise_next ^ (noise_next >> 7);
+    noise_next = noise_next ^ (noise_next << 17);
+  end
 
   always @(posedge clk) begin
+    noise_q <= noise_next;
     if (ce_in && we_in) mem[addr_in] <= wd_in;
-    rd_out <= (ce_in && !we_in) ? mem[addr_in] : pna_gls_scramble(0);
+    rd_out <= (ce_in && !we_in) ? mem[addr_in] : noise_wide[Width-1:0];
   end
 `else
   integer i;
@@ -56,7 +62,8 @@ endmodule
 
 // TWO-PORT REGISTER FILE
 // One read port and one write port on separate clock pins. A read of the word written in the same cycle
-// returns the old word. After a cycle with ren_in low rdata_out is scrambled as in the single-port RAM.
+// returns the old word. After a cycle with ren_in low rdata_out is scrambled as in the single-port RAM,
+// from a generator on the read clock.
 // The write mask is per bit.
 module pna_gls_regfile #(
     parameter Depth = 128,
@@ -77,22 +84,26 @@ module pna_gls_regfile #(
   reg [Width-1:0] mem[0:Depth-1];
 
 `ifdef VERILATOR
-  function [Width-1:0] pna_gls_scramble(input integer unused);
-    integer chunk;
-    begin
-      pna_gls_scramble = {Width{1'b0}};
-      for (chunk = 0; chunk < (Width + 31) / 32; chunk = chunk + 1) begin
-        pna_gls_scramble = {pna_gls_scramble, $urandom};
-      end
-    end
-  endfunction
+  localparam NoiseCopies = (Width + 63) / 64;
+  reg  [              63:0] noise_q;
+  reg  [              63:0] noise_next;
+  wire [NoiseCopies*64-1:0] noise_wide = {NoiseCopies{noise_next}};
+
+  // Xorshift, restarted from a constant when the state is zero
+  always @(*) begin
+    noise_next = (noise_q == 64'd0) ? 64'h9e3779b97f4a7c15 : noise_q;
+    noise_next = noise_next ^ (noise_next << 13);
+    noise_next = noise_next ^ (noise_next >> 7);
+    noise_next = noise_next ^ (noise_next << 17);
+  end
 
   always @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end
 
   always @(posedge rclk) begin
-    rdata_out <= ren_in ? mem[raddr_in] : pna_gls_scramble(0);
+    noise_q   <= noise_next;
+    rdata_out <= ren_in ? mem[raddr_in] : noise_wide[Width-1:0];
   end
 `else
   integer i;
