@@ -320,17 +320,23 @@ never ends before its completion is seen. Both rules are assertions of ``pna_emi
 against a model of the accumulator's order in the ``emit_ctl`` proof.
 
 The packer has one 64-byte rotator and a carry register. Because H mod 64 is never 0, every aggregate ends
-with a short beat and has floor(H / 64) + lines + 1 beats.
+with a short beat and has floor(H / 64) + lines + 1 beats. A beat after the header is merged from two
+lines: its high bytes come from data line k and its low bytes from line k - 1 (the partial header line,
+as it stands, for data line 0).
 
-The emit buffer's read data is valid only in the cycle after a read, so the packer never leaves a line
-waiting at the RAM output. It reads the buffer in every cycle of a running aggregate: a line that waits
-for the sink is read again in each cycle in which it is not taken, and the next line is read in the cycle
-in which it is. The read enable therefore comes from flops, and the take reaches only the read address.
-This costs no flops. A line read in the cycle in which it is forwarded comes from a register that takes
-the write data in every cycle, without an enable. While the buffer is filled its RAM is written in every
-cycle, into a spare row when no line comes (the 64-row register files have it anyway), so the forwarded
-line's match reaches the write address and not the write enable. Header line 0 is loaded into its flops
-in every cycle until its presence bit is set.
+The emit buffer's read data is valid only in the cycle after a read, so the packer never leaves a line waiting
+at the RAM output. It reads the buffer in every cycle of a running aggregate, and the next line is read in the
+cycle in which the line at the output is taken. A full header beat that waits for the sink reads its own line
+again. A merged beat that waits reads line k - 1 instead, because the carry register takes rotated line k in
+the first cycle that the line is at the output, whether or not the beat is taken. While the beat waits, the
+carry therefore holds line k and the RAM returns line k - 1, and a flag (``swap_q``), set when the beat is not
+taken, swaps the two inputs of the merge. The carry register holds while the flag is set, so its load enable
+comes from flops only. The read enable comes from flops too, and the take reaches only the read address, the
+flag and the line state. This costs one flop and a third input to the AND-OR of each merged bit. A line read
+in the cycle in which it is forwarded comes from a register that takes the write data in every cycle, without
+an enable. While the buffer is filled its RAM is written in every cycle, into a spare row when no line comes
+(the 64-row register files have it anyway), so the forwarded line's match reaches the write address and not
+the write enable. Header line 0 is loaded into its flops in every cycle until its presence bit is set.
 
 The output arbiter grants at frame boundaries in the order credit packets, aggregates, replicas,
 pass-through frames. The aggregate's valid follows the forwarded lines late in the cycle, so replicas and
@@ -347,9 +353,9 @@ the flag of the entry at the read pointer. An empty entry loads the arbiter's mu
 the load enable of its 521 flops is a flop, and neither the aggregate's late valid nor ``m_axis_tready_i``
 reaches it. The output data passes one 2:1 mux after the flops. A beat after beat 0 of an aggregate goes out
 only while the arbiter is locked to the aggregate, so the packer takes it with a ready from flops
-(``agg_later_ready``), and no other source's valid reaches the carry register or the buffer read. For a
-``local`` aggregate that ready is ``lagg_ready_i``, an input, which reaches the carry register's load enable
-through two gates. Cutting it would take a beat register of 512 bits.
+(``agg_later_ready``), and no other source's valid reaches the packer's line state or the buffer read. For
+a ``local`` aggregate that ready is ``lagg_ready_i``, an input, and it reaches only the read address and a
+few flops of line state, not the carry register, whose load enable never depends on a ready.
 
 Beat 0 of a ``local`` aggregate is offered to the replica buffer one cycle after the packer has it ready,
 and only if the queue is still seen active, so ``lagg_valid_o`` comes from flops. The offer starts the
@@ -1338,10 +1344,12 @@ Port paths
 ~~~~~~~~~~
 
 A port of a unit should drive no RAM enable and no load enable of about 100 flops or more through logic,
-because in layout such a path carries the port's 30 % budget and a buffer tree. ``pna_parse``, ``pna_csr``
-and ``pna_emit`` follow the rule, except the local aggregate's ready in ``pna_emit``, which reaches the
-packer's 512-flop carry register through two gates. A check of the other units with a Yosys script, with
-the RAMs as black boxes and enables only, found these paths, which stay until a layout shows them failing:
+because in layout such a path carries the port's 30 % budget and a buffer tree. ``pna_parse`` and
+``pna_csr`` follow the rule. In ``pna_emit`` the local aggregate's ready (``lagg_ready_i``) no longer reaches
+the packer's 512-flop carry register, because the carry is loaded from registered state and a waiting beat
+reads the line before its own (see ``pna_emit`` above), with no added cycle and no change at the unit's
+ports. A check with a Yosys script, with the RAMs as black boxes and enables only, found these paths, which
+stay until a layout shows them failing:
 
 .. list-table::
    :header-rows: 1
@@ -1374,6 +1382,10 @@ the RAMs as black boxes and enables only, found these paths, which stay until a 
        ``child_wr_valid_i``, ``commit_i``, ``grp_wr_valid_i``
      - requests and write enables of the replica buffer banks, the child table and the group entries;
        ``wb_q`` (139 flops), ``pending_q`` (256 flops), ``changed_q`` and ``sel_q`` (512 flops)
+   * - ``pna_emit``
+     - ``fwd_valid_i``, ``fwd_i``, ``rb_rsp_valid_i``, ``rb_rsp_i``
+     - byte enables of the next segment register ``da_q`` (128 flops, 112 of them on one enable), which
+       picks Segment List[SL-1] out of the header lines as they are written
 
 Area and power have not been measured beyond the cell and macro counts above.
 

@@ -68,6 +68,7 @@ module pna_emit_pack
   logic done_q;
   logic carry_valid_q;
   logic [DataW-1:0] carry_q;
+  logic swap_q;  // the RAM output holds the line before the merge line offered
 
   logic [BufIdxW-1:0] rd_idx;
   kind_e rd_kind;
@@ -77,6 +78,9 @@ module pna_emit_pack
   logic line_free_pre;
   logic line_taken;
   logic reread;
+  logic hold_merge;
+  logic prev_head;
+  logic [BufIdxW-1:0] prev_idx;
   logic take;
 
   always_comb begin
@@ -107,7 +111,7 @@ module pna_emit_pack
   // sink ready, beat valid, read enable; beat 0 never consumes the line register anyway.
   assign line_free_pre = !line_valid_q || (line_kind_q == KindCarry);
   // The line register is consumed only by beats after beat 0, whose valid and ready come from flops
-  // on m_axis, so neither the start rule nor another source's valid reaches the carry's load enable.
+  // on m_axis, so neither the start rule nor another source's valid reaches the line register.
   assign line_taken = later_ready_i && later_valid_o && line_valid_q && (line_kind_q != KindCarry);
   assign fetch = rd_ok && (line_free_pre || line_taken);
 
@@ -118,7 +122,23 @@ module pna_emit_pack
   assign reread = run_i && line_valid_q && (line_kind_q != KindCarry) && !line_taken;
   assign rd_en_o = run_i && head_valid_i &&
       ((step_q != StepDone) || (line_valid_q && (line_kind_q != KindCarry)));
-  assign rd_idx_o = (reread || (step_q == StepDone)) ? line_idx_q : rd_idx;
+
+  // A merge beat that waits reads the previous line instead of its own, because the carry register
+  // has already taken the rotated line (see BEAT). The line before data line 0 is the partial header
+  // line, which is merged as it stands.
+  assign hold_merge = reread && (line_kind_q == KindMerge);
+  assign prev_head = (line_idx_q == BufIdxW'(HdrLines));
+  assign prev_idx = prev_head ? BufIdxW'(head_full_i) : line_idx_q - 1'b1;
+
+  always_comb begin
+    if (hold_merge) begin
+      rd_idx_o = prev_idx;
+    end else if (reread || (step_q == StepDone)) begin
+      rd_idx_o = line_idx_q;
+    end else begin
+      rd_idx_o = rd_idx;
+    end
+  end
   assign rd_fetch_o = fetch;
 
   // ---------------------------------------------------------------------------
@@ -127,6 +147,9 @@ module pna_emit_pack
   logic [DataW-1:0] rotated;
   logic [DataW-1:0] low_mask;
   logic [BeatBytesW-1:0] tail_len_m1;
+  logic [DataW-1:0] carry_sel;
+  logic [DataW-1:0] rotated_sel;
+  logic [DataW-1:0] raw_sel;
   logic carry_ready;
   logic next_ready;
   logic data0_ready;
@@ -145,6 +168,14 @@ module pna_emit_pack
   end
 
   assign tail_len_m1 = {head_rot_i, 3'd5};
+
+  // A merge beat takes its high bytes from line k and its low bytes from line k - 1. The carry
+  // register takes rotated line k in the first cycle that the line is at the RAM output, whether or
+  // not the beat is taken, so that no ready reaches its load enable. While the beat waits, the carry
+  // holds line k and the RAM returns line k - 1, so the two swap sides.
+  assign carry_sel = swap_q ? ~low_mask : low_mask;
+  assign rotated_sel = !swap_q ? ~low_mask : (prev_head ? '0 : low_mask);
+  assign raw_sel = (swap_q && prev_head) ? low_mask : '0;
 
   // Beat 0 goes only when beat 1 can follow in the next cycle and, with two full header beats,
   // data line 0 is in too; after that the lines arrive one per cycle, so the frame has no gap.
@@ -166,7 +197,7 @@ module pna_emit_pack
         beat_o.data  = rd_data_i;
       end else if (line_valid_q && (line_kind_q == KindMerge)) begin
         beat_valid_o = 1'b1;
-        beat_o.data  = (rotated & ~low_mask) | (carry_q & low_mask);
+        beat_o.data  = (carry_q & carry_sel) | (rotated & rotated_sel) | (rd_data_i & raw_sel);
       end else if (final_pend_q) begin
         beat_valid_o  = 1'b1;
         beat_o.data   = carry_q & low_mask;
@@ -196,6 +227,7 @@ module pna_emit_pack
       final_pend_q <= 1'b0;
       done_q <= 1'b0;
       carry_valid_q <= 1'b0;
+      swap_q <= 1'b0;
     end else if (start_i) begin
       step_q <= StepCarry;
       data_idx_q <= '0;
@@ -205,7 +237,9 @@ module pna_emit_pack
       final_pend_q <= 1'b0;
       done_q <= 1'b0;
       carry_valid_q <= 1'b0;
+      swap_q <= 1'b0;
     end else begin
+      swap_q <= hold_merge;
       if (fetch) begin
         line_valid_q <= 1'b1;
         line_kind_q  <= rd_kind;
@@ -244,7 +278,7 @@ module pna_emit_pack
   always_ff @(posedge clk_i) begin
     if (line_valid_q && (line_kind_q == KindCarry)) begin
       carry_q <= rd_data_i;
-    end else if (line_taken && (line_kind_q == KindMerge)) begin
+    end else if (line_valid_q && (line_kind_q == KindMerge) && !swap_q) begin
       carry_q <= rotated;
     end
   end
@@ -263,7 +297,10 @@ module pna_emit_pack
   `PNA_ASSERT(line_taken_is_take, line_taken |-> take && !first_pend_q)
   `PNA_ASSERT(later_ready_matches, later_valid_o |-> (later_ready_i == beat_ready_i))
   `PNA_ASSERT(fetch_reads, fetch |-> rd_en_o && (rd_idx_o == rd_idx))
-  `PNA_ASSERT(line_read_again, reread |-> rd_en_o && (rd_idx_o == line_idx_q))
+  `PNA_ASSERT(line_read_again, (reread && !hold_merge) |-> rd_en_o && (rd_idx_o == line_idx_q))
+  `PNA_ASSERT(previous_line_read, hold_merge |-> rd_en_o && (rd_idx_o == prev_idx))
+  `PNA_ASSERT(swap_on_merge_line, swap_q |-> line_valid_q && (line_kind_q == KindMerge))
+  `PNA_ASSERT(swap_previous_present, hold_merge |-> present_i[prev_idx])
   `PNA_ASSERT(carry_once, (line_valid_q && (line_kind_q == KindCarry)) |-> !carry_valid_q)
   `PNA_ASSERT(carry_before_merge, (line_valid_q && (line_kind_q == KindMerge)) |-> carry_valid_q)
   `PNA_ASSERT(lines_legal, run_i |-> (lines_i != '0) && (32'(lines_i) <= AggMaxLines - HdrLines))
@@ -274,5 +311,7 @@ module pna_emit_pack
   `PNA_ASSERT_KNOWN(ready_known, beat_ready_i)
   `PNA_COVER(cover_two_full_header_beats, take && first_pend_q && (head_full_i == 2'd2))
   `PNA_COVER(cover_stall_in_frame, in_frame && beat_valid_o && !beat_ready_i)
+  `PNA_COVER(cover_swapped_merge_taken, swap_q && line_taken)
+  `PNA_COVER(cover_swapped_data_line_0, swap_q && prev_head && line_taken)
 
 endmodule
