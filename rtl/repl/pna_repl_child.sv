@@ -33,6 +33,7 @@ module pna_repl_child
   // A write is taken into a register and written from there, so the table address and both readies
   // come from flops. The table manager posts a group_set only once its last child write has left this
   // buffer, so a commit never finds a write here and no read of a live entry can miss one.
+  // The buffer loads in every cycle that it is empty, so the port valid never reaches its enable.
   logic wb_valid_q;
   pna_child_wr_t wb_q;
   logic wb_go;
@@ -48,7 +49,7 @@ module pna_repl_child
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_valid_i && wr_ready_o) begin
+    if (!wb_valid_q) begin
       wb_q <= wr_i;
     end
   end

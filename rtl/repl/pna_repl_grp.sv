@@ -54,34 +54,63 @@ module pna_repl_grp
   // ---------------------------------------------------------------------------
   // PER-GROUP FLAGS
   // ---------------------------------------------------------------------------
+  // A commit and a write reach the flag vectors one cycle late, from flops, so neither port drives
+  // the enable of 768 flops. In that cycle the one flag a read or a write looks at is taken as if
+  // the update had landed. A commit never meets a write, so the two updates never meet either.
   logic [NumGroups-1:0] sel_q;  // entry holding the live version
   logic [NumGroups-1:0] pending_q;  // written since the last commit
   logic [NumGroups-1:0] changed_q;  // switched by the last commit
+  logic commit_q;
+  logic wr_new_q;  // write buffer loaded in the previous cycle
+  logic [GidW-1:0] wb_gid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= 1'b0;
+      wr_new_q <= 1'b0;
+    end else begin
+      commit_q <= commit_i;
+      wr_new_q <= wr_valid_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_q     <= '0;
       pending_q <= '0;
       changed_q <= '0;
-    end else if (commit_i) begin
+    end else if (commit_q) begin
       sel_q     <= sel_q ^ pending_q;
       pending_q <= '0;
       changed_q <= pending_q;
-    end else if (wr_valid_i) begin
-      pending_q[wr_i.gid] <= 1'b1;
+    end else if (wr_new_q) begin
+      pending_q[wb_gid_q] <= 1'b1;
     end
   end
+
+  // Flags of one group with the late update applied
+  function automatic logic sel_now(input logic [GidW-1:0] gid);
+    return sel_q[gid] ^ (commit_q && pending_q[gid]);
+  endfunction
+
+  function automatic logic changed_now(input logic [GidW-1:0] gid);
+    return commit_q ? pending_q[gid] : changed_q[gid];
+  endfunction
+
+  function automatic logic pending_now(input logic [GidW-1:0] gid);
+    return !commit_q && (pending_q[gid] || (wr_new_q && (wb_gid_q == gid)));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // WRITE BUFFER
   // ---------------------------------------------------------------------------
   // Every write waits here for one cycle at least, with its entry resolved, so that the table
   // address never depends on a flag select of an input. It drains within two cycles, because
-  // decision reads are two cycles apart. The pending flag and the entry are set when the write comes
-  // in, so a commit in the cycle after it switches the group to the entry that the write still has
-  // to land in, and no read of the new version can come before it lands.
+  // decision reads are two cycles apart. The entry is resolved when the write comes in, and the
+  // group counts as pending from the next cycle, so a commit in the cycle after the write switches
+  // the group to the entry that the write still has to land in, and no read of the new version can
+  // come before it lands.
   logic wb_valid_q;
-  logic [GidW-1:0] wb_gid_q;
   logic wb_entry_q;
   pna_grp_t wb_data_q;
   logic wb_go;
@@ -96,7 +125,7 @@ module pna_repl_grp
       wb_valid_q <= wr_valid_i || (wb_valid_q && !wb_go);
       if (wr_valid_i) begin
         wb_gid_q   <= wr_i.gid;
-        wb_entry_q <= !sel_q[wr_i.gid];
+        wb_entry_q <= !sel_now(wr_i.gid);
         wb_data_q  <= wr_i.grp;
       end
     end
@@ -125,12 +154,19 @@ module pna_repl_grp
   logic lagg_entry;
   logic rd_entry;
   logic entry_q;
+  logic rd_sel;
+  logic rd_changed;
+  logic lagg_sel;
+  logic lagg_changed;
 
   assign lagg_gid = lagg_rd_gid_i;
-  assign rd_entry = ((rd_ver_i == live_ver_i) || !changed_q[rd_gid_i]) ?
-      sel_q[rd_gid_i] : !sel_q[rd_gid_i];
-  assign lagg_entry = ((lagg_rd_ver_i == live_ver_i) || !changed_q[lagg_gid]) ?
-      sel_q[lagg_gid] : !sel_q[lagg_gid];
+  assign rd_sel = sel_now(rd_gid_i);
+  assign rd_changed = changed_now(rd_gid_i);
+  assign lagg_sel = sel_now(lagg_gid);
+  assign lagg_changed = changed_now(lagg_gid);
+
+  assign rd_entry = ((rd_ver_i == live_ver_i) || !rd_changed) ? rd_sel : !rd_sel;
+  assign lagg_entry = ((lagg_rd_ver_i == live_ver_i) || !lagg_changed) ? lagg_sel : !lagg_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,6 +247,12 @@ module pna_repl_grp
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  logic wb_pending;
+  logic wb_sel;
+
+  assign wb_pending = pending_now(wb_gid_q);
+  assign wb_sel = sel_now(wb_gid_q);
+
   `PNA_ASSERT(no_read_in_walk, walk_q |-> !(rd_valid_i || lagg_rd_valid_i))
   `PNA_ASSERT(no_write_in_walk, walk_q |-> !(wr_valid_i || commit_i))
   `PNA_ASSERT(decision_reads_spaced, rd_valid_i |=> !rd_valid_i)
@@ -218,7 +260,8 @@ module pna_repl_grp
   `PNA_ASSERT(write_buffer_no_overflow, wr_valid_i |-> (!wb_valid_q || wb_go))
   `PNA_ASSERT(no_write_at_commit, !(commit_i && wr_valid_i))
   `PNA_ASSERT(buffered_write_pending,
-              (commit_i && wb_valid_q) |-> (pending_q[wb_gid_q] && (wb_entry_q != sel_q[wb_gid_q])))
+              (commit_i && wb_valid_q) |-> (wb_pending && (wb_entry_q != wb_sel)))
+  `PNA_ASSERT(one_flag_update, !(commit_q && wr_new_q))
   `PNA_ASSERT(lagg_hold, (lagg_rd_valid_i && !lagg_rd_ready_o) |=> (lagg_rd_valid_i && $stable
                          (lagg_rd_gid_i) && $stable(lagg_rd_ver_i)))
   `PNA_ASSERT(count_in_range, wr_valid_i |-> (32'(wr_i.grp.count) <= MaxChildren))
