@@ -48,12 +48,16 @@ module pna_credit_jobs
 
   // SELECT
   // The round-robin choice is registered and checked again when it is used, because the queue may
-  // have lost its last batch or had a qev since.
+  // have lost its last batch or had a qev since. The configuration read and the grant memory's take
+  // are asked from flops only. A qev of the chosen queue in the same cycle cancels the take here,
+  // and the grant memory drops it a cycle later, when the qev reaches it.
   logic              rr_valid;
   logic [QAddrW-1:0] rr_idx;
   logic              sel_valid_q;
   logic [QAddrW-1:0] sel_qid_q;
   logic              sel_live;
+  logic              sel_kill;
+  logic              taken;
   logic              job_valid_q;
   logic              load_q;
   logic [QAddrW-1:0] load_qid_q;
@@ -64,7 +68,7 @@ module pna_credit_jobs
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .req_i     (job_pending_i),
-      .take_i    (take_valid_o),
+      .take_i    (taken),
       .take_idx_i(sel_qid_q),
       .valid_o   (rr_valid),
       .idx_o     (rr_idx)
@@ -75,24 +79,26 @@ module pna_credit_jobs
       sel_valid_q <= 1'b0;
       sel_qid_q   <= '0;
     end else begin
-      sel_valid_q <= rr_valid && !take_valid_o;
+      sel_valid_q <= rr_valid && !taken;
       sel_qid_q   <= rr_idx;
     end
   end
 
-  assign sel_live     = sel_valid_q && job_pending_i[sel_qid_q] && !(qev_valid_i && (qev_q == sel_qid_q));
+  assign sel_live = sel_valid_q && job_pending_i[sel_qid_q];
+  assign sel_kill = qev_valid_i && (qev_q == sel_qid_q);
   assign cfg_req_o = sel_live && !load_q && !job_valid_q;
   assign cfg_addr_o = sel_qid_q;
   assign take_valid_o = cfg_gnt_i;
   assign take_qid_o = sel_qid_q;
+  assign taken = cfg_gnt_i && !sel_kill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_q     <= 1'b0;
       load_qid_q <= '0;
     end else begin
-      load_q <= cfg_gnt_i;
-      if (cfg_gnt_i) begin
+      load_q <= taken;
+      if (taken) begin
         load_qid_q <= sel_qid_q;
       end
     end
@@ -216,38 +222,69 @@ module pna_credit_jobs
     end
   end
 
+  // The next entry to fill takes the response bus while a read is out, valid or not, so the
+  // response valid never reaches the enable of its 128 flops.
   always_ff @(posedge clk_i) begin
     if (issue) begin
       ent_qid_q[alloc_ptr_q]   <= job_qid_q;
       ent_epoch_q[alloc_ptr_q] <= job_epoch_q;
       ent_batch_q[alloc_ptr_q] <= job_batch_q;
     end
-    if (child_rd_rsp_valid_i) begin
+    if ((reads_q != '0) && !filled_q[fill_ptr_q]) begin
       ent_sid_q[fill_ptr_q] <= child_rd_rsp_i;
     end
   end
 
   // OUTPUT
+  // In the cycle after the head is taken, the packet is shown straight from its ring entry and
+  // copied into cpkt_q, so the enable of those 156 flops is a flop. An issue in that cycle can take
+  // the entry again, but it writes the entry only at the end of the cycle, and the response later.
+  logic out_ring_q;  // packet shown from its ring entry
+  logic [PtrW-1:0] out_ptr_q;
+  pna_cpkt_t out_entry;
+  pna_cpkt_t cpkt_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpkt_valid_o <= 1'b0;
-    end else if (load_out) begin
-      cpkt_valid_o <= 1'b1;
-    end else if (cpkt_ready_i) begin
-      cpkt_valid_o <= 1'b0;
+      out_ring_q   <= 1'b0;
+      out_ptr_q    <= '0;
+    end else begin
+      out_ring_q <= load_out;
+      if (load_out) begin
+        cpkt_valid_o <= 1'b1;
+        out_ptr_q    <= head_ptr_q;
+      end else if (cpkt_ready_i) begin
+        cpkt_valid_o <= 1'b0;
+      end
     end
   end
+
+  assign out_entry = '{
+          ret_sid: ent_sid_q[out_ptr_q],
+          qid: QidW'(ent_qid_q[out_ptr_q]),
+          epoch: ent_epoch_q[out_ptr_q],
+          count: CreditW'(ent_batch_q[out_ptr_q])
+      };
 
   always_ff @(posedge clk_i) begin
-    if (load_out) begin
-      cpkt_o.ret_sid <= ent_sid_q[head_ptr_q];
-      cpkt_o.qid     <= QidW'(ent_qid_q[head_ptr_q]);
-      cpkt_o.epoch   <= ent_epoch_q[head_ptr_q];
-      cpkt_o.count   <= CreditW'(ent_batch_q[head_ptr_q]);
+    if (out_ring_q) begin
+      cpkt_q <= out_entry;
     end
   end
 
+  assign cpkt_o = out_ring_q ? out_entry : cpkt_q;
+
   // ASSERTIONS
+  pna_cpkt_t head_entry;
+
+  assign head_entry = '{
+          ret_sid: ent_sid_q[head_ptr_q],
+          qid: QidW'(ent_qid_q[head_ptr_q]),
+          epoch: ent_epoch_q[head_ptr_q],
+          count: CreditW'(ent_batch_q[head_ptr_q])
+      };
+
   `PNA_ASSERT(ring_bounded, 32'(used_q) <= Depth)
   `PNA_ASSERT(rsp_expected, child_rd_rsp_valid_i |-> (reads_q != '0))
   `PNA_ASSERT(rsp_slot_allocated, child_rd_rsp_valid_i |-> !filled_q[fill_ptr_q])
@@ -255,6 +292,8 @@ module pna_credit_jobs
   `PNA_ASSERT(child_rd_stable,
               (child_rd_valid_o && !child_rd_ready_i) |=> (child_rd_valid_o && $stable
               (child_rd_idx_o)))
+  `PNA_ASSERT(out_entry_kept, out_ring_q |-> (cpkt_o == $past(head_entry)))
+  `PNA_ASSERT(cancelled_take_no_job, (take_valid_o && sel_kill) |=> !job_valid_q)
   `PNA_ASSERT(cpkt_stable, (cpkt_valid_o && !cpkt_ready_i) |=> (cpkt_valid_o && $stable(cpkt_o)))
   `PNA_ASSERT_KNOWN(child_rsp_valid_known, child_rd_rsp_valid_i)
   `PNA_ASSERT_KNOWN(cpkt_ready_known, cpkt_ready_i)
