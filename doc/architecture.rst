@@ -1366,14 +1366,35 @@ the RAMs as black boxes and enables only, found these paths, which stay until a 
    * - ``pna_accum``
      - ``acc_valid_i``; ``rb_req_valid_i``, ``rb_req_line_i``
      - ``s1_q`` (570 flops); requests of both pool banks
-   * - ``pna_credit``
-     - ``qev_valid_i``, ``qev_i``, ``cpkt_ready_i``
-     - ``cpkt_o`` (156 flops), configuration request, read enables of the grant memories
    * - ``pna_repl``
-     - ``rpl_valid_i``, ``rpl_i``, ``lagg_valid_i``, ``child_rd_valid_i``, ``grp_rd_valid_i``,
-       ``child_wr_valid_i``, ``commit_i``, ``grp_wr_valid_i``
-     - requests and write enables of the replica buffer banks, the child table and the group entries;
-       ``wb_q`` (139 flops), ``pending_q`` (256 flops), ``changed_q`` and ``sel_q`` (512 flops)
+     - ``rpl_valid_i``, ``rpl_i``, ``lagg_valid_i``; ``grp_rd_valid_i``; ``child_rd_valid_i``
+     - request and write enable of both replica buffer banks; of both group entry tables; of the child
+       table
+
+``pna_credit`` has no such path left. The job service asks for the configuration word and for a batch
+of the grant memory from flops only. A queue event that meets the take of its own queue cancels the job
+inside the job service, and the grant memory drops the take's update one cycle later, when the event
+reaches it, so the take changes no state. The credit packet is shown straight from its ring entry in the
+cycle after the head leaves the ring and is copied into a holding register in that cycle. The entry
+cannot be rewritten before the copy, because a new allocation writes it only at the end of that cycle.
+``cpkt_ready_i`` and the queue event therefore steer only flags. The return SID of the next ring entry
+(128 flops) is loaded in every cycle that a child table read is out, so the response valid is not on its
+enable either.
+
+In ``pna_repl`` the child table's write buffer (``wb_q``) is loaded in every cycle that it is empty. The
+group flags (``sel_q``, ``pending_q``, ``changed_q``) take a commit or a group write one cycle late from
+flops, and in that cycle the flag of the group being read or written is taken with the update applied.
+The paths that are left in the table all end on single-port RAM enables, and none of them can be moved
+to flops without a cycle of latency or a change at the unit's ports:
+
+- A Replicate or local aggregate beat is written into its bank in the cycle it is accepted. Writing it a
+  cycle later needs a 512-bit stage and would check the bank against the copy engine's read of the next
+  cycle, which is not known when the ready is given. ``rpl_ready_o`` and ``lagg_ready_o`` would change.
+- A decision read of the group table has fixed timing and takes the port from the write buffer in its
+  own cycle. Nothing registered tells which cycles the decision path leaves free, so the buffer can be
+  placed around the read only by its valid. Delaying the read would add a cycle to the decision.
+- A return SID read and the buffered child write take turns on the child table. Deciding the turn from
+  flops alone changes when ``child_rd_ready_o`` and ``child_wr_ready_o`` are asserted.
 
 Area and power have not been measured beyond the cell and macro counts above.
 
