@@ -36,6 +36,7 @@ module pna_sid_lpm_mem #(
     input  logic [AddrW-1:0] acc_addr_i,
     input  logic [ AccW-1:0] acc_wdata_i,
     output logic             acc_gnt_o,
+    output logic             acc_gnt_node_o,  // grant of a node or leaf bank
     output logic             acc_rvalid_o,
     output logic [ AccW-1:0] acc_rdata_o
 );
@@ -49,36 +50,71 @@ module pna_sid_lpm_mem #(
   logic [BankW-1:0] acc_bank_q;
   logic             acc_odd_q;
 
-  assign acc_gnt_o = acc_req_i && !busy_i[acc_bank_i];
-
+  // Each bank grants from its own predicted use. Only the root table's comes from the lookup port,
+  // so the node and leaf banks and their own grant stay off that port.
   always_comb begin
     acc_sel = '0;
-    if (acc_gnt_o) begin
-      acc_sel[acc_bank_i] = 1'b1;
+    for (int b = 0; b < Banks; b++) begin
+      acc_sel[b] = acc_req_i && acc_bank_i == BankW'(b) && !busy_i[b];
     end
   end
 
-  // ROOT TABLE
-  logic              rt_req;
-  logic              rt_we;
-  logic [RootBits:0] rt_addr;
+  assign acc_gnt_o      = |acc_sel;
+  assign acc_gnt_node_o = |acc_sel[Banks-1:1];
 
-  assign rt_req  = rt_req_i || acc_sel[0];
-  assign rt_we   = !rt_req_i && acc_we_i;
+  // ROOT TABLE
+  // One RAM per version half, so that the pending half is written while a lookup reads the live one.
+  // Both halves read in every cycle that may carry a lookup, known from the cadence flop, and an
+  // update's root write goes to its RAM whether or not it is granted. A refused write is presented
+  // again in the next cycle with the same word, and outside the reset clear it never meets a lookup
+  // of its half. The port then reaches only the address mux and the grant.
+  logic                       rt_req_q;  // lookup last cycle, so none in this one
+  logic                       rt_half_q;
+  logic                       rt_open;
+  logic [RootBits:0]          rt_addr;
+  logic [       1:0][RtW-1:0] rt_rdata;
+
+  assign rt_open = !rt_req_q;
   assign rt_addr = rt_req_i ? rt_addr_i : acc_addr_i[RootBits:0];
 
-  pna_ram_sp #(
-      .Depth(2 << RootBits),
-      .Width(RtW)
-  ) u_rt (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rt_req),
-      .we_i   (rt_we),
-      .addr_i (rt_addr),
-      .wdata_i(acc_wdata_i[RtW-1:0]),
-      .rdata_o(rt_rdata_o)
-  );
+  for (genvar h = 0; h < 2; h++) begin : g_rt
+    logic                acc_here;
+    logic                req;
+    logic                we;
+    logic [RootBits-1:0] addr;
+
+    assign acc_here = acc_req_i && acc_bank_i == '0 && acc_addr_i[RootBits] == 1'(h);
+    assign req      = rt_open || acc_here;
+    assign we       = acc_here && acc_we_i;
+    assign addr     = we ? acc_addr_i[RootBits-1:0] : rt_addr[RootBits-1:0];
+
+    pna_ram_sp #(
+        .Depth(1 << RootBits),
+        .Width(RtW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (req),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(acc_wdata_i[RtW-1:0]),
+        .rdata_o(rt_rdata[h])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_req_q <= 1'b0;
+    end else begin
+      rt_req_q <= rt_req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rt_half_q <= rt_addr[RootBits];
+  end
+
+  assign rt_rdata_o = rt_rdata[rt_half_q];
 
   // NODE BANKS
   for (genvar k = 1; k <= Levels + 1; k++) begin : g_node
@@ -166,6 +202,7 @@ module pna_sid_lpm_mem #(
   assign acc_rvalid_o = acc_rd_q;
 
   // ASSERTIONS
+  `PNA_ASSERT(root_read_open, rt_req_i |-> rt_open)
   `PNA_ASSERT(acc_bank_valid, acc_req_i |-> 32'(acc_bank_i) < Banks)
   `PNA_ASSERT(no_port_collision, acc_gnt_o |-> !(acc_bank_i == '0 && rt_req_i))
   `PNA_ASSERT(no_node_collision, (node_req_i & acc_sel[Levels+1:1]) == '0)

@@ -102,6 +102,7 @@ module pna_sid_lpm_root #(
 
   logic [BankW-1:0] new_bank;
   logic [      2:0] new_cls;
+  logic             live_q;  // live tag of the copy, from a flop because it selects a root RAM
 
   assign new_bank = (kind_q == 2'd2) ? BankW'(1) : BankW'(LeafBank);
   assign new_cls  = (kind_q == 2'd2) ? '0 : class_of(LeafIdxW'(cnt_q));
@@ -228,7 +229,7 @@ module pna_sid_lpm_root #(
       StCopyRd: begin
         acc_req_o  = 1'b1;
         acc_we_o   = 1'b0;
-        acc_addr_o = AddrW'({live_ver_i, count_q[RootBits-1:0]});
+        acc_addr_o = AddrW'({live_q, count_q[RootBits-1:0]});
         if (acc_gnt_i) begin
           state_d = StCopyCap;
         end
@@ -242,7 +243,7 @@ module pna_sid_lpm_root #(
 
       StCopyWr: begin
         acc_req_o  = 1'b1;
-        acc_addr_o = AddrW'({!live_ver_i, count_q[RootBits-1:0]});
+        acc_addr_o = AddrW'({!live_q, count_q[RootBits-1:0]});
         if (acc_gnt_i) begin
           count_d = count_q + 1'b1;
           state_d = (count_q[RootBits-1:0] == '1) ? StCopyDone : StCopyRd;
@@ -264,10 +265,12 @@ module pna_sid_lpm_root #(
       state_q <= StClear;
       count_q <= '0;
       word_q  <= 1'b0;
+      live_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
       word_q  <= word_d;
+      live_q  <= live_ver_i;
     end
   end
 
@@ -296,6 +299,8 @@ module pna_sid_lpm_root #(
   `PNA_ASSERT(request_when_idle, (place_i || copy_i) |-> state_q == StIdle)
   `PNA_ASSERT(one_request, !(place_i && copy_i))
   `PNA_ASSERT(copy_data_expected, state_q == StCopyCap |-> acc_rvalid_i)
+  `PNA_ASSERT(copy_live_settled,
+              (copy_i || state_q inside {StCopyRd, StCopyCap, StCopyWr}) |-> live_q == live_ver_i)
   `PNA_ASSERT(bucket_fits, (place_i && rep_kind_i == 2'd1) |-> rep_cnt_i inside {2'd1, 2'd2})
 
 endmodule

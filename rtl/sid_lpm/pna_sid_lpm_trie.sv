@@ -149,6 +149,7 @@ module pna_sid_lpm_trie #(
   logic [AddrW-1:0] acc_addr;
   logic [ AccW-1:0] acc_wdata;
   logic             acc_gnt;
+  logic             acc_gnt_node;  // for the engines that never use the root table
   logic             acc_rvalid;
   logic [ AccW-1:0] acc_rdata;
 
@@ -166,26 +167,27 @@ module pna_sid_lpm_trie #(
       .NodeDepth(NodeDepth),
       .LeafDepth(LeafDepth)
   ) u_mem (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .rt_req_i    (rt_req),
-      .rt_addr_i   (rt_addr),
-      .rt_rdata_o  (rt_rdata),
-      .node_req_i  (node_req),
-      .node_addr_i (node_addr),
-      .node_rdata_o(node_rdata),
-      .leaf_req_i  (leaf_req),
-      .leaf_addr_i (leaf_addr),
-      .leaf_rdata_o(leaf_rdata),
-      .busy_i      (busy),
-      .acc_req_i   (acc_req),
-      .acc_we_i    (acc_we),
-      .acc_bank_i  (acc_bank),
-      .acc_addr_i  (acc_addr),
-      .acc_wdata_i (acc_wdata),
-      .acc_gnt_o   (acc_gnt),
-      .acc_rvalid_o(acc_rvalid),
-      .acc_rdata_o (acc_rdata)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rt_req_i      (rt_req),
+      .rt_addr_i     (rt_addr),
+      .rt_rdata_o    (rt_rdata),
+      .node_req_i    (node_req),
+      .node_addr_i   (node_addr),
+      .node_rdata_o  (node_rdata),
+      .leaf_req_i    (leaf_req),
+      .leaf_addr_i   (leaf_addr),
+      .leaf_rdata_o  (leaf_rdata),
+      .busy_i        (busy),
+      .acc_req_i     (acc_req),
+      .acc_we_i      (acc_we),
+      .acc_bank_i    (acc_bank),
+      .acc_addr_i    (acc_addr),
+      .acc_wdata_i   (acc_wdata),
+      .acc_gnt_o     (acc_gnt),
+      .acc_gnt_node_o(acc_gnt_node),
+      .acc_rvalid_o  (acc_rvalid),
+      .acc_rdata_o   (acc_rdata)
   );
 
   // UPDATE ENGINE
@@ -565,7 +567,7 @@ module pna_sid_lpm_trie #(
       .acc_bank_o  (r_acc_bank),
       .acc_addr_o  (r_acc_addr),
       .acc_wdata_o (r_acc_wdata),
-      .acc_gnt_i   (acc_gnt),
+      .acc_gnt_i   (acc_gnt_node),
       .acc_rvalid_i(acc_rvalid),
       .acc_rdata_i (acc_rdata),
       .jnl_valid_o (r_jnl_valid),
@@ -610,7 +612,7 @@ module pna_sid_lpm_trie #(
       .acc_bank_o (m_acc_bank),
       .acc_addr_o (m_acc_addr),
       .acc_wdata_o(m_acc_wdata),
-      .acc_gnt_i  (acc_gnt),
+      .acc_gnt_i  (acc_gnt_node),
       .jnl_valid_o(m_jnl_valid),
       .jnl_bank_o (m_jnl_bank),
       .jnl_ptr_o  (m_jnl_ptr),
@@ -678,7 +680,7 @@ module pna_sid_lpm_trie #(
       .acc_bank_o  (a_acc_bank),
       .acc_addr_o  (a_acc_addr),
       .acc_wdata_o (a_acc_wdata),
-      .acc_gnt_i   (acc_gnt),
+      .acc_gnt_i   (acc_gnt_node),
       .acc_rvalid_i(acc_rvalid),
       .acc_rdata_i (acc_rdata),
       .free_words_o(free_words)
@@ -692,6 +694,7 @@ module pna_sid_lpm_trie #(
 
   `PNA_ASSERT(one_bank_user, $onehot0({u_acc_req, w_acc_req, r_acc_req, m_acc_req, a_acc_req,
                                        o_acc_req}))
+  `PNA_ASSERT(root_table_users, (acc_req && acc_bank == '0) |-> (w_acc_req || o_acc_req))
   `PNA_ASSERT(one_alloc_user, $onehot0({o_al_req, r_al_req, m_al_req, l_al_req}))
   `PNA_ASSERT(sub_engines_exclusive, !(rb_busy && mk_busy))
   `PNA_ASSERT(one_journal_writer, $onehot0({u_jnl_valid, r_jnl_valid, m_jnl_valid, o_jnl_valid}))

@@ -173,7 +173,8 @@ module pna_sid_version_formal #(
 
   // Free values into the stand-ins, which only the proof reads
 `ifdef FORMAL
-  assign u_trie.u_mem.u_rt.oracle = ram_data_i[0];
+  assign u_trie.u_mem.g_rt[0].u_ram.oracle = ram_data_i[0];
+  assign u_trie.u_mem.g_rt[1].u_ram.oracle = ram_data_i[Levels+6];
   for (genvar k = 1; k <= Levels + 1; k++) begin : g_node_data
     assign u_trie.u_mem.g_node[k].u_ram.oracle = ram_data_i[k];
   end
@@ -187,7 +188,7 @@ module pna_sid_version_formal #(
 `endif
 
   logic unused_data;
-  assign unused_data = ^{ram_data_i[Levels+7:Levels+6], alloc_answer_i, alloc_ok_i, alloc_ptr_i};
+  assign unused_data = ^{ram_data_i[Levels+7], alloc_answer_i, alloc_ok_i, alloc_ptr_i};
 
   logic unused_outputs;
   assign unused_outputs = ^{done_valid, done_status, res_hit, res_data, commit_done, version};
@@ -415,8 +416,8 @@ module pna_sid_version_formal #(
   logic root_half;
   logic root_half_idle;
 
-  assign root_write = u_trie.o_acc_req && u_trie.o_acc_we && u_trie.acc_gnt &&
-      (u_trie.o_acc_bank == '0) && !init_busy;
+  // A root write reaches its RAM whether or not it is granted
+  assign root_write = u_trie.o_acc_req && u_trie.o_acc_we && (u_trie.o_acc_bank == '0) && !init_busy;
   assign root_half = u_trie.o_acc_addr[RootBits];
   assign root_half_idle = (in_pipe[root_half] == '0) && (left_q[root_half] == '0) &&
       !issue_hit[root_half] && (window_q == '0);

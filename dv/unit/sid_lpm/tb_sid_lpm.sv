@@ -312,7 +312,10 @@ module tb_sid_lpm;
       snap[LeafBank][2*i]   = 94'(dut.u_trie.u_mem.g_leaf[0].u_ram.mem_q[i]);
       snap[LeafBank][2*i+1] = 94'(dut.u_trie.u_mem.g_leaf[1].u_ram.mem_q[i]);
     end
-    for (int i = 0; i < 1024; i++) snap_root[i] = dut.u_trie.u_mem.u_rt.mem_q[i];
+    for (int i = 0; i < 512; i++) begin
+      snap_root[i]     = dut.u_trie.u_mem.g_rt[0].u_ram.mem_q[i];
+      snap_root[512+i] = dut.u_trie.u_mem.g_rt[1].u_ram.mem_q[i];
+    end
   endtask
 
   `undef SNAP_NODE
@@ -732,8 +735,8 @@ module tb_sid_lpm;
     do_cmd(0, {block, 16'h0, 24'h1}, 64, 0);
 
     // Every bank of the trie, its copy-on-write reserve and the release lists
-    bank_bits = longint'($size(dut.u_trie.u_mem.u_rt.mem_q)) *
-        $bits(dut.u_trie.u_mem.u_rt.mem_q[0]);
+    bank_bits = 2 * longint'($size(dut.u_trie.u_mem.g_rt[0].u_ram.mem_q)) *
+        $bits(dut.u_trie.u_mem.g_rt[0].u_ram.mem_q[0]);
     for (int b = 1; b <= LeafBank; b++) begin
       bank_bits += longint'(bank_depth(b)) *
           ((b == LeafBank) ? $bits(dut.u_trie.u_mem.g_leaf[0].u_ram.mem_q[0]) :
