@@ -118,20 +118,23 @@ module pna_acl
   logic [      RuleW-1:0]                  mask_rule;
   logic                                    permit_we;
   logic                                    permit;
+  logic                                    live_q;  // selects the masks, off the port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q   <= '0;
       permit_q <= '0;
+      live_q   <= 1'b0;
     end else begin
+      live_q <= live_ver_i;
       if (mask_set) begin
-        mask_q[!live_ver_i][mask_rule] <= 1'b1;
+        mask_q[!live_q][mask_rule] <= 1'b1;
       end
       if (mask_clr) begin
-        mask_q[!live_ver_i][mask_rule] <= 1'b0;
+        mask_q[!live_q][mask_rule] <= 1'b0;
       end
       if (mask_copy) begin
-        mask_q[!live_ver_i] <= mask_q[live_ver_i];
+        mask_q[!live_q] <= mask_q[live_q];
       end
       if (permit_we) begin
         permit_q[mask_rule] <= permit;
@@ -203,8 +206,8 @@ module pna_acl
       .cmd_i         (cmd_i),
       .done_valid_o  (done_valid_o),
       .done_status_o (done_status_o),
-      .live_mask_i   (mask_q[live_ver_i]),
-      .pend_mask_i   (mask_q[!live_ver_i]),
+      .live_mask_i   (mask_q[live_q]),
+      .pend_mask_i   (mask_q[!live_q]),
       .mask_set_o    (mask_set),
       .mask_clr_o    (mask_clr),
       .mask_copy_o   (mask_copy),
@@ -235,6 +238,9 @@ module pna_acl
   `PNA_ASSERT(update_off_lookup, lk_valid_q |-> !(upd_qid_req || (|upd_short_req)))
   `PNA_ASSERT(mask_one_change, $onehot0({mask_set, mask_clr, mask_copy}))
   `PNA_ASSERT(reclaim_without_command, reclaim_i |-> !cmd_valid_i)
+  `PNA_ASSERT(
+      live_settled,
+      (mask_set || mask_clr || mask_copy || cmd_valid_i || (!cmd_ready_o && !init_busy_o)) |-> live_q == live_ver_i)
 
 `ifndef SYNTHESIS
   // One result per lookup, exactly 15 cycles after it

@@ -157,10 +157,7 @@ module pna_acl_upd
 
       StIdle: begin
         cmd_ready_o = 1'b1;
-        if (reclaim_i) begin
-          waiting_d   = '0;
-          mask_copy_o = 1'b1;
-        end else if (cmd_valid_i) begin
+        if (!reclaim_i && cmd_valid_i) begin
           state_d = cmd_i.del ? StDelCheck : StAddCheck;
         end
       end
@@ -223,6 +220,14 @@ module pna_acl_upd
       default: state_d = StIdle;
     endcase
 
+    // The reclaim takes effect in the cycle after its request, from the flop that answers it, to keep
+    // the port off the enables of the masks and the waiting rules. A command taken in that cycle
+    // reads the masks one cycle later still.
+    if (reclaim_done_q) begin
+      waiting_d   = '0;
+      mask_copy_o = 1'b1;
+    end
+
     // The last row write makes the rule pending
     if (state_q inside {StRowWrite, StRowHold} && we_o && row_last) begin
       mask_set_o  = 1'b1;
@@ -249,7 +254,8 @@ module pna_acl_upd
   end
 
   always_ff @(posedge clk_i) begin
-    if (cmd_valid_i && cmd_ready_o) begin
+    // Loaded in every idle cycle, so that the valid does not reach the enable
+    if (state_q == StIdle) begin
       cmd_q <= cmd_i;
     end
     if (state_q == StRowRead) begin
@@ -322,6 +328,7 @@ module pna_acl_upd
   `PNA_ASSERT(rule_free_on_add, mask_set_o |-> !rule_busy)
   `PNA_ASSERT(waiting_not_pending, cmd_valid_i && cmd_ready_o |-> (waiting_q & pend_mask_i) == '0)
   `PNA_ASSERT(reclaim_when_idle, reclaim_i |-> state_q == StIdle && !cmd_valid_i)
+  `PNA_ASSERT(reclaim_in_idle, reclaim_done_q |-> state_q == StIdle)
   `PNA_ASSERT(one_command_at_a_time, done_valid_o |-> !cmd_ready_o)
   `PNA_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
   `PNA_ASSERT_KNOWN(reclaim_known, reclaim_i)

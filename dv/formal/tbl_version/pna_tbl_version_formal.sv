@@ -271,8 +271,9 @@ module pna_tbl_version_formal
   // ---------------------------------------------------------------------------
   // The watched rule in each version tag, from the command results: an add that succeeds puts it
   // in the pending version, a delete takes it out and holds its index until the next reclaim,
-  // and the reclaim after a commit starts the pending version as a copy of the live one. Whether
-  // the rule matches the key is worked out from the command, over the whole source prefix.
+  // and the reclaim after a commit, once answered, starts the pending version as a copy of the
+  // live one. Whether the rule matches the key is worked out from the command, over the whole
+  // source prefix.
   function automatic logic [LocFuncW-1:0] prefix_mask(logic [PlenW-1:0] len);
     return ~({LocFuncW{1'b1}} >> len);
   endfunction
@@ -293,7 +294,7 @@ module pna_tbl_version_formal
   assign pend_ver = !live_ver;
   assign m_add = done_valid && (done_status == StatusOk) && !cmd_q.del && (cmd_q.rule == rule_i);
   assign m_del = done_valid && (done_status == StatusOk) && cmd_q.del && (cmd_q.rule == rule_i);
-  assign m_copy = acl_reclaim;
+  assign m_copy = acl_reclaim_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
