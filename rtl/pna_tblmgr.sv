@@ -240,9 +240,9 @@ module pna_tblmgr
 
     unique case (state_q)
       StIdle: begin
+        data_d = '0;
         if (header_pop) begin
           status_d    = StatusOk;
-          data_d      = '0;
           word_idx_d  = '0;
           child_idx_d = '0;
           remaining_d = skip_words;
@@ -348,8 +348,8 @@ module pna_tblmgr
       end
 
       StStatWait: begin
+        data_d = 64'(stat_rsp_i);
         if (stat_rsp_valid_i) begin
-          data_d  = 64'(stat_rsp_i);
           state_d = StPost;
         end
       end
@@ -406,18 +406,23 @@ module pna_tblmgr
     end
   end
 
+  // The command words are loaded from state alone, in every cycle that waits for them, so that the
+  // valid and the readies reach no enable. A word taken in a cycle without a pop is replaced by the
+  // real one, which arrives before the state or the index moves on.
   always_ff @(posedge clk_i) begin
     data_q <= data_d;
-    if (header_pop) begin
+    if (state_q == StIdle) begin
       opcode_q <= header.opcode;
       length_q <= header.length;
       tag_q    <= header.tag;
     end
-    if (pop && (state_q == StCollect)) begin
+    if (state_q == StCollect) begin
       words_q[word_idx_q] <= cmdw_i;
     end
-    if (pop && (state_q == StChild)) begin
-      child_sid_q <= {child_sid_q[SidW-33:0], cmdw_i};
+    for (int w = 0; w < SidWords; w++) begin
+      if ((state_q == StChild) && (remaining_q == 12'(w + 1))) begin
+        child_sid_q[32*w+:32] <= cmdw_i;
+      end
     end
   end
 
