@@ -557,7 +557,7 @@ pna_sid_lpm
 ~~~~~~~~~~~
 
 The trie splits the 64-bit key into a 9-bit root index and eleven levels of stride 5. The root table holds
-one 512-entry copy per version. An entry is empty, a level-1 node, or a bucket of one or two leaves. A node
+one 512-entry copy per version, each in a RAM of its own. An entry is empty, a level-1 node, or a bucket of one or two leaves. A node
 gives each of its 32 branches a two-bit code (empty, bucket of one leaf, bucket of two leaves, child node)
 held as two 32-bit planes, and carries a pointer to its child block, a pointer to its leaf block, the
 fallback (the longest internal prefix of its parent that covers it) and two copy-on-write flags. The child
@@ -899,9 +899,9 @@ macro models of the gate-level test do the same, so a user that relies on a held
      - 32 x 565
      - 18,080
    * - ``pna_sid_lpm``
-     - root table, one half per version
+     - root table, one RAM per version
      - SP
-     - 1,024 x 16
+     - 2 x 512 x 16
      - 16,384
    * - ``pna_sid_lpm``
      - node banks, one per level and one for the internal words of level 11
@@ -1350,15 +1350,6 @@ the RAMs as black boxes and enables only, found these paths, which stay until a 
    * - Unit
      - Input
      - Reaches
-   * - ``pna_sid_lpm``
-     - ``lkup_valid_i`` (bank grant), ``live_ver_i``
-     - requests of the node and leaf banks, root table request and write enable
-   * - ``pna_acl``
-     - ``cmd_valid_i``; ``live_ver_i``, ``reclaim_i``
-     - command registers (108 flops); ``waiting_q`` (256 flops)
-   * - ``pna_tblmgr``
-     - ``cmdw_valid_i``, ``res_ready_i``, ``init_done_i``
-     - decode registers (283 flops) and ``child_sid_q`` (128 flops)
    * - ``pna_ctx``
      - ``lkup_valid_i``, ``lkup_i``, ``qcmd_valid_i``, ``qcmd_i``, ``lpm_valid_i``
      - stage 1 registers (112 flops), configuration RAM request and write enable, count RAM request and
@@ -1374,6 +1365,32 @@ the RAMs as black boxes and enables only, found these paths, which stay until a 
        ``child_wr_valid_i``, ``commit_i``, ``grp_wr_valid_i``
      - requests and write enables of the replica buffer banks, the child table and the group entries;
        ``wb_q`` (139 flops), ``pending_q`` (256 flops), ``changed_q`` and ``sel_q`` (512 flops)
+
+``pna_sid_lpm``, ``pna_acl`` and ``pna_tblmgr`` had such paths as well. They now follow the rule with the
+same behavior at their ports and no added cycle. The same script on a netlist mapped to single-bit gates
+finds no input port of these units at a RAM enable or at the enable of more than 75 flops:
+
+- ``pna_sid_lpm`` keeps each root table half in its own RAM. Both halves read in every cycle that may
+  carry a lookup (every cycle that does not follow one), and an update's root write reaches its RAM
+  whether the lookup port grants it or not. A refused write is presented again with the same word in the
+  next cycle. Outside the reset clear the half written is never the half of a lookup, which the trie's
+  version assertions check, so the lookup port reaches only the root address mux and the update grant.
+  Each node and leaf bank grants from its own predicted use, and the engines that never use the root
+  table (rebuild, subtree builder, allocator) take a grant without it, which keeps the port off the
+  allocator's 1,274 enables. The reclaim copy takes the live tag from a flop.
+- ``pna_acl`` loads its command register in every idle cycle and selects the masks with a registered
+  live tag. The waiting rules are cleared and the live mask is copied in the cycle of the reclaim answer,
+  one cycle after the request, from the flop that makes the answer. A command taken in that cycle reads
+  the masks one cycle later, after the copy.
+- ``pna_tblmgr`` loads the header fields in every idle cycle, and each command word and child SID word
+  in every cycle that the state and word index wait for it. A word loaded without a pop is overwritten
+  when the word arrives.
+
+An earlier check also listed ``live_ver_i`` of ``pna_sid_lpm`` at the leaf banks. That came from tracing
+whole words, which joins the bits of the update address, and bit by bit it reached only the root table's
+address. Below the limit, ``cmd_valid_i`` and
+``reclaim_i`` of ``pna_sid_lpm`` still reach the walk's key registers (72 flops) and the update engine's
+command registers (75 flops).
 
 Area and power have not been measured beyond the cell and macro counts above.
 
