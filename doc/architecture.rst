@@ -351,6 +351,14 @@ only while the arbiter is locked to the aggregate, so the packer takes it with a
 ``local`` aggregate that ready is ``lagg_ready_i``, an input, which reaches the carry register's load enable
 through two gates. Cutting it would take a beat register of 512 bits.
 
+The last beat of an aggregate carries a tag through the ``m_axis`` stage, as the last beat of a looked-up
+pass-through frame carries its retire tag. The transmit state that a drain in ``pna_ctx`` waits on
+(``agg_tx_busy``) is set at the start and cleared when the tagged beat is taken on ``m_axis``, or for a
+``local`` aggregate when the replica buffer takes its last beat. It names one queue, so the next aggregate
+does not start, and a ``local`` one is not offered, while the last beat of the one before is still in the
+stage. This costs a cycle only after ``m_axis`` has stalled. With the output ready the last beat leaves in
+the cycle after it enters, and the next aggregate cannot start before the cycle after that.
+
 Beat 0 of a ``local`` aggregate is offered to the replica buffer one cycle after the packer has it ready,
 and only if the queue is still seen active, so ``lagg_valid_o`` comes from flops. The offer starts the
 aggregate: from then on it is held, no longer dropped, and runs to its end. A local aggregate that is
@@ -381,13 +389,22 @@ The state word is updated by read-modify-write, read in one cycle and written in
 A release reads the state word for its claim and has the read port in its own cycle. Updates wait in a
 one-entry hold per source, and starts go ahead of completions. A start always enters its hold first, so
 the output handshake never reaches the memory address, and a completion waits only when it meets a release
-or a start. Releases, completions and starts are each at least three cycles apart (asserted), so every hold
-is free again before its source can fire. A pick reads only in a cycle that no release and no update uses. The write of the previous cycle is
-forwarded to the update and to the claim, because the memory returns the old word when the address is
-written in the read cycle. A start of a queue cannot be waiting while a claim of the same queue succeeds,
-because the buffer is busy for at least three cycles after a start (asserted). The waiting flag is set by
-a completion as it arrives and cleared by the update that leaves the ready count at zero, unless a
-completion of the queue is still waiting to be counted.
+or a start. Releases, good completions and starts are each at least three cycles apart (asserted), so every
+hold is free again before its source can fire. A pick reads only in a cycle that no release and no update
+uses. The write of the previous cycle is forwarded to the update and to the claim, because the memory
+returns the old word when the address is written in the read cycle. A start of a queue cannot be waiting
+while a claim of the same queue succeeds, because the buffer is busy for at least three cycles after a start
+(asserted). The waiting flag is set by a completion as it arrives and cleared by the update that leaves the
+ready count at zero, unless a completion of the queue is still waiting to be counted.
+
+The spacing of releases holds because ``pna_parse`` announces only the completing contributions that can
+still be staged. A contribution of two beats always has a length error, because its stated payload is at
+least one line and its header is longer than one beat. Its verdict reaches the release at least one cycle
+before its last beat can leave the ingress FIFO, so when the two beats leave in consecutive cycles the
+verdict is taken with the first. A completing contribution whose verdict is bad at its first beat is not
+announced, because its slot could never be staged, and its completion still marks the queue failed. Every announced release therefore spans three cycles or more
+(asserted in ``pna_parse``). Completions with a length error can still come two cycles apart, but they only
+set the failed flag and never wait in the hold.
 
 The round robin's requests (the eligibility of every queue) and its pick are registered, so the 256-way
 search runs from flops to flops and the take only compares flops. The activity of the queue in the buffer is registered too (set at the claim, which checked
@@ -1052,7 +1069,8 @@ Drain, close and replay
 ``queue_close`` and ``queue_replay`` set the queue's draining flag at once, and ``q_active`` falls in the
 next cycle. Three cycles later, once the decisions that sampled the old flags are counted, ``pna_ctx`` takes
 the number of decided contributions still in the accumulator and counts it down with the accumulator's done
-events. The drain ends when that number is zero and no aggregate of the queue is on the output. Then the
+events. The drain ends when that number is zero and no aggregate of the queue is on the output, that is,
+none has started whose last beat has not yet been taken on ``m_axis`` (or by the replica buffer). Then the
 queue event goes to ``pna_emit`` and ``pna_credit``, the descriptor is rewritten, the forwarding entries of
 the queue are invalidated, and the producer contexts and slot counts are cleared by two walks (fanin and
 slots cycles, in parallel).

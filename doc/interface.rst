@@ -679,8 +679,9 @@ Close, replay and open
 
 ``queue_close`` and ``queue_replay`` make the queue inactive at once: contributions decided after that point
 are dropped as inactive. The engine then waits until every contribution of the queue that was decided before
-that point has left the accumulator, and until no aggregate of the queue is on ``m_axis``. An aggregate that
-is staged but has not started is dropped. Then:
+that point has left the accumulator, and until no aggregate of the queue is on ``m_axis``. An aggregate is on
+``m_axis`` from its first beat until its last beat has been taken, and a ``local`` aggregate until the
+replica buffer has taken its last beat. An aggregate that is staged but has not started is dropped. Then:
 
 - ``queue_replay`` discards the queue's complete but unsent slots, cancels its pending credit packets, clears
   its slot counts and producer contexts, sets G to slots, pending to 0, the parent credits to up_credits and

@@ -441,7 +441,9 @@ from ``emit_tb_pkg``: the aggregate as the specification defines it (SL minus on
 - 1], the result as payload) and the credit packet from the job and the registers. The scoreboard checks
 every frame, the order within each class, the priority at frame boundaries, the absence of gaps in
 generated frames, one statistics event per frame, one slot free per aggregate that left, and that every
-parent credit taken was used by an aggregate that left or was dropped before it started.
+parent credit taken was used by an aggregate that left or was dropped before it started. In every cycle in
+which an aggregate beat is on ``m_axis``, the transmit state (``agg_tx_busy_o``, ``agg_tx_qid_o``) must name
+the aggregate's queue, because the drain of ``pna_ctx`` waits on it.
 
 .. list-table::
    :header-rows: 1
@@ -507,6 +509,10 @@ parent credit taken was used by an aggregate that left or was dropped before it 
      - a completing contribution failing its length check at ``tlast``, cut through and waiting in the pool.
        Its slot never leaves, replay follows
      - frame builder
+   * - replay_on_output
+     - ``m_axis`` stops after beat 0 of an aggregate of three or four beats, and a replay of its queue
+       starts. The queue event must wait until the last beat has been taken, four rounds on two queues
+     - frame builder, scoreboard
    * - reset_mid
      - reset in random traffic with a frame on the output. A pass-through beat offered in the first cycle
        after reset waits for the end of initialization
@@ -1598,7 +1604,9 @@ RAM wrappers.
      - With an accumulator model that sends each completion one cycle after its last forwarded line, a
        cut-through aggregate's last beat never leaves before its completion (``cmpl_before_cut_done``),
        no read-back aggregate is dropped in its address multiply cycle (``ctl_no_drop_in_multiply``),
-       and no queue event comes while a claimed queue is still active. The proof replaces the cover point
+       no queue event comes while a claimed queue is still active, and the transmit state follows an
+       aggregate on ``m_axis`` until its last beat has left the output stage (``ctl_tail_tracked``, with
+       the output stage taking that beat in any later cycle). The proof replaces the cover point
        ``cover_cut_done_before_cmpl``, which no test could reach. ``emit_ctl_reach`` covers the
        neighbouring states, so the proof is not vacuous.
      - 2 queues, 2 slots, 1 and 2 data lines
@@ -1630,7 +1638,8 @@ RAM wrappers.
        when the model has a ready slot. A claim read back from the pool is made only for a queue with a ready slot and, once
        settled, names its next slot. The one-entry holds of the update port are always free again in time,
        a claim never reads a queue whose start is still held, claims come at least three cycles apart, and
-       no count wraps. Assumes releases, completions and starts each at least three cycles apart, no
+       no count wraps. Assumes releases, good completions and starts each at least three cycles apart,
+       completions with a length error at least two cycles after any completion, no
        release of a queue in the cycle after its open (the descriptor is written then), and the
        emit buffer as ``pna_emit_ctl`` uses it: one start per claim, for the claimed queue, none after a
        queue event, and the buffer idle again no sooner than two cycles after the claim and three cycles
@@ -1696,7 +1705,8 @@ RAM wrappers.
        only while ``go_o`` is high and the last beat only once the last line is in, errors that stop a
        queue in any cycle, the claim cycle included, and queue events only after the queue has been
        inactive for six cycles (the drain of ``pna_ctx_queue`` takes at least seven), with no completion
-       being forwarded and no aggregate on the output.
+       being forwarded and no aggregate on the output, where an aggregate's last beat stays in the
+       output stage until the output is ready.
      - 2 queues, 2 and 3 slots, one data line per slot
      - prove, k-induction, k=4
      - PASS

@@ -166,6 +166,7 @@ module pna_emit
   logic [GidW-1:0] agg_gid;
   logic drop_valid;
   logic [QidW-1:0] drop_qid;
+  logic agg_sent;
 
   pna_emit_ctl #(
       .NumQueues(NumQueues)
@@ -210,6 +211,7 @@ module pna_emit
       .beat_take_i        (beat_take),
       .beat_first_i       (beat_first),
       .beat_last_i        (beat.last),
+      .agg_sent_i         (agg_sent),
       .local_o            (agg_local),
       .offer_o            (lagg_offer),
       .qid_o              (agg_qid),
@@ -351,7 +353,8 @@ module pna_emit
       .end_valid_o      (end_valid),
       .end_src_o        (end_src),
       .retire_valid_o   (retire_valid_o),
-      .retire_ver_o     (retire_ver_o)
+      .retire_ver_o     (retire_ver_o),
+      .agg_sent_o       (agg_sent)
   );
 
   // ---------------------------------------------------------------------------

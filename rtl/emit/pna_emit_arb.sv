@@ -39,7 +39,10 @@ module pna_emit_arb
 
     // Looked-up pass-through frame that has left
     output logic retire_valid_o,
-    output logic retire_ver_o
+    output logic retire_ver_o,
+
+    // Last beat of an aggregate taken on m_axis
+    output logic agg_sent_o
 );
 
   `include "pna_assert.svh"
@@ -134,9 +137,15 @@ module pna_emit_arb
   // ---------------------------------------------------------------------------
   // OUTPUT REGISTER
   // ---------------------------------------------------------------------------
-  // The retire tag rides with the beat, so a looked-up pass-through frame counts as in flight until
-  // its last beat has been taken on m_axis.
-  assign out_in = '{beat: mux_beat, retire: grant[SrcPass] && pass_retire_i, ver: pass_ver_i};
+  // The retire and aggregate tags ride with the beat, so a looked-up pass-through frame counts as in
+  // flight, and an aggregate as on the output, until its last beat has been taken on m_axis. The
+  // aggregate is the mux default, so its tag needs no late valid.
+  assign out_in = '{
+          beat: mux_beat,
+          retire: grant[SrcPass] && pass_retire_i,
+          ver: pass_ver_i,
+          agg_last: (grant_src == SrcAgg) && mux_beat.last
+      };
 
   // Two entries, written in turn and read in turn, with the handshakes of a skid buffer. An empty entry
   // loads the mux output in every cycle, so the load enable of the 500-odd data flops is a flop. The
@@ -154,9 +163,10 @@ module pna_emit_arb
       .out_data_o (out)
   );
 
-  assign out_take = out_valid && m_axis_tready_i;
+  assign out_take   = out_valid && m_axis_tready_i;
+  assign agg_sent_o = out_take && out.agg_last;
 
-  assign out_beat = out.beat;
+  assign out_beat   = out.beat;
 
   always_comb begin
     for (int unsigned i = 0; i < BeatBytes; i++) begin
@@ -199,6 +209,8 @@ module pna_emit_arb
   `PNA_ASSERT(retire_tag_held, (out_take && out.retire) |-> (tags_q != '0))
   `PNA_ASSERT(retire_tag_kept, !out_valid |-> (tags_q == '0))
   `PNA_ASSERT(retire_tags_in_register, tags_q <= 2'd2)
+  `PNA_ASSERT(agg_tag_is_end,
+              (out_load && out_in.agg_last) == (end_valid_o && (end_src_o == SrcAgg)))
 
   // Generated frames have no gaps; pass-through frames follow their input.
   `PNA_ASSERT(one_grant, $onehot0(grant))

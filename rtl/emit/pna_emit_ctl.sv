@@ -54,6 +54,7 @@ module pna_emit_ctl
     input  logic                   beat_take_i,
     input  logic                   beat_first_i,
     input  logic                   beat_last_i,
+    input  logic                   agg_sent_i,        // last aggregate beat taken on m_axis
 
     // Aggregate in the buffer
     output logic            local_o,
@@ -108,6 +109,7 @@ module pna_emit_ctl
   logic hold;
   logic done_q;
   logic freed_q;
+  logic tail_q;  // last beat of an m_axis aggregate in the output stage, not yet taken
 
   // ---------------------------------------------------------------------------
   // EVENTS
@@ -161,13 +163,15 @@ module pna_emit_ctl
   // from flops. The replica buffer may grant it from the offer on, so the offer commits the aggregate,
   // and it runs to its end like one that has started. A queue seen inactive in the offer cycle drops
   // it instead.
-  assign offer = live && !started_q && (dest_q == DestLocal) && (held_q || (ready_q && active));
+  assign offer = live && !started_q && (dest_q == DestLocal) &&
+      (held_q || (ready_q && active && !tail_q));
   assign hold = offer && !beat_take_i;
   assign drop = live && !started_q && !offer && (!active || qev_hit || (cut_q && len_bad));
 
   // A queue event comes only after its queue has been inactive for the whole drain, so the start does
-  // not need to compare it.
-  assign go_o = live && !started_q && (held_q || (active &&
+  // not need to compare it. The transmit state names one queue, so no aggregate starts or is offered
+  // while the last beat of the one before is still in the output stage.
+  assign go_o = live && !started_q && (held_q || (active && !tail_q &&
       (cut_q ? (len_good && !len_bad && settled) : whole)));
 
   assign commit = beat_take_i && beat_first_i;
@@ -410,6 +414,7 @@ module pna_emit_ctl
       slot_free_qid_o <= '0;
       agg_tx_busy_o <= 1'b0;
       agg_tx_qid_o <= '0;
+      tail_q <= 1'b0;
       lagg_cancel_valid_o <= 1'b0;
       lagg_cancel_lines_o <= '0;
       drop_valid_o <= 1'b0;
@@ -417,10 +422,13 @@ module pna_emit_ctl
     end else begin
       slot_free_valid_o <= slot_free_now;
       slot_free_qid_o <= qid_q;
-      agg_tx_busy_o <= (agg_tx_busy_o || commit || hold) && !finish;
+      // An aggregate on m_axis stays busy until its last beat is taken there, and a local one until
+      // the replica buffer takes its last beat.
+      agg_tx_busy_o <= (agg_tx_busy_o || commit || hold) && !(finish && local_o) && !agg_sent_i;
       if (commit || hold) begin
         agg_tx_qid_o <= qid_q;
       end
+      tail_q <= (tail_q || (finish && !local_o)) && !agg_sent_i;
       // The reservation assumed three header lines; a header of two returns one line at the start.
       lagg_cancel_valid_o <= (dest_q == DestLocal) && (drop || (commit && (head_full_i == 2'd1)));
       lagg_cancel_lines_o <= drop ? ResvLinesW'(lines_q) + ResvLinesW'(HdrLines) : ResvLinesW'(1);
@@ -452,7 +460,11 @@ module pna_emit_ctl
   `PNA_ASSERT(rb_req_stable, (rb_req_valid_o && !rb_req_ready_i) |=> (rb_req_valid_o && $stable
                              (rb_req_line_o)))
   `PNA_ASSERT(rb_rsp_bounded, rb_rsp_valid_i |-> (rb_rsp_cnt_q < rb_req_cnt_q))
-  `PNA_ASSERT(busy_matches, agg_tx_busy_o |-> alloc_q && (started_q || held_q))
+  `PNA_ASSERT(busy_matches,
+              agg_tx_busy_o == ((alloc_q && (started_q || held_q) && !done_q) || tail_q))
+  `PNA_ASSERT(sent_has_tail, agg_sent_i |-> tail_q)
+  `PNA_ASSERT(one_tail, finish |-> !tail_q)
+  `PNA_ASSERT(no_qev_on_busy, (qev_valid_i && agg_tx_busy_o) |-> (qev_qid_i != agg_tx_qid_o))
   `PNA_ASSERT(offer_is_first_beat, offer |-> beat_valid_i && beat_first_i)
   `PNA_ASSERT(offer_after_ready, (offer && !held_q) |-> $past(beat_valid_i && beat_first_i))
   `PNA_ASSERT_KNOWN(claim_known, claim_valid_i)

@@ -56,6 +56,7 @@ package pna_emit_pkg;
     pna_beat_t beat;
     logic retire;  // last beat of a looked-up pass-through frame
     logic ver;
+    logic agg_last;  // last beat of an aggregate
   } pna_emit_out_t;
 
   // Output sources, in priority order

@@ -90,9 +90,11 @@ module pna_emit_sched
   // STATE UPDATES
   // ---------------------------------------------------------------------------
   // Completions and starts update u_state by read-modify-write. A release takes the read port in
-  // its own cycle, so an update may wait in a one-entry hold; each source is at least three cycles
-  // apart, and starts go before completions, so a hold is always free again in time. A start always
-  // passes through its hold, which keeps the output handshake off the RAM address.
+  // its own cycle, so an update may wait in a one-entry hold. Releases, starts and good completions
+  // are each at least three cycles apart, and starts go before completions, so a hold is always free
+  // again in time. A completion with a length error never updates u_state, and such completions may
+  // come two cycles apart. A start always passes through its hold, which keeps the output handshake
+  // off the RAM address.
   logic             inc_hold_valid_q;
   logic [QIdxW-1:0] inc_hold_qid_q;
   logic             cmt_hold_valid_q;
@@ -604,7 +606,8 @@ module pna_emit_sched
   `PNA_ASSERT(releases_spaced, cmpl_rel_valid_i |=> !cmpl_rel_valid_i)
   `PNA_ASSERT(releases_spaced_two, cmpl_rel_valid_i |-> ##2 !cmpl_rel_valid_i)
   `PNA_ASSERT(completions_spaced, cmpl_valid_i |=> !cmpl_valid_i)
-  `PNA_ASSERT(completions_spaced_two, cmpl_valid_i |-> ##2 !cmpl_valid_i)
+  `PNA_ASSERT(completions_spaced_two,
+              (cmpl_valid_i && cmpl_ok_i) |-> ##2 !(cmpl_valid_i && cmpl_ok_i))
   `PNA_ASSERT(starts_spaced, commit_valid_i |=> !commit_valid_i)
   `PNA_ASSERT(starts_spaced_two, commit_valid_i |-> ##2 !commit_valid_i)
   `PNA_ASSERT(claim_sees_start, claim_valid_o |-> !(cmt_valid && (cmt_qid == rd_qid_q)))

@@ -264,6 +264,7 @@ module pna_parse_release
   logic                      acc_fire;
   pna_acc_beat_t             acc_d;
   logic          [LineW-1:0] acc_line;
+  logic                      bad_at_first;
 
   assign acc_fire = fire && (steer == SteerAccum);
 
@@ -297,6 +298,11 @@ module pna_parse_release
     acc_d.slot     = dec.slot;
   end
 
+  // A completing contribution whose verdict is already bad at its first beat is not announced, because
+  // its slot is never staged and its completion marks the queue failed. A two-beat contribution always
+  // ends this way, so the releases announced to pna_emit are at least three cycles apart.
+  assign bad_at_first = first && verdict_pop_o && verdict_err_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_valid_o      <= 1'b0;
@@ -304,8 +310,8 @@ module pna_parse_release
       cmpl_len_valid_o <= 1'b0;
     end else begin
       acc_valid_o      <= acc_fire;
-      cmpl_rel_valid_o <= fire && first && is_cmpl;
-      cmpl_len_valid_o <= verdict_pop_o && is_cmpl;
+      cmpl_rel_valid_o <= fire && first && is_cmpl && !bad_at_first;
+      cmpl_len_valid_o <= verdict_pop_o && is_cmpl && !bad_at_first;
     end
   end
 
@@ -464,6 +470,7 @@ module pna_parse_release
               (fire && first && (steer == SteerCredit)) |-> (frame_i.hdr_bytes[7:6] != 2'd0))
   `PNA_ASSERT(fire_next_matches, (fire && !first) == fire_next)
   `PNA_ASSERT(credit_not_single, (fire && first && (steer == SteerCredit)) |-> !last)
+  `PNA_ASSERT(announced_release_spans_three, cmpl_rel_valid_o |-> !(fire && !first && last))
   `PNA_COVER(cover_dec_bypass, dec_bypass_o)
   `PNA_COVER(cover_cut_through_verdict, verdict_pop_o && in_frame_q && !fire)
   `PNA_COVER(cover_out_stall, fire == 1'b0 && head_valid_i && decided && to_out)

@@ -222,6 +222,8 @@ module pna_emit_ctl_formal
   logic [BufIdxW-1:0] rd_idx;
   logic rd_fetch;
   logic [DataW-1:0] rd_data;
+  logic tail_q;
+  logic agg_sent;
 
   pna_emit_ctl #(
       .NumQueues(NumQueues)
@@ -266,6 +268,7 @@ module pna_emit_ctl_formal
       .beat_take_i        (beat_take),
       .beat_first_i       (beat_first),
       .beat_last_i        (beat.last),
+      .agg_sent_i         (agg_sent),
       .local_o            (agg_local),
       .offer_o            (lagg_offer),
       .qid_o              (agg_qid),
@@ -326,9 +329,19 @@ module pna_emit_ctl_formal
       .later_valid_o (beat_later_valid)
   );
 
-  // The output arbiter or the replica buffer takes beats at any rate
+  // The output arbiter or the replica buffer takes beats at any rate. The last beat of an aggregate
+  // on m_axis then waits in the output stage until it is taken, at any later cycle.
   assign beat_ready = agg_local ? (sink_ready_i && (!beat_first || lagg_offer)) : sink_ready_i;
   assign beat_take  = beat_valid && beat_ready;
+  assign agg_sent   = tail_q && sink_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= 1'b0;
+    end else begin
+      tail_q <= (tail_q && !sink_ready_i) || (beat_take && beat.last && !agg_local);
+    end
+  end
 
   // FIRST CYCLE IN RESET
 `ifdef FORMAL
@@ -394,6 +407,9 @@ module pna_emit_ctl_formal
   // No read-back aggregate is dropped in its multiply cycle, the cycle after its claim: the claim
   // sets the queue active, and no queue event can come yet.
   `PNA_ASSERT(ctl_no_drop_in_multiply, (u_ctl.rb_state_q == 2'd1) -> !u_ctl.drop)
+
+  // The transmit state follows the aggregate until its last beat has left the output stage
+  `PNA_ASSERT(ctl_tail_tracked, u_ctl.tail_q == tail_q)
 
   // Every line taken by the stream rule is the aggregate's own
   `PNA_ASSERT(

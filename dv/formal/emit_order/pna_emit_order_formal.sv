@@ -144,6 +144,8 @@ module pna_emit_order_formal
   logic         [       QidW-1:0] slot_free_qid;
   logic                           agg_tx_busy;
   logic         [       QidW-1:0] agg_tx_qid;
+  logic                           tail_q;
+  logic                           agg_sent;
   logic                           lagg_cancel_valid;
   logic         [ ResvLinesW-1:0] lagg_cancel_lines;
   logic                           drop_valid;
@@ -192,6 +194,7 @@ module pna_emit_order_formal
       .beat_take_i        (beat_take),
       .beat_first_i       (beat_first),
       .beat_last_i        (beat_last),
+      .agg_sent_i         (agg_sent),
       .local_o            (agg_local),
       .offer_o            (lagg_offer),
       .qid_o              (agg_qid),
@@ -472,6 +475,17 @@ module pna_emit_order_formal
   assign beat_valid = run && !pk_done_q && (pk_started_q ? beat_valid_i : (first_valid_i && go));
   assign beat_last = pk_started_q && beat_last_i && present_q[LastIdx];
   assign beat_take = beat_valid && beat_ready_i;
+
+  // The last beat of an aggregate waits in the output stage until the output is ready again
+  assign agg_sent = tail_q && beat_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= 1'b0;
+    end else begin
+      tail_q <= (tail_q && !beat_ready_i) || (beat_take && beat_last && !agg_local);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -946,7 +960,7 @@ module pna_emit_order_formal
       (u_ctl.alloc_q && !u_ctl.dropped_q && !u_ctl.started_q && u_ctl.cut_q && cut_ok_q) -> (m_good_q[aq] != m_start_q[aq]))
   `PNA_ASSERT(
       inv_tx_busy,
-      (agg_tx_busy == (u_ctl.alloc_q && u_ctl.started_q && !u_ctl.done_q)) && (agg_tx_busy -> (agg_tx_qid == u_ctl.qid_q)))
+      (agg_tx_busy == ((u_ctl.alloc_q && u_ctl.started_q && !u_ctl.done_q) || tail_q)) && ((agg_tx_busy && !tail_q) -> (agg_tx_qid == u_ctl.qid_q)) && (u_ctl.tail_q == tail_q) && (tail_q -> !(u_ctl.alloc_q && u_ctl.started_q && !u_ctl.done_q)))
 
   // Buffer state in the cycle after a claim
   logic claim_prev_q;

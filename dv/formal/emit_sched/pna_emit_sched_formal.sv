@@ -123,25 +123,30 @@ module pna_emit_sched_formal
   // ---------------------------------------------------------------------------
   // RULES OF USE
   // ---------------------------------------------------------------------------
-  // Releases, completions and starts each come at least three cycles apart.
+  // Releases, good completions and starts each come at least three cycles apart. A completion with a
+  // length error may follow another completion by two cycles.
   logic [1:0] rel_prev_q;
   logic [1:0] cmpl_prev_q;
+  logic       cmpl_any_prev_q;
   logic [1:0] start_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rel_prev_q   <= '0;
-      cmpl_prev_q  <= '0;
-      start_prev_q <= '0;
+      rel_prev_q      <= '0;
+      cmpl_prev_q     <= '0;
+      cmpl_any_prev_q <= 1'b0;
+      start_prev_q    <= '0;
     end else begin
-      rel_prev_q   <= {rel_prev_q[0], cmpl_rel_valid_i};
-      cmpl_prev_q  <= {cmpl_prev_q[0], cmpl_valid_i};
-      start_prev_q <= {start_prev_q[0], commit_valid_i};
+      rel_prev_q      <= {rel_prev_q[0], cmpl_rel_valid_i};
+      cmpl_prev_q     <= {cmpl_prev_q[0], cmpl_valid_i && cmpl_ok_i};
+      cmpl_any_prev_q <= cmpl_valid_i;
+      start_prev_q    <= {start_prev_q[0], commit_valid_i};
     end
   end
 
   `PNA_ASSUME(releases_spaced, cmpl_rel_valid_i -> (rel_prev_q == '0))
-  `PNA_ASSUME(completions_spaced, cmpl_valid_i -> (cmpl_prev_q == '0))
+  `PNA_ASSUME(completions_spaced, cmpl_valid_i -> !cmpl_any_prev_q)
+  `PNA_ASSUME(good_completions_spaced, (cmpl_valid_i && cmpl_ok_i) -> (cmpl_prev_q == '0))
   `PNA_ASSUME(starts_spaced, commit_valid_i -> (start_prev_q == '0))
   `PNA_ASSUME(release_in_range, cmpl_rel_valid_i -> (32'(cmpl_rel_i.qid) < NumQueues))
   `PNA_ASSUME(cmpl_in_range, cmpl_valid_i -> (32'(cmpl_qid_i) < NumQueues))

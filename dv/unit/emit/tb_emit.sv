@@ -827,6 +827,19 @@ module tb_emit;
     end
   end
 
+  // A drain waits on the transmit state, so an aggregate shows its queue there from its first beat on
+  // m_axis until its last beat has been taken.
+  always @(posedge clk) begin
+    if (rst_n && m_tvalid) begin
+      byte unsigned mark;
+      byte unsigned qid;
+      mark = (mon_frame.size() == 0) ? m_tdata[55:48] : mon_frame[6];
+      qid  = (mon_frame.size() == 0) ? m_tdata[63:56] : mon_frame[7];
+      if ((mark == MarkAgg) && !(agg_busy && (agg_busy_qid == QidW'(qid))))
+        fail($sformatf("aggregate of queue %0d on m_axis without its transmit state", qid));
+    end
+  end
+
   // Generated frames leave without gaps: once the first beat is out, tvalid stays high.
   always @(posedge clk) begin
     if (rst_n && mon_started && !m_tvalid && mon_frame.size() > 6) begin

@@ -446,6 +446,30 @@ task automatic test_len_error();
   drain();
 endtask
 
+// A replay while the queue's aggregate is stopped on m_axis with its last beat in the output stage:
+// the queue event must wait until the aggregate has left.
+task automatic test_replay_on_output();
+  open_queue(0, DestSink, 4, 1, 0);
+  open_queue(1, DestSink, 4, 2, 100);
+  for (int round = 0; round < 4; round++) begin
+    m_ready_pct = 100;
+    while (m_tvalid) @(negedge clk);
+    complete(round % 2, 1'b1, 4 + round);
+    while (!(m_tvalid && m_tready)) @(negedge clk);
+    m_ready_pct = 0;
+    fork
+      replay_queue(round % 2, 0);
+      begin
+        wait_cycles(30);
+        m_ready_pct = 100;
+      end
+    join
+    drain();
+  end
+  for (int i = 0; i < 4; i++) complete(0);
+  drain();
+endtask
+
 // ---------------------------------------------------------------------------
 // RESET IN MID-TRAFFIC
 // ---------------------------------------------------------------------------
@@ -577,6 +601,7 @@ task automatic run_test(string name);
     "latency":       test_latency();
     "local":         test_local();
     "len_error":     test_len_error();
+    "replay_on_output": test_replay_on_output();
     "reset_mid":     test_reset_mid();
     "stall":         test_stall(stall_cycles);
     default:         fail($sformatf("unknown test %s", name));

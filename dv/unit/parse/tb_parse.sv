@@ -160,6 +160,7 @@ module tb_parse;
   // Coverage of release timing
   int    cut_through;  // accumulator frames released before their last beat was in
   int    len_same;  // cmpl_len in the cycle of cmpl_rel
+  int    rel_skipped;  // completing frames with a bad verdict at release, not announced
   int    len_late;  // cmpl_len after cmpl_rel
 
   // Measured delays
@@ -414,8 +415,15 @@ module tb_parse;
     f  = acc_q[0];
     hb = f.hdr_beats();
     check_fields(f, acc);
+    // A completing frame is announced with its first accumulator beat, unless its length verdict is
+    // already bad by then. Such a frame gets neither cmpl_rel nor cmpl_len.
     if (acc_pos == 0 && f.dec.complete && !f.rel_seen) begin
-      fail($sformatf("frame %0d first acc beat before cmpl_rel", f.id));
+      if (!f.len_err || rel_q.size() == 0 || rel_q[0].id != f.id || len_q.size() == 0 ||
+          len_q[0].id != f.id)
+        fail($sformatf("frame %0d first acc beat before cmpl_rel", f.id));
+      void'(rel_q.pop_front());
+      void'(len_q.pop_front());
+      rel_skipped++;
     end
     if (acc_pos == 0 && f.beat_cycle.size() < f.beats()) cut_through++;
     if (acc_pos == 0 && (release_delay_min < 0 || cycle - f.dec_cycle < release_delay_min)) begin
@@ -1315,6 +1323,7 @@ module tb_parse;
     stat_in_count     = 0;
     cut_through       = 0;
     len_same          = 0;
+    rel_skipped       = 0;
     len_late          = 0;
     accepted_beats    = 0;
     init_cycle        = 0;
@@ -1393,8 +1402,9 @@ module tb_parse;
       fail($sformatf("FramesIn %0d for %0d frames", stat_in_count, frames_started));
     $display("LATENCY decision_to_acc_min=%0d header_report_max=%0d", release_delay_min,
              hdr_delay_max);
-    $display("PASS %s (%0d frames, %0d cycles, cut-through %0d, cmpl_len same %0d later %0d)",
-             test_name, frames_started, cycle, cut_through, len_same, len_late);
+    $display(
+        "PASS %s (%0d frames, %0d cycles, cut-through %0d, cmpl_len same %0d later %0d, unannounced %0d)",
+        test_name, frames_started, cycle, cut_through, len_same, len_late, rel_skipped);
     $finish;
   end
 
