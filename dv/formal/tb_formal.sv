@@ -587,7 +587,8 @@ module tb_formal;
     sched_cmpl_qid = QidW'($urandom_range(1));
     sched_cmpl_ok = chance(95);
     sched_cmpl_staged = chance(20);
-    sched_cmpl_valid = (u_sched.cmpl_prev_q == '0) && chance(40) &&
+    sched_cmpl_valid = !u_sched.cmpl_any_prev_q && (!sched_cmpl_ok || (u_sched.cmpl_prev_q == '0)) &&
+        chance(40) &&
         !(sched_cmpl_ok && !sched_cmpl_staged && (u_sched.m_ready_q[sched_cmpl_qid[0]] >= 2));
     if (chance(5)) sched_active = 2'($urandom);
     // A parent credit taken after a claim is still there, and no queue event meets the take
