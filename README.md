@@ -174,12 +174,11 @@ with the sizes that the trie passes it in the unit (`syn/config.mk`).
 | Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | `pna_tblmgr` | full | +412 | +69 | +592 | +31 | 0 | 0 | 0 | 5,186 | 43.6 % | 0 | pass |
-| `pna_credit` | small | +287 | +66 | +686 | +5 | 0 | 0 | 0 | 12,475 | 41.6 % | 5 | pass |
+| `pna_credit` | small | +268 | +69 | +764 | +4 | 0 | 0 | 0 | 12,436 | 31.1 % | 5 | pass |
 
-TNS is the total negative slack of setup and hold at both corners. `pna_credit` ran on a revision whose RAM
-wrappers fed the spare macro columns and the register files' write masks with constants. The release feeds
-them copies of the write data and the write enable, so that no tie cells crowd the macro pins, which made
-the first layout of `pna_parse` fail detailed placement. The other runs did not pass or did not finish:
+TNS is the total negative slack of setup and hold at both corners. Both runs above used the `make pnr`
+settings. `pna_credit` ran before its port paths were taken off its RAM and load enables (architecture
+notes, Port paths), so its RTL has changed since. The other runs did not pass or did not finish:
 
 | Unit | Size | Attempts | Outcome |
 |---|---|---|---|
