@@ -1138,6 +1138,47 @@ one parent credit per aggregate after a random delay.
      - ``queue_open`` of a sink or ``local`` queue with an up prefix length of 65 or 127 is refused with
        BAD_PARAM, and a contribution to it is counted as inactive
      - model
+   * - trunc_hold
+     - small
+     - with ``m_axis_tready`` low, back to back: a 256-byte pass-through frame, three good contributions
+       that complete slots of a fan-in 1 sink queue, a one-beat pass-through frame, and two truncated
+       contributions (64 payload bytes stated, the frame ends at its 94-byte header) that complete a slot
+       of two other fan-in 1 queues. The output is released while the engine works through them, 30 cycles
+       after the frames are handed to the driver in the first of twelve rounds and 16 to 46 cycles in the
+       others. After each round the output drains and no aggregate of the first queue may still be due,
+       because a complete slot of a sink queue is eligible at once. The other two queues latch without an
+       aggregate and are replayed for the next round
+     - model, counters
+   * - trunc_mix
+     - small
+     - rounds of one burst each: good contributions of four sink queues at fan-in 1 and 2, truncated
+       two-beat contributions that complete a slot (now and then, open one) of up to eight other queues,
+       and pass-through frames, back to back. The frames are grouped in units, the good ones of a queue or
+       the truncated ones of one to three queues, and the units are sent in random order. In about half
+       of the rounds the output is stopped and released 10 to 60 cycles after the burst starts, and the
+       units are sent whole. These rounds begin as ``trunc_hold`` does: a pass-through frame, the good
+       contributions of a fan-in 1 queue, a one-beat frame in half of them, and a run of truncated ones. In
+       the others the output runs a random, bubble, alternating, boundary or beat-1 stall pattern, and the
+       units are sent whole or interleaved frame by frame. After each round the output drains and no
+       aggregate of the good queues may still be due. The latched queues are replayed between rounds
+     - model, counters
+   * - drain_on_output
+     - small
+     - a ``queue_replay`` (rounds 0 and 2) or ``queue_close`` (rounds 1 and 3) of a fan-in 1 queue while its
+       three-beat aggregate is on ``m_axis`` and the output has stopped after beat 0, with a second slot
+       staged behind it from round 2. No result may be read for 800 cycles or more while the output is
+       stopped, and once it is released the result may be read only by a request after the aggregate's
+       last beat. The aggregate must finish and no other frame of the queue may appear
+     - model
+   * - cnt_burst
+     - medium
+     - two rounds of a burst of 63 truncated contributions, one per queue at fan-in 2 and back to back, so
+       that each queue gets a ContribOk and an ErrLength event two cycles after the one before. Forty
+       per-queue ``stat_read`` commands (ContribOk, ErrLength, ErrInactive, AggSent of random queues) are
+       written from just before the burst on, and each must read between the model's counts before and
+       after the burst. Every queue is replayed between rounds, and every global and per-queue counter is
+       read at the end
+     - model, counters
 
 In the last run of the suite at every build, with Scapy and tshark, all 69 lines passed and no line is a
 listed known failure. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
@@ -1152,6 +1193,34 @@ seven lines take about 4 seconds of simulation on one core. ``open_up_plen`` fai
 failure: the engine opens a sink or ``local`` queue whose up prefix length is above 64, which the BAD_PARAM
 list of ``queue_open`` refuses whatever the destination. The model used to check that length for ``up``
 queues only, and now checks it for every queue, as the specification reads.
+
+The four tests from ``trunc_hold`` to ``cnt_burst`` (six lines) were written from the interface
+specification for three faults that an RTL review found, and drive them at the ports only. All six lines
+fail on this revision and are listed known failures. To see what the ports show past the engine's own
+assertions, we also ran them on builds made with Verilator's ``--no-assert``, which are not part of the
+suite:
+
+- ``trunc_hold`` and the three ``trunc_mix`` lines stop at the engine's assertion
+  ``releases_spaced_two`` in their first round, because two truncated completing contributions (two beats
+  each) are released two cycles apart. Without assertions, ``trunc_hold`` loses the completion of slot 2 of
+  its first queue in the first round (release 30 cycles after the frames are handed over), so that
+  aggregate is sent only when a later slot completes, and the last one is never sent. ``trunc_mix`` at
+  seeds 110 and 113 shows the same in rounds 15 and 14, and seed 109 shows nothing in 30 rounds. Earlier
+  forms of ``trunc_mix`` without the head of the stopped rounds (see the table) lost an aggregate in one
+  of twelve runs of 100 to 150 rounds, so the head is kept.
+- ``drain_on_output``, with or without assertions, reads the ``queue_replay`` or ``queue_close`` result
+  while the aggregate still has two beats on the stopped ``m_axis``, in every round. When the output is
+  released, the rest of the aggregate arrives after the model has applied the command and is reported as
+  an unexpected frame. The specification (Close, replay and open) posts the result only once no aggregate
+  of the queue is on ``m_axis``.
+- ``cnt_burst`` stops at the engine's assertion ``event_fifo_no_overflow`` in the first burst. Without
+  assertions, every read during the bursts lies within its bounds, but eight per-queue counts
+  (ContribOk or ErrLength of eight queues) end one short of the model's, where the specification counts
+  every such event per queue (Checks and errors, Counters).
+
+Together the six lines take about 3 seconds of simulation on one core today, because five of them stop
+at an assertion, and about 4 seconds run to their end on the builds without assertions. The rest of the
+suite was not run for this change, which adds only tests.
 
 Seeds outside the test lists were run once by hand, all without a failure. In the unit testbenches these
 were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random, dense and exhaust on seeds

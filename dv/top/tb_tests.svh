@@ -4171,6 +4171,317 @@ class tb_tests;
     e.finish();
   endtask
 
+  // COMPLETIONS AND EVENTS CLOSE TOGETHER
+  // Contribution that states the queue's payload but carries only extra bytes of it, so at fan-in 1 it
+  // passes its decision, completes its slot and fails the length check at tlast. With no extra bytes
+  // the frame ends at its header (94 bytes, two beats).
+  static function bytes_t short_contrib(tb_env e, tb_producer p, int extra = 0);
+    return craft(e, p, p.seq, p.epoch, extra, p.cfg.bytes - extra);
+  endfunction
+
+  // Every complete slot of a sink queue is eligible at once, so after the output has drained no
+  // aggregate of these queues may still be due.
+  static function void expect_sent(tb_env e, int qids[$], int round);
+    foreach (qids[i]) begin
+      tb_queue q = e.model.queues[qids[i]];
+      foreach (q.agg_q[k])
+      if (!q.agg_q[k].optional) begin
+        e.error($sformatf(
+                "round %0d: q%0d: aggregate of slot %0d (from frame %0d) not sent after the output drained",
+                round,
+                qids[i],
+                q.agg_q[k].slot,
+                q.agg_q[k].src_index
+                ));
+        break;
+      end
+    end
+  endfunction
+
+  // Back to back with m_axis_tready low: a 256-byte pass-through frame, three good contributions that
+  // complete slots of queue 1, a one-beat pass-through frame, then truncated completing contributions of
+  // queues 2 and 3 two cycles apart. The output is released while the engine works through them, 30
+  // cycles after the frames are handed to the driver in the first round and 16 to 46 cycles in the
+  // others. Every aggregate of queue 1 must leave, and queues 2 and 3 latch without an aggregate and are
+  // replayed for the next round.
+  static task automatic trunc_hold(tb_env e);
+    int rounds = 12;
+    int epoch = 1;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 1, 8, 64), 0);
+    e.open_queue_(qcfg(2, 1, 4, 64), 0);
+    e.open_queue_(qcfg(3, 1, 4, 64), 0);
+    for (int round = 0; round < rounds; round++) begin
+      tb_producer p = e.producer(1, 0);
+      e.egr.ready_pct = 0;
+      e.send(plain_frame(e.rng, 256, 16'h0800, 2 * round));
+      for (int k = 0; k < 3; k++) e.send(p.make(e.rng));
+      e.send(plain_frame(e.rng, 60, 16'h0800, 2 * round + 1));
+      e.send(short_contrib(e, e.producer(2, 0)));
+      e.send(short_contrib(e, e.producer(3, 0)));
+      e.tick((round == 0) ? 30 : 16 + 3 * (round - 1));
+      e.egr.ready_pct = 100;
+      wait_sent(e);
+      e.drain(300);
+      expect_sent(e, '{1}, round);
+      epoch++;
+      e.replay(2, epoch);
+      e.replay(3, epoch);
+    end
+    e.finish();
+  endtask
+
+  // Rounds of back-to-back frames: good contributions of four queues, truncated two-beat contributions
+  // that complete (or, now and then, open) a slot of other queues at fan-in 1 and 2, and pass-through
+  // frames. The frames are grouped in units, the good ones of a queue or the truncated ones of one to
+  // three queues, sent in random order. In about half of the rounds the output is stopped when the burst
+  // is handed to the driver and released 10 to 60 cycles later, the burst begins the way trunc_hold's
+  // does, and the units are sent whole. In the others the output runs a stall pattern, and the units are
+  // sent whole or interleaved frame by frame. The latched queues are replayed between rounds.
+  static task automatic trunc_mix(tb_env e);
+    string patterns[5] = '{"random", "bubble", "alternate", "boundary", "beat1"};
+    int rounds = 6;
+    int good[$];
+    int victims[$];
+    int epoch = 1;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    for (int q = 1; q <= 4; q++) begin
+      e.open_queue_(qcfg(q, (q % 2) ? 1 : 2, 8, (q == 4) ? 128 : 64, OpSum, TypeU32), 0);
+      good.push_back(q);
+    end
+    for (int q = 5; q <= 12; q++) begin
+      e.open_queue_(qcfg(q, (q < 9) ? 1 : 2, 2, 64), 0);
+      victims.push_back(q);
+    end
+    for (int round = 0; round < rounds; round++) begin
+      bytes_t units[$][$];
+      int kind[$];  // 0 good at fan-in 1, 1 other good, 2 truncated, 3 pass-through
+      bytes_t cut[$][$];
+      int hit[$];
+      bit hold = e.rng.chance(50);
+      bit whole = hold || e.rng.chance(50);
+      int mark = 16 * round;
+
+      // frames in units whose own order is kept: a slot's good arrivals before its completing one
+      foreach (good[i]) begin
+        bytes_t unit[$];
+        int fanin = e.model.queues[good[i]].cfg.fanin;
+        int n = e.rng.range(0, 3);
+        for (int k = 0; k < n; k++)
+          for (int pid = 0; pid < fanin; pid++) begin
+            tb_producer p = e.producer(good[i], pid);
+            if (p.used < p.credits) unit.push_back(p.make(e.rng));
+          end
+        if (unit.size() > 0) begin
+          units.push_back(unit);
+          kind.push_back((fanin == 1) ? 0 : 1);
+        end
+      end
+      foreach (victims[i]) begin
+        bytes_t unit[$];
+        tb_producer p0 = e.producer(victims[i], 0);
+        int extra = e.rng.chance(70) ? 0 : e.rng.range(1, 33);
+        if (e.rng.chance(25)) continue;
+        if (e.model.queues[victims[i]].cfg.fanin == 1) unit.push_back(short_contrib(e, p0, extra));
+        else begin
+          tb_producer p1 = e.producer(victims[i], 1);
+          bit first = e.rng.range(0, 1);
+          tb_producer ahead = first ? p1 : p0;
+          tb_producer last = first ? p0 : p1;
+          if (e.rng.chance(80)) unit.push_back(ahead.make(e.rng));
+          unit.push_back(short_contrib(e, last, extra));
+        end
+        cut.push_back(unit);
+        hit.push_back(victims[i]);
+      end
+      // truncated contributions of one to three queues in a row
+      while (cut.size() > 0) begin
+        bytes_t unit[$];
+        for (int k = e.rng.range(1, 3); k > 0 && cut.size() > 0; k--) begin
+          foreach (cut[0][j]) unit.push_back(cut[0][j]);
+          cut.delete(0);
+        end
+        units.push_back(unit);
+        kind.push_back(2);
+      end
+      for (int k = e.rng.range(1, 3); k > 0; k--) begin
+        bytes_t unit[$];
+        unit.push_back(plain_frame(e.rng, e.rng.range(20, 300), 16'h0800, mark++));
+        units.push_back(unit);
+        kind.push_back(3);
+      end
+
+      // one burst, the units in random order, each whole or interleaved frame by frame
+      if (hold) begin
+        // A pass-through frame at the head of the stopped output holds the first aggregate back, and
+        // good completions of a fan-in 1 queue, maybe a one-beat frame, and truncated ones follow.
+        stall_stop(e, 0);
+        e.send(plain_frame(e.rng, e.rng.range(64, 320), 16'h0800, mark++));
+        for (int want = 0; want <= 2; want += 2) begin
+          foreach (kind[u])
+          if (kind[u] == want) begin
+            foreach (units[u][j]) e.send(units[u][j]);
+            units.delete(u);
+            kind.delete(u);
+            break;
+          end
+          if (want == 0 && e.rng.chance(50)) e.send(plain_frame(e.rng, 60, 16'h0800, mark++));
+        end
+      end else stall_pattern(e, patterns[e.rng.range(0, 4)]);
+      while (units.size() > 0) begin
+        int u = e.rng.range(0, units.size() - 1);
+        e.send(units[u].pop_front());
+        while (whole && units[u].size() > 0) e.send(units[u].pop_front());
+        if (units[u].size() == 0) begin
+          units.delete(u);
+          kind.delete(u);
+        end
+      end
+      if (hold) begin
+        e.tick(e.rng.range(10, 60));
+        stall_pattern(e, "none");
+      end
+      wait_sent(e);
+      e.drain(300);
+      stall_pattern(e, "none");
+      e.drain(100);
+      expect_sent(e, good, round);
+      epoch++;
+      foreach (hit[i]) e.replay(hit[i], epoch);
+    end
+    e.finish();
+  endtask
+
+  // A queue_replay or queue_close of queue 1 while its aggregate (three beats) is on m_axis and the
+  // output has stopped after beat 0. No result may be posted while the aggregate has beats left, and the
+  // aggregate must finish once the output is released. In some rounds a second slot is staged behind it.
+  static task automatic drain_on_output(tb_env e);
+    tb_qcfg a = qcfg(1, 1, 4, 64);
+    int epoch = 1;
+    int rounds = 4;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.record_kinds = 1;
+    for (int round = 0; round < rounds; round++) begin
+      tb_producer p = e.producer(1, 0);
+      bit close = round % 2;
+      string text;
+      int base;
+      tb_cmd c;
+      bit got = 0;
+      longint unsigned stop;
+      longint unsigned left_cycle = 0;
+      e.stall_da = p.next_sid;
+      e.stall_da_on = 1;
+      e.send(p.make(e.rng));
+      if (round >= 2) e.send(p.make(e.rng));
+      wait_stall(e, "the aggregate");
+      base = e.egr.frames;
+      e.tick(e.rng.range(2, 20));
+      epoch++;
+      text = close ? "queue_close qid=1" : $sformatf("queue_replay qid=1 epoch=%0d", epoch);
+      e.cmd(text, c);
+
+      // no result while the aggregate waits on the stopped output
+      stop = e.cycle + e.rng.range(800, 1500);
+      while (e.cycle < stop && !got) begin
+        e.poll_result(got);
+        if (got)
+          e.error($sformatf(
+                  "round %0d: '%s' result read at cycle %0d while the aggregate of q1 has beats left on m_axis",
+                  round,
+                  text,
+                  e.cycle
+                  ));
+        e.tick(e.rng.range(4, 40));
+      end
+      if (!e.egr.in_frame || e.egr.frames != base)
+        e.error("TB: the aggregate left m_axis while tready was low");
+
+      // output released: the result only after the aggregate's tlast handshake
+      e.egr.ready_pct = 100;
+      stop = e.cycle + 20000;
+      while (!got && e.cycle < stop) begin
+        longint unsigned asked = e.cycle;
+        if (left_cycle == 0 && e.egr.frames > base) left_cycle = e.egr.last_beat_cycle;
+        e.poll_result(got);
+        if (got && (left_cycle == 0 || asked <= left_cycle))
+          e.error($sformatf(
+                  "round %0d: '%s' result read by a request at cycle %0d, the aggregate's last beat left at cycle %0d",
+                  round,
+                  text,
+                  asked,
+                  left_cycle
+                  ));
+      end
+      if (!got) e.finish_fail($sformatf("round %0d: no result for '%s'", round, text));
+      e.drain(300);
+      if (e.egr.frames <= base || e.out_kind[base] != "aggregate")
+        e.error($sformatf("round %0d: the aggregate that had started on m_axis did not finish", round));
+      if (close) begin
+        a.epoch = epoch;
+        e.open_queue_(a, 0);
+      end else foreach (e.producers[i]) if (e.producers[i].qid == 1) e.producers[i].restart(epoch);
+    end
+    set_limit(e, 1, 6);
+    e.traffic_on = 1;
+    e.finish();
+  endtask
+
+  // Truncated contributions, one per queue and back to back, on every queue but 0 at fan-in 2: each
+  // gives ContribOk and ErrLength of its queue two cycles after the one before. Per-queue stat_read
+  // commands are written during the burst; each read lies between the counts before and after the
+  // burst, and every count matches the model at the end. The queues are replayed between rounds.
+  static task automatic cnt_burst(tb_env e);
+    int nq = e.model.num_queues;
+    int rounds = 2;
+    int reads = 40;
+    int epoch = 1;
+    int ids[4] = '{CntContribOk, CntErrLength, CntErrInactive, CntAggSent};
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("reads=%d", reads));
+    e.setup_engine();
+    for (int q = 1; q < nq; q++) e.open_queue_(qcfg(q, 2, 2, 64), 0);
+    for (int round = 0; round < rounds; round++) begin
+      tb_cmd rd[$];
+      longint lo[$];
+      int lead = e.rng.range(0, 6);
+      for (int k = 0; k < reads; k++) begin
+        tb_cmd c = new;
+        int q = e.rng.range(1, nq - 1);
+        c.parse($sformatf("stat_read qid=%0d id=%0d", q, ids[e.rng.range(0, 3)]));
+        rd.push_back(c);
+        lo.push_back(e.model.qcnt_lo[q][c.stat_id]);
+      end
+      for (int k = 0; k < lead; k++) e.cmd_obj(rd[k]);
+      for (int q = 1; q < nq; q++) e.send(short_contrib(e, e.producer(q, e.rng.range(0, 1))));
+      for (int k = lead; k < reads; k++) e.cmd_obj(rd[k]);
+      wait_sent(e);
+      e.sync();
+      foreach (rd[k]) begin
+        int q = rd[k].cfg.qid;
+        longint hi = e.model.qcnt_hi[q][rd[k].stat_id];
+        if (rd[k].got_status == StatusOk && (longint'(rd[k].got_data) < lo[k] || longint'(rd[k].got_data) > hi))
+          e.error($sformatf(
+                  "round %0d: %s of q%0d read %0d during the burst, expected %0d..%0d",
+                  round,
+                  cnt_name(rd[k].stat_id),
+                  q,
+                  rd[k].got_data,
+                  lo[k],
+                  hi
+                  ));
+      end
+      e.drain(200);
+      epoch++;
+      for (int q = 1; q < nq; q++) e.replay(q, epoch);
+    end
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -4234,6 +4545,10 @@ class tb_tests;
       "param_edges": param_edges(e);
       "commit_hold": commit_hold(e);
       "open_up_plen": open_up_plen(e);
+      "trunc_hold": trunc_hold(e);
+      "trunc_mix": trunc_mix(e);
+      "drain_on_output": drain_on_output(e);
+      "cnt_burst": cnt_burst(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
