@@ -75,10 +75,9 @@ module pna_accum
     end
   end
 
+  // Loaded in every cycle, so that the valid reaches no enable
   always_ff @(posedge clk_i) begin
-    if (acc_valid_i) begin
-      s1_q <= acc_i;
-    end
+    s1_q <= acc_i;
   end
 
   // A payload beat of a slot that already holds data reads its line; a first arrival only writes
@@ -223,7 +222,7 @@ module pna_accum
         .wr_i      (s4_pool_wr && (s4_q.line[0] == b[0])),
         .wr_addr_i (s4_q.line[BankAddrW:1]),
         .wr_data_i (s4_result),
-        .rb_i      (rb_req_valid_i && running_q && (rb_req_line_i[0] == b[0])),
+        .rb_i      (running_q),
         .rb_ready_o(rb_ready[b]),
         .rb_addr_i (rb_req_line_i[BankAddrW:1]),
         .rdata_o   (pool_rdata[b])
@@ -291,8 +290,10 @@ module pna_accum
   // ---------------------------------------------------------------------------
   // READ-BACK
   // ---------------------------------------------------------------------------
-  // A read-back takes a bank cycle that no beat read or write uses. The write stage of the same
-  // cycle as the read data may still hold a newer value of the line, so it is forwarded.
+  // A read-back takes a bank cycle that no beat read or write uses. Both pool banks read the
+  // requested line in every such cycle, whether or not a request is there, so that the request
+  // reaches no RAM enable. The data is taken only after an accepted request. The write stage of the
+  // same cycle as the read data may still hold a newer value of the line, so it is forwarded.
   logic             rb_accept;
   logic             rb1_valid_q;
   logic [LineW-1:0] rb1_line_q;
