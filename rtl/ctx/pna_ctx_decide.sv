@@ -349,8 +349,14 @@ module pna_ctx_decide
     end
   end
 
+  // Loaded in every cycle that the head waits only for its SID result, so that the result reaches
+  // no enable. They are read only in the cycle after the decision fires.
+  logic head_ready;
+
+  assign head_ready = head_valid && head_stable_q && hdr_head_valid;
+
   always_ff @(posedge clk_i) begin
-    if (fire) begin
+    if (head_ready) begin
       d_steer_q      <= steer;
       d_err_q        <= err;
       d_qid_q        <= head.qid;

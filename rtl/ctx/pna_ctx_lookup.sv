@@ -56,16 +56,15 @@ module pna_ctx_lookup
     end
   end
 
+  // Loaded in every cycle, so that the valid reaches no enable
   always_ff @(posedge clk_i) begin
-    if (lkup_valid_i) begin
-      s1_qid_q    <= lkup_qid;
-      s1_qid_ok_q <= lkup_qid_ok;
-      s1_pid_q    <= lkup_i.da[63-QidW-:PidW];
-      s1_seq_q    <= lkup_i.da[63-QidW-PidW-:SeqW];
-      s1_tag_q    <= lkup_i.tag;
-      s1_ver_q    <= lkup_i.ver;
-      s1_sa_q     <= lkup_i.sa_pfx;
-    end
+    s1_qid_q    <= lkup_qid;
+    s1_qid_ok_q <= lkup_qid_ok;
+    s1_pid_q    <= lkup_i.da[63-QidW-:PidW];
+    s1_seq_q    <= lkup_i.da[63-QidW-PidW-:SeqW];
+    s1_tag_q    <= lkup_i.tag;
+    s1_ver_q    <= lkup_i.ver;
+    s1_sa_q     <= lkup_i.sa_pfx;
   end
 
   // ---------------------------------------------------------------------------

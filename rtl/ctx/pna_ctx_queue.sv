@@ -143,8 +143,10 @@ module pna_ctx_queue
   assign cmd_closed     = !open_q[QAddrW'(qcmd_i.qid)];
   assign cmd_same_epoch = cfg_rdata_i.epoch == qcmd_i.epoch;
 
+  // Loaded in every idle cycle, so that the command's valid reaches no enable. Only an accepted
+  // command leaves the idle state, and the sequence reads these registers only outside it.
   always_ff @(posedge clk_i) begin
-    if (accept) begin
+    if (state_q == StIdle) begin
       kind_q  <= qcmd_i.kind;
       qid_q   <= qcmd_i.qid;
       epoch_q <= qcmd_i.epoch;
