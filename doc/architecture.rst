@@ -1360,12 +1360,8 @@ the RAMs as black boxes and enables only, found these paths, which stay until a 
      - ``cmdw_valid_i``, ``res_ready_i``, ``init_done_i``
      - decode registers (283 flops) and ``child_sid_q`` (128 flops)
    * - ``pna_ctx``
-     - ``lkup_valid_i``, ``lkup_i``, ``qcmd_valid_i``, ``qcmd_i``, ``lpm_valid_i``
-     - stage 1 registers (112 flops), configuration RAM request and write enable, count RAM request and
-       write enable, decision registers (138 flops)
-   * - ``pna_accum``
-     - ``acc_valid_i``; ``rb_req_valid_i``, ``rb_req_line_i``
-     - ``s1_q`` (570 flops); requests of both pool banks
+     - ``lkup_valid_i``, ``lkup_i``, ``qcmd_valid_i``, ``qcmd_i``; ``lpm_valid_i``
+     - configuration RAM request and write enable; count RAM request and write enable
    * - ``pna_credit``
      - ``qev_valid_i``, ``qev_i``, ``cpkt_ready_i``
      - ``cpkt_o`` (156 flops), configuration request, read enables of the grant memories
@@ -1374,6 +1370,35 @@ the RAMs as black boxes and enables only, found these paths, which stay until a 
        ``child_wr_valid_i``, ``commit_i``, ``grp_wr_valid_i``
      - requests and write enables of the replica buffer banks, the child table and the group entries;
        ``wb_q`` (139 flops), ``pending_q`` (256 flops), ``changed_q`` and ``sel_q`` (512 flops)
+
+``pna_accum`` now follows the rule, and ``pna_ctx`` follows it except for two RAMs. Their wide registers
+are loaded without the port's valid, in cycles that registered state picks:
+
+- ``s1_q`` of ``pna_accum`` and the stage 1 registers of the lookup in ``pna_ctx`` are loaded in every
+  cycle.
+- The decision registers of ``pna_ctx`` are loaded in every cycle that the head of the join waits only for
+  its SID result, and they are read only in the cycle after the decision fires.
+- The command registers of ``pna_ctx`` (about 220 flops, which the check above did not list because Yosys
+  split their enable) are loaded in every idle cycle of the command sequence.
+
+Both pool banks of ``pna_accum`` read the read-back address in every cycle that no beat uses the bank, so
+the request only decides whether the word is taken a cycle later. The pool banks now read in nearly every
+cycle without a beat, not only for a read-back, which costs read power. None of these changes adds a cycle
+to a latency or changes the behaviour at the ports of either unit.
+
+The two RAMs of ``pna_ctx`` keep their port paths for these reasons:
+
+- The configuration RAM has one port. A lookup reads it in the cycle it arrives, and the command sequence
+  reads and writes it only in cycles without a lookup. A write enable from registered state alone would
+  need the lookup's read a cycle later, which moves every record and every free cycle of the command
+  sequence by one cycle, and so changes when commands finish and which descriptor a lookup sees next to a
+  write. Reading in every cycle that a lookup may come would free the request, but the write enable would
+  still carry ``lkup_valid_i`` to the same macros, so we kept the reads to the cycles that use them. A
+  second port would remove both paths for more macro area.
+- The count RAM is read in the cycle the decision fires. When the SID result comes last, the decision fires
+  in the cycle it arrives, because the decision budget has no cycle to spare. The clearing walk of a queue command writes it in the other
+  cycles. A read in every cycle that the head waits for its result would take those cycles from the walk,
+  and the command would finish later. The write enable carries ``lpm_valid_i`` for the same reason.
 
 Area and power have not been measured beyond the cell and macro counts above.
 
