@@ -1377,12 +1377,8 @@ stay until a layout shows them failing:
      - Input
      - Reaches
    * - ``pna_ctx``
-     - ``lkup_valid_i``, ``lkup_i``, ``qcmd_valid_i``, ``qcmd_i``, ``lpm_valid_i``
-     - stage 1 registers (112 flops), configuration RAM request and write enable, count RAM request and
-       write enable, decision registers (138 flops)
-   * - ``pna_accum``
-     - ``acc_valid_i``; ``rb_req_valid_i``, ``rb_req_line_i``
-     - ``s1_q`` (570 flops); requests of both pool banks
+     - ``lkup_valid_i``, ``lkup_i``, ``qcmd_valid_i``, ``qcmd_i``; ``lpm_valid_i``
+     - configuration RAM request and write enable; count RAM request and write enable
    * - ``pna_repl``
      - ``rpl_valid_i``, ``rpl_i``, ``lagg_valid_i``; ``grp_rd_valid_i``; ``child_rd_valid_i``
      - request and write enable of both replica buffer banks; of both group entry tables; of the child
@@ -1442,6 +1438,35 @@ whole words, which joins the bits of the update address, and bit by bit it reach
 address. Below the limit, ``cmd_valid_i`` and
 ``reclaim_i`` of ``pna_sid_lpm`` still reach the walk's key registers (72 flops) and the update engine's
 command registers (75 flops).
+
+``pna_accum`` now follows the rule, and ``pna_ctx`` follows it except for two RAMs. Their wide registers
+are loaded without the port's valid, in cycles that registered state picks:
+
+- ``s1_q`` of ``pna_accum`` and the stage 1 registers of the lookup in ``pna_ctx`` are loaded in every
+  cycle.
+- The decision registers of ``pna_ctx`` are loaded in every cycle that the head of the join waits only for
+  its SID result, and they are read only in the cycle after the decision fires.
+- The command registers of ``pna_ctx`` (about 220 flops, which the check above did not list because Yosys
+  split their enable) are loaded in every idle cycle of the command sequence.
+
+Both pool banks of ``pna_accum`` read the read-back address in every cycle that no beat uses the bank, so
+the request only decides whether the word is taken a cycle later. The pool banks now read in nearly every
+cycle without a beat, not only for a read-back, which costs read power. None of these changes adds a cycle
+to a latency or changes the behaviour at the ports of either unit.
+
+The two RAMs of ``pna_ctx`` keep their port paths for these reasons:
+
+- The configuration RAM has one port. A lookup reads it in the cycle it arrives, and the command sequence
+  reads and writes it only in cycles without a lookup. A write enable from registered state alone would
+  need the lookup's read a cycle later, which moves every record and every free cycle of the command
+  sequence by one cycle, and so changes when commands finish and which descriptor a lookup sees next to a
+  write. Reading in every cycle that a lookup may come would free the request, but the write enable would
+  still carry ``lkup_valid_i`` to the same macros, so we kept the reads to the cycles that use them. A
+  second port would remove both paths for more macro area.
+- The count RAM is read in the cycle the decision fires. When the SID result comes last, the decision fires
+  in the cycle it arrives, because the decision budget has no cycle to spare. The clearing walk of a queue command writes it in the other
+  cycles. A read in every cycle that the head waits for its result would take those cycles from the walk,
+  and the command would finish later. The write enable carries ``lpm_valid_i`` for the same reason.
 
 Area and power have not been measured beyond the cell and macro counts above.
 
