@@ -1142,6 +1142,27 @@ one parent credit per aggregate after a random delay.
      - ``queue_open`` of a sink or ``local`` queue with an up prefix length of 65 or 127 is refused with
        BAD_PARAM, and a contribution to it is counted as inactive
      - model
+   * - reg_rules
+     - small
+     - whole-word reads of every RO register, and all-ones writes to the RW registers with undefined bits,
+       read back with those bits 0. Every register at address offsets 1 to 3 of its word, also pushes to
+       ``CMD_FIFO``, pops of ``RES_HDR`` and clears of ``IRQ_STATUS``. A read of ``CMD_FIFO`` returns 0 at
+       every offset. RESULT cleared while two results wait is not set again by them. ``stat_read`` data
+       against the model's count with bits 63:32 zero. Result data 0 for each rejected status, for
+       opcodes 0 and 11 to 15 (which come back as written) and for accepted table and queue commands,
+       each read right after a ``stat_read`` with data. Length 0, short and long lengths, with command
+       headers inside the words a command takes. On a full command FIFO a write with zero strobes is OKAY
+       and drops nothing, and one strobe gets SLVERR and CMD_OVERFLOW
+     - specification, model
+   * - reg_same_cycle
+     - small
+     - a write and a read of one register taken in one cycle (SCRATCH, SRC_ADDR0, ETH_SRC_HI, HOP_LIMIT,
+       IRQ_ENABLE, ``IRQ_STATUS`` with its clear, ``CMD_FIFO`` and ``RES_HDR``): the read gives the old
+       value and the write takes effect. Three sweeps, one cycle at a time across an event: an
+       ``IRQ_STATUS`` clear taken with an ``IRQ_STATUS`` read across the posting of a rejected result, a
+       ``RES_HDR`` read across the posting of a result, and a ``CMD_FIFO`` write taken with a ``STATUS``
+       read across the first word leaving the full FIFO behind a held commit (bisected, 13 rounds)
+     - specification
 
 In the last run of the suite at every build, with Scapy and tshark, all 69 lines passed and no line is a
 listed known failure. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
@@ -1163,6 +1184,28 @@ After that fix and the register changes that followed (address bits 1:0 ignored,
 ``reg_access``, ``reset_regs``, ``check_order``, ``param_edges`` (small and medium), ``commit_hold``,
 ``open_up_plen``, ``regs``, ``status_order`` and ``reduce_basic``. All passed. The rest of the suite has not
 been run on this revision.
+
+The lines ``reg_rules`` and ``reg_same_cycle`` check the register access rules of Registers, Commands and
+Requests that meet in the interface specification that no earlier line checked. Both pass, and together
+they take about 4 seconds of simulation on one core. For the rules on requests that meet, the AXI4-Lite
+master can delay each channel by a chosen number of cycles and records the cycle in which each request
+is taken, and a test retries a pair that the engine takes in two cycles. An event inside the engine is
+not seen at the ports, so each sweep infers its cycle from a read taken in the same cycle as the write:
+
+- a clear of RESULT and REJECT whose ``IRQ_STATUS`` read still showed 0 must leave both bits set, one whose
+  read showed them set must clear them, and the two bits must always agree for a rejected command;
+- a ``RES_HDR`` read gives either the result, and the next read 0, or exactly 0, and the next read the
+  result;
+- a ``CMD_FIFO`` write must get SLVERR and set CMD_OVERFLOW when the ``STATUS`` read taken with it shows
+  CMD_FULL, and OKAY when it shows room.
+
+The last check assumes that ``STATUS`` shows the FIFO as it is at the start of the cycle in which the read
+is taken. The sweeps saw both outcomes in every case, at offsets one cycle apart. In the small build the
+first word left the FIFO 1,548 cycles after the output was released, although the held frame left within
+four cycles, because the commit still read COMMIT_BUSY until then. Not checked: wrapping of a 48-bit counter (it needs 2\ :sup:`48` events), ``stat_read`` data
+above bit 31, and an event against its clear for CMD_OVERFLOW (the event is itself a write, and the master
+has one write channel), LATCH and INIT_DONE. Every AXI4-Lite response in every test is now also checked
+not to be DECERR.
 
 Seeds outside the test lists were run once by hand, all without a failure. In the unit testbenches these
 were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random, dense and exhaust on seeds
@@ -1298,7 +1341,7 @@ Besides matching every output frame, the scoreboard checks these rules in every 
 - **Parent credits.** An ``up`` aggregate beyond up_credits plus the credit records accepted is an error.
 - **Streams.** ``tvalid`` is held and the beat stable while stalled, ``tkeep`` is a contiguous low mask and
   partial only on the last beat, no beat is empty, and aggregates, replicas and credit packets have no
-  gaps. AXI4-Lite responses come only for requests.
+  gaps. AXI4-Lite responses come only for requests, and none is DECERR.
 - **Reset.** Every ready, valid and ``irq_o`` output is low from the first edge of a reset, and neither
   ``s_axis_tready`` nor ``m_axis_tvalid`` is high while STATUS.INIT_BUSY reads 1.
 

@@ -317,6 +317,17 @@ class tb_axil_req;
   bit started = 0;
   int aw_delay = 0;  // cycles before awvalid, and before wvalid, so either channel can lead
   int w_delay = 0;
+  int ar_delay = 0;
+  // handshake cycles
+  longint unsigned aw_cycle;
+  longint unsigned w_cycle;
+  longint unsigned ar_cycle;
+
+  // cycle in which the engine has taken the whole request
+  function longint unsigned taken();
+    if (!write) return ar_cycle;
+    return (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
+  endfunction
 endclass
 
 class tb_axil_master;
@@ -357,6 +368,10 @@ class tb_axil_master;
   endfunction
 
   function void sample (longint unsigned cycle);
+    if (vif.bvalid === 1'b1 && vif.bready === 1'b1 && vif.bresp === 2'b11)
+      env.error("AXI4-Lite: write answered with DECERR");
+    if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rresp === 2'b11)
+      env.error("AXI4-Lite: read answered with DECERR");
     if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
       if (wcur == null || !wcur.aw_done || !wcur.w_done)
         env.error("AXI4-Lite: write response without a write");
@@ -368,8 +383,14 @@ class tb_axil_master;
       end
     end
     if (wcur != null && wcur.started) begin
-      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) wcur.aw_done = 1;
-      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) wcur.w_done = 1;
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+        wcur.aw_done  = 1;
+        wcur.aw_cycle = cycle;
+      end
+      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+        wcur.w_done  = 1;
+        wcur.w_cycle = cycle;
+      end
     end
     if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
       if (rcur == null || !rcur.aw_done) env.error("AXI4-Lite: read data without a read");
@@ -381,8 +402,10 @@ class tb_axil_master;
         rcur = null;
       end
     end
-    if (rcur != null && rcur.started && vif.arvalid === 1'b1 && vif.arready === 1'b1)
-      rcur.aw_done = 1;
+    if (rcur != null && rcur.started && vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
+      rcur.aw_done  = 1;
+      rcur.ar_cycle = cycle;
+    end
   endfunction
 
   function void drive(tb_rng rng, longint unsigned cycle);
@@ -408,7 +431,7 @@ class tb_axil_master;
       vif.wstrb  <= wcur.strb;
     end
     vif.bready  <= (bready_pct >= 100) ? 1'b1 : rng.chance(bready_pct);
-    vif.arvalid <= (rcur != null) && !rcur.aw_done;
+    vif.arvalid <= (rcur != null) && !rcur.aw_done && cycle >= rcur.start_cycle + rcur.ar_delay;
     if (rcur != null) vif.araddr <= rcur.addr;
     vif.rready <= (rready_pct >= 100) ? 1'b1 : rng.chance(rready_pct);
   endfunction

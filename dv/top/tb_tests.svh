@@ -4172,6 +4172,531 @@ class tb_tests;
     e.finish();
   endtask
 
+  // REGISTER RULES
+  static function bit [31:0] cmd_word(int opcode, int length, int tag);
+    return {4'(opcode), 12'(length), 16'(tag)};
+  endfunction
+
+  static function bit [31:0] res_word(int opcode, int status, int tag);
+    return {1'b1, 3'b000, 4'(opcode), 8'(status), 16'(tag)};
+  endfunction
+
+  // pops the oldest result, which must read exactly as given, and its data
+  static task automatic expect_result(tb_env e, int opcode, int status, int tag, longint unsigned data,
+                                      input bit [11:0] addr = RegResHdr, input int timeout = 5000);
+    bit [31:0] hdr;
+    bit [31:0] d0;
+    bit [31:0] d1;
+    longint unsigned start = e.cycle;
+    forever begin
+      e.rd(addr, hdr);
+      if (hdr[31] || e.cycle - start > timeout) break;
+      if (hdr != 0) e.error($sformatf("RES_HDR reads 0x%08x with valid 0", hdr));
+      e.tick(2);
+    end
+    if (hdr != res_word(opcode, status, tag)) begin
+      e.error($sformatf("result reads 0x%08x at 0x%03x, expected 0x%08x", hdr, addr,
+                        res_word(opcode, status, tag)));
+      return;
+    end
+    e.rd(RegResData0, d0);
+    e.rd(RegResData1, d1);
+    if ({d1, d0} != 64'(data))
+      e.error($sformatf("result 0x%08x carries data 0x%016x, expected 0x%016x", hdr, {d1, d0}, data));
+  endtask
+
+  // command through the model, written at any address of CMD_FIFO's word; the result is checked whole
+  static task automatic model_cmd(tb_env e, string text, bit [11:0] addr, output tb_cmd c);
+    bit [1:0] resp;
+    c = new;
+    c.parse(text);
+    e.fill_defaults(c);
+    c.tag = e.cmd_tag;
+    e.cmd_tag = (e.cmd_tag + 1) & 16'hffff;
+    e.model.issue_cmd(c);
+    c.encode();
+    foreach (c.words[i]) begin
+      e.axil_write(addr, c.words[i], resp);
+      if (resp != 2'b00) e.error($sformatf("CMD_FIFO write of '%s' returned %0d", text, resp));
+    end
+  endtask
+
+  static task automatic model_result(tb_env e, tb_cmd c, longint unsigned data,
+                                     bit [11:0] addr = RegResHdr);
+    int errors = e.model.errors;
+    expect_result(e, (c.opcode_override >= 0) ? c.opcode_override : c.opcode, c.exp_status, c.tag, data,
+                  addr);
+    if (e.model.errors == errors) begin
+      c.got_status = c.exp_status;
+      e.model.cmd_done(c);
+    end
+  endtask
+
+  // Undefined bits, address bits 1:0, reads of CMD_FIFO, RESULT as an event, command framing by the
+  // length field, result data of every kind of result, and zero strobes on a full command FIFO
+  static task automatic reg_rules(tb_env e);
+    bit [11:0] part_regs[4] = '{RegEthDstLo, RegEthSrcLo, RegHopLimit, RegIrqEnable};
+    bit [31:0] part_mask[4] = '{32'hffff, 32'hffff, 32'hff, 32'h1f};
+    bit [31:0] param;
+    bit [31:0] data;
+    bit [1:0] resp;
+    tb_cmd c;
+    tb_cmd stat;
+    tb_cmd more[$];
+    int tag;
+    int written;
+    e.wait_init();
+    param = e.model.num_queues | ($clog2(e.model.pool_lines) << 9) | (e.model.max_fanin << 13);
+
+    // whole words: undefined bits read 0 and ignore writes
+    e.expect_reg(RegId, IdRelease);
+    e.expect_reg(RegParam, param);
+    e.expect_reg(RegStatus, 0);
+    e.expect_reg(RegIrqStatus, 32'h10);
+    e.expect_reg(RegResHdr, 0);
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+    e.expect_reg(RegResCount, 0);
+    e.expect_reg(RegVersion, 0);
+    foreach (part_regs[i]) begin
+      e.wr(part_regs[i], '1);
+      e.expect_reg(part_regs[i], part_mask[i]);
+    end
+    e.wr(RegIrqEnable, 0);
+    e.wr(RegHopLimit, 64);
+    e.wr(RegIrqStatus, 32'hffff_ffe0);
+    e.expect_reg(RegIrqStatus, 32'h10);
+
+    // address bits 1:0 are ignored, also by the registers with side effects
+    for (int off = 1; off < 4; off++) begin
+      e.wr(RegScratch + 12'(off), 32'h600d_0000 + off);
+      e.expect_reg(RegScratch, 32'h600d_0000 + off);
+      e.expect_reg(RegScratch + 12'(4 - off), 32'h600d_0000 + off);
+      e.expect_reg(RegId + 12'(off), IdRelease);
+      e.expect_reg(RegParam + 12'(off), param);
+      e.wr(RegHopLimit + 12'(off), 8'h30 + off);
+      e.expect_reg(RegHopLimit + 12'(4 - off), 8'h30 + off);
+    end
+    e.wr(RegHopLimit, 64);
+    for (int off = 1; off < 4; off++) begin
+      model_cmd(e, "commit", RegCmdFifo + 12'(off), c);
+      more.push_back(c);
+    end
+    wait_results(e, 3);
+    e.expect_reg(RegResCount + 12'(3), 3);
+    e.expect_reg(RegCmdSpace + 12'(1), CmdFifoWords);
+    e.expect_reg(RegIrqStatus + 12'(2), 32'h11);
+    e.wr(RegIrqStatus + 12'(3), 32'h1);
+    e.expect_reg(RegIrqStatus, 32'h10);
+    foreach (more[i]) begin
+      model_result(e, more[i], i + 1, RegResHdr + 12'(3 - i));
+      e.expect_reg(RegResData0 + 12'(i + 1), i + 1);
+      e.expect_reg(RegResCount + 12'(i + 1), 2 - i);
+    end
+    e.expect_reg(RegVersion + 12'(2), 3);
+    more.delete();
+
+    // a read of CMD_FIFO returns 0 at every address of its word
+    for (int off = 0; off < 4; off++) begin
+      e.axil_read(RegCmdFifo + 12'(off), data, resp);
+      if (data != 0 || resp != 2'b00)
+        e.error($sformatf("read of CMD_FIFO at 0x%03x gives 0x%08x resp %0d", RegCmdFifo + off, data,
+                          resp));
+    end
+    e.expect_reg(RegCmdSpace, CmdFifoWords);
+    e.expect_reg(RegResCount, 0);
+
+    // RESULT marks each posted result, not the level of RESULT_VALID
+    model_cmd(e, "stat_read global=1 id=FramesIn", RegCmdFifo, c);
+    more.push_back(c);
+    model_cmd(e, "stat_read global=1 id=ReplFrames", RegCmdFifo, c);
+    more.push_back(c);
+    wait_results(e, 2);
+    e.expect_reg(RegIrqStatus, 32'h11);
+    e.wr(RegIrqStatus, 32'h1);
+    e.expect_reg(RegStatus, 32'h4);
+    e.expect_reg(RegIrqStatus, 32'h10);
+    e.tick(200);
+    e.expect_reg(RegIrqStatus, 32'h10);
+    model_result(e, more[0], 0);
+    e.expect_reg(RegStatus, 32'h4);
+    e.expect_reg(RegIrqStatus, 32'h10);
+    model_result(e, more[1], 0);
+    e.tick(50);
+    e.expect_reg(RegIrqStatus, 32'h10);
+    more.delete();
+
+    // counts in data bits 47:0, the rest 0; frames first so that the count is not 0
+    e.w_reduce = 0;
+    e.w_pass = 1;
+    e.traffic_on = 1;
+    e.tick(1500);
+    e.traffic_on = 0;
+    e.drain(500);
+    model_cmd(e, "stat_read global=1 id=FramesIn", RegCmdFifo, stat);
+    model_result(e, stat, e.model.cnt_lo[CntFramesIn]);
+    if (e.model.cnt_lo[CntFramesIn] == 0) e.error("TB: no frames were sent");
+    model_cmd(e, "stat_read global=1 qid=3 id=PassThrough", RegCmdFifo, c);
+    model_result(e, c, e.model.cnt_lo[CntPassThrough]);
+
+    // result data is 0 for every result but an accepted commit or stat_read, read after one that was not
+    begin
+      string zero_data[$] = '{
+          "sid_add fc00:a:7::/64 behav=LOCATOR arg=none",
+          "sid_add fc00:a:7::/64 behav=LOCATOR arg=none",
+          "sid_del fc00:a:7:1::/64",
+          "acl_add prio=4 src=2001:db8::/32 qid=0-3 pid=0-1 permit",
+          "acl_add prio=4 src=2001:db8::/32 qid=0-3 pid=0-1 permit",
+          "acl_del prio=4",
+          "acl_del prio=5",
+          "group_set gid=3 base=40 child=fc00:d:3:1::",
+          "group_set gid=3 base=2047 child=fc00:d:3:1:: child=fc00:d:3:2::",
+          "queue_open qid=2 fanin=2 slots=4 bytes=64 line_base=0 ctx_base=0 ret_base=0",
+          "queue_open qid=2 fanin=2 slots=4 bytes=64 line_base=0 ctx_base=0 ret_base=0",
+          "queue_replay qid=2 epoch=1",
+          "queue_close qid=2",
+          "queue_close qid=2",
+          "queue_replay qid=2 epoch=3",
+          "stat_read global=1 id=18",
+          "stat_read qid=1 id=FramesIn",
+          "stat_read global=1 id=FramesIn len=3",
+          "commit len=2",
+          "commit opcode=11",
+          "commit opcode=12 len=4",
+          "commit opcode=13",
+          "commit opcode=14 len=2",
+          "commit opcode=15",
+          "commit opcode=0"
+      };
+      foreach (zero_data[i]) begin
+        model_cmd(e, "stat_read global=1 id=FramesIn", RegCmdFifo, stat);
+        model_result(e, stat, e.model.cnt_lo[CntFramesIn]);
+        model_cmd(e, zero_data[i], RegCmdFifo, c);
+        model_result(e, c, 0);
+      end
+      model_cmd(e, "commit", RegCmdFifo, c);
+      model_result(e, c, 4);
+    end
+
+    // framing: exactly the words of the length field, whatever the status; a length of 0 is the header
+    tag = 16'h5100;
+    e.wr(RegIrqStatus, 32'h1f);
+    begin
+      bit [31:0] words[$] = '{
+          cmd_word(OpcCommit, 0, tag),
+          cmd_word(OpcStatRead, 0, tag + 1),
+          cmd_word(12, 0, tag + 2),
+          cmd_word(12, 3, tag + 3),
+          cmd_word(OpcCommit, 1, 16'h5f00),
+          cmd_word(OpcCommit, 1, 16'h5f01),
+          cmd_word(OpcAclDel, 4, tag + 4),
+          cmd_word(OpcCommit, 1, 16'h5f02),
+          cmd_word(OpcCommit, 1, 16'h5f03),
+          cmd_word(OpcCommit, 1, 16'h5f04),
+          cmd_word(OpcQueueOpen, 2, tag + 5),
+          32'h0000_0002,
+          cmd_word(OpcCommit, 1, tag + 6),
+          cmd_word(OpcStatRead, 2, tag + 7),
+          32'h0001_0000,
+          cmd_word(OpcCommit, 1, tag + 8)
+      };
+      foreach (words[i]) begin
+        e.axil_write(RegCmdFifo, words[i], resp);
+        if (resp != 2'b00) e.error($sformatf("CMD_FIFO write %0d of the framing run returned %0d", i, resp));
+      end
+    end
+    expect_result(e, OpcCommit, StatusBadLength, tag, 0);
+    expect_result(e, OpcStatRead, StatusBadLength, tag + 1, 0);
+    expect_result(e, 12, StatusBadOpcode, tag + 2, 0);
+    expect_result(e, 12, StatusBadOpcode, tag + 3, 0);
+    expect_result(e, OpcAclDel, StatusBadLength, tag + 4, 0);
+    expect_result(e, OpcQueueOpen, StatusBadLength, tag + 5, 0);
+    // the version follows the commits through the model
+    c = new;
+    c.parse("commit");
+    e.model.issue_cmd(c);
+    e.model.cmd_done(c);
+    expect_result(e, OpcCommit, StatusOk, tag + 6, 5);
+    expect_result(e, OpcStatRead, StatusOk, tag + 7, e.model.cnt_lo[CntFramesIn]);
+    c = new;
+    c.parse("commit");
+    e.model.issue_cmd(c);
+    e.model.cmd_done(c);
+    expect_result(e, OpcCommit, StatusOk, tag + 8, 6);
+    e.tick(100);
+    e.expect_reg(RegResHdr, 0);
+    e.expect_reg(RegVersion, 6);
+    e.expect_reg(RegIrqStatus, 32'h3, 32'h3);
+    e.wr(RegIrqStatus, 32'h1f);
+
+    // a full command FIFO: zero strobes are still OKAY and drop nothing, any strobe set gets SLVERR
+    for (int i = 0; i < ResFifoEntries; i++) e.wr(RegCmdFifo, cmd_word(13, 1, 16'h6000 + i));
+    wait_results(e, ResFifoEntries);
+    written = 0;
+    for (int i = 0; i < CmdFifoWords + 16; i++) begin
+      e.axil_write(RegCmdFifo, cmd_word(13, 1, 16'h6100 + i), resp);
+      if (resp != 2'b00) break;
+      written++;
+    end
+    if (resp != 2'b10) e.error($sformatf("CMD_FIFO write to a full FIFO returned %0d", resp));
+    e.expect_reg(RegStatus, 32'hc);
+    e.wr(RegIrqStatus, 32'h4);
+    e.axil_write(RegCmdFifo, cmd_word(13, 1, 16'h6fff), resp, 4'h0);
+    if (resp != 2'b00) e.error($sformatf("CMD_FIFO write with zero strobes to a full FIFO returned %0d", resp));
+    e.expect_reg(RegIrqStatus, 32'h0, 32'h4);
+    e.axil_write(RegCmdFifo, cmd_word(13, 1, 16'h6ffe), resp, 4'h8);
+    if (resp != 2'b10) e.error($sformatf("CMD_FIFO write with strobe 1000 to a full FIFO returned %0d", resp));
+    e.expect_reg(RegIrqStatus, 32'h4, 32'h4);
+    e.axil_write(RegCmdFifo + 12'(2), cmd_word(13, 1, 16'h6ffd), resp);
+    if (resp != 2'b10) e.error($sformatf("CMD_FIFO write at 0x00e to a full FIFO returned %0d", resp));
+    for (int i = 0; i < ResFifoEntries; i++) expect_result(e, 13, StatusBadOpcode, 16'h6000 + i, 0);
+    for (int i = 0; i < written; i++) expect_result(e, 13, StatusBadOpcode, 16'h6100 + i, 0);
+    e.tick(100);
+    e.expect_reg(RegResHdr, 0);
+    e.expect_reg(RegStatus, 0);
+    e.wr(RegIrqStatus, 32'h1f);
+    e.finish();
+  endtask
+
+  // write and read offered together after delay cycles
+  static task automatic axil_pair(tb_env e, bit [11:0] waddr, bit [31:0] wdata, bit [11:0] raddr, int delay,
+                                  output tb_axil_req w, output tb_axil_req r);
+    w = new;
+    w.write = 1;
+    w.addr = waddr;
+    w.data = wdata;
+    w.aw_delay = delay;
+    w.w_delay = delay;
+    r = new;
+    r.write = 0;
+    r.addr = raddr;
+    r.ar_delay = delay;
+    e.axil.wq.push_back(w);
+    e.axil.rq.push_back(r);
+    while (!w.done || !r.done) e.tick();
+  endtask
+
+  static task automatic axil_delayed_read(tb_env e, bit [11:0] addr, int delay, output tb_axil_req r);
+    r = new;
+    r.write = 0;
+    r.addr = addr;
+    r.ar_delay = delay;
+    e.axil.rq.push_back(r);
+    while (!r.done) e.tick();
+  endtask
+
+  // a write and a read taken in one cycle; a pair the engine takes in different cycles is retried
+  static task automatic same_cycle(tb_env e, bit [11:0] waddr, bit [31:0] wdata, bit [11:0] raddr,
+                                   output tb_axil_req w, output tb_axil_req r);
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      axil_pair(e, waddr, wdata, raddr, attempt, w, r);
+      if (w.taken() == r.taken()) return;
+    end
+    e.error($sformatf("write to 0x%03x and read of 0x%03x were never taken in one cycle (cycles %0d, %0d)",
+                      waddr, raddr, w.taken(), r.taken()));
+  endtask
+
+  // pass-through frame of a fixed size, so that every round drains in the same time
+  static function bytes_t held_frame(int mark);
+    tb_srv6 s = new;
+    s.segs.push_back(128'h2001_0db8_00ee_0000_0000_0000_0000_0001);
+    s.segs.push_back({64'hfc00_000a_0002_0040, 32'h0, 32'(mark)});
+    s.segments_left = 1;
+    s.tag = 16'd1;
+    for (int i = 0; i < 100; i++) s.payload.push_back(8'(i));
+    return s.build();
+  endfunction
+
+  // One round: a commit held by a frame on the stopped output, behind it one long rejected command that
+  // fills the FIFO; the output is released and a CMD_FIFO write and a STATUS read are offered together
+  // delay cycles later.
+  static task automatic cmd_leave_trial(tb_env e, int delay, ref int round, output bit full);
+    int length = 600;
+    int body = 0;
+    int tag = 16'h7400 + round;
+    bit [1:0] resp;
+    bit [31:0] irq;
+    tb_cmd commit;
+    tb_axil_req w;
+    tb_axil_req r;
+    e.egr.ready_pct = 0;
+    e.send(held_frame(round));
+    wait_sent(e);
+    e.tick(60);
+    model_cmd(e, "commit", RegCmdFifo, commit);
+    e.wr(RegCmdFifo, cmd_word(13, length, tag));
+    forever begin
+      e.axil_write(RegCmdFifo, 0, resp);
+      if (resp != 2'b00) break;
+      body++;
+    end
+    e.expect_reg(RegStatus, 32'ha, 32'ha);
+    e.wr(RegIrqStatus, 32'h4);
+    e.egr.ready_pct = 100;
+    axil_pair(e, RegCmdFifo, 0, RegStatus, delay, w, r);
+    e.rd(RegIrqStatus, irq);
+    full = r.rdata[3];
+    $display("CMD_SWEEP delay %0d: write at +%0d CMD_FULL %0b resp %0d CMD_OVERFLOW %0b", delay,
+             w.taken() - w.start_cycle, r.rdata[3], w.resp, irq[2]);
+    if (w.taken() != r.taken())
+      e.error($sformatf("CMD sweep %0d: write and read taken in different cycles", delay));
+    if (r.rdata[3] && w.resp != 2'b10)
+      e.error($sformatf(
+              "CMD sweep %0d: STATUS read with the write shows CMD_FULL, but the write returned %0d",
+              delay,
+              w.resp
+              ));
+    else if (!r.rdata[3] && w.resp != 2'b00)
+      e.error($sformatf("CMD sweep %0d: STATUS read with the write shows room, but the write returned %0d",
+                        delay, w.resp));
+    if (irq[2] != (w.resp == 2'b10))
+      e.error($sformatf("CMD sweep %0d: CMD_OVERFLOW is %0b after a write that returned %0d", delay, irq[2],
+                        w.resp));
+    if (w.resp == 2'b00) body++;
+    while (body < length - 1) begin
+      e.axil_write(RegCmdFifo, 0, resp);
+      if (resp == 2'b00) body++;
+      else e.tick(8);
+    end
+    model_result(e, commit, commit.exp_data);
+    expect_result(e, 13, StatusBadOpcode, tag, 0);
+    e.wr(RegIrqStatus, 32'h1f);
+    round++;
+  endtask
+
+  // Requests that meet on the register port: a read and a write of one register, an event against its
+  // clear, a RES_HDR read against a result being posted, a CMD_FIFO write against a word leaving the
+  // full FIFO. The last three sweep the request across the event one cycle at a time.
+  static task automatic reg_same_cycle(tb_env e);
+    bit [11:0] rw_regs[5] = '{RegScratch, RegSrcAddr0, RegEthSrcHi, RegHopLimit, RegIrqEnable};
+    bit [31:0] rw_mask[5] = '{'1, '1, '1, 32'hff, 32'h1f};
+    tb_axil_req w;
+    tb_axil_req r;
+    bit [31:0] data;
+    bit [1:0] resp;
+    int seen[string];
+    int tag;
+    e.wait_init();
+
+    // read and write of one register in one cycle: the read sees the old value
+    foreach (rw_regs[i]) begin
+      bit [31:0] old_value = 32'h1357_0000 + i;
+      bit [31:0] new_value = 32'h0eca_0000 ^ (32'h0101_0101 * (i + 1));
+      e.wr(rw_regs[i], old_value);
+      same_cycle(e, rw_regs[i], new_value, rw_regs[i] + 12'(i % 4), w, r);
+      if (r.rdata != (old_value & rw_mask[i]))
+        e.error($sformatf("read of 0x%03x taken with a write gives 0x%08x, expected 0x%08x", rw_regs[i],
+                          r.rdata, old_value & rw_mask[i]));
+      e.expect_reg(rw_regs[i], new_value & rw_mask[i]);
+    end
+    e.wr(RegIrqEnable, 0);
+    e.wr(RegHopLimit, 64);
+
+    // IRQ_STATUS read with its clear: the value before the clear
+    e.wr(RegCmdFifo, cmd_word(14, 1, 16'h7000));
+    expect_result(e, 14, StatusBadOpcode, 16'h7000, 0);
+    e.expect_reg(RegIrqStatus, 32'h13);
+    same_cycle(e, RegIrqStatus, 32'h1f, RegIrqStatus, w, r);
+    if (r.rdata != 32'h13) e.error($sformatf("IRQ_STATUS read with its clear gives 0x%08x, expected 0x13", r.rdata));
+    e.expect_reg(RegIrqStatus, 0);
+
+    // CMD_FIFO read with a push: 0, and the word is pushed once
+    same_cycle(e, RegCmdFifo, cmd_word(14, 1, 16'h7001), RegCmdFifo, w, r);
+    if (r.rdata != 0 || w.resp != 2'b00)
+      e.error($sformatf("CMD_FIFO read with a push gives 0x%08x, push resp %0d", r.rdata, w.resp));
+    expect_result(e, 14, StatusBadOpcode, 16'h7001, 0);
+
+    // RES_HDR read with a write to it: pops once
+    e.wr(RegCmdFifo, cmd_word(14, 1, 16'h7002));
+    e.wr(RegCmdFifo, cmd_word(14, 1, 16'h7003));
+    wait_results(e, 2);
+    same_cycle(e, RegResHdr, '1, RegResHdr, w, r);
+    if (r.rdata != res_word(14, StatusBadOpcode, 16'h7002))
+      e.error($sformatf("RES_HDR read with a write to it gives 0x%08x", r.rdata));
+    e.expect_reg(RegResCount, 1);
+    expect_result(e, 14, StatusBadOpcode, 16'h7003, 0);
+    e.expect_reg(RegResHdr, 0);
+    e.wr(RegIrqStatus, 32'h1f);
+
+    // RESULT and REJECT against their clear: the IRQ_STATUS read taken with the clear shows the bits
+    // before it; an event in the clear's cycle keeps its bit
+    tag = 16'h7100;
+    for (int d = 0; d < 8; d++) begin
+      bit [31:0] after;
+      string key;
+      e.wr(RegCmdFifo, cmd_word(14, 1, tag + d));
+      axil_pair(e, RegIrqStatus, 32'h3, RegIrqStatus, d, w, r);
+      e.tick(60);
+      e.rd(RegIrqStatus, after);
+      key = $sformatf("%0d->%0d", r.rdata[1:0], after[1:0]);
+      $display("IRQ_SWEEP delay %0d: clear at +%0d read %0b after %0b", d, w.taken() - r.start_cycle,
+               r.rdata[1:0], after[1:0]);
+      if (w.taken() != r.taken()) e.error($sformatf("IRQ sweep %0d: clear and read in different cycles", d));
+      if (r.rdata[0] != r.rdata[1] || after[0] != after[1])
+        e.error($sformatf("IRQ sweep %0d: RESULT and REJECT differ for a rejected command (read %0b, then %0b)",
+                          d, r.rdata[1:0], after[1:0]));
+      else if (r.rdata[1:0] == 2'b00 && after[1:0] == 2'b00)
+        e.error($sformatf("IRQ sweep %0d: the result was posted in the cycle of the clear and its bits were lost",
+                          d));
+      else if (r.rdata[1:0] == 2'b11 && after[1:0] == 2'b11)
+        e.error($sformatf("IRQ sweep %0d: a write of 1 left RESULT and REJECT set", d));
+      seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
+      expect_result(e, 14, StatusBadOpcode, tag + d, 0);
+      e.wr(RegIrqStatus, 32'h1f);
+    end
+    if (!seen.exists("0->3") || !seen.exists("3->0"))
+      e.error("IRQ sweep: the clear never came both before and after the result");
+
+    // RES_HDR read as the result is posted: before the post it reads 0 and the result waits
+    seen.delete();
+    tag = 16'h7200;
+    for (int d = 0; d < 8; d++) begin
+      bit [31:0] second;
+      bit [31:0] want = res_word(14, StatusBadOpcode, tag + d);
+      e.wr(RegCmdFifo, cmd_word(14, 1, tag + d));
+      axil_delayed_read(e, RegResHdr, d, r);
+      e.tick(60);
+      e.rd(RegResHdr, second);
+      $display("RES_SWEEP delay %0d: first 0x%08x second 0x%08x", d, r.rdata, second);
+      if (r.rdata == want && second == 0) seen["popped"] = 1;
+      else if (r.rdata == 0 && second == want) seen["waited"] = 1;
+      else
+        e.error($sformatf("RES_HDR sweep %0d: reads 0x%08x then 0x%08x, expected 0x%08x exactly once", d,
+                          r.rdata, second, want));
+      e.expect_reg(RegResCount, 0);
+    end
+    if (!seen.exists("popped") || !seen.exists("waited"))
+      e.error("RES_HDR sweep: the read never came both before and after the result");
+    e.wr(RegIrqStatus, 32'h1f);
+
+    // CMD_FIFO write as a word leaves the full FIFO: STATUS read in that cycle shows CMD_FULL, and the
+    // write gets SLVERR exactly when the FIFO is full. The first word leaves when a held commit ends, some
+    // time after the output is released, so the write's delay is bisected down to the last cycle in
+    // which the FIFO is full and the first in which it has room.
+    begin
+      bit full;
+      int full_at = 0;
+      int room_at = 2048;
+      int round = 0;
+      cmd_leave_trial(e, full_at, round, full);
+      if (!full) e.error("CMD sweep: the FIFO already had room when the write came with the release");
+      forever begin
+        cmd_leave_trial(e, room_at, round, full);
+        if (!full || room_at >= 8192) break;
+        full_at = room_at;
+        room_at *= 2;
+      end
+      if (full) e.error("CMD sweep: the FIFO stayed full for 8192 cycles after the release");
+      while (room_at - full_at > 1) begin
+        int mid = (full_at + room_at) / 2;
+        cmd_leave_trial(e, mid, round, full);
+        if (full) full_at = mid;
+        else room_at = mid;
+      end
+      $display("CMD_BOUNDARY full at +%0d, room at +%0d after %0d rounds", full_at, room_at, round);
+    end
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -4235,6 +4760,8 @@ class tb_tests;
       "param_edges": param_edges(e);
       "commit_hold": commit_hold(e);
       "open_up_plen": open_up_plen(e);
+      "reg_rules": reg_rules(e);
+      "reg_same_cycle": reg_same_cycle(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
