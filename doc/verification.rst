@@ -1163,6 +1163,13 @@ one parent credit per aggregate after a random delay.
        ``RES_HDR`` read across the posting of a result, and a ``CMD_FIFO`` write taken with a ``STATUS``
        read across the first word leaving the full FIFO behind a held commit (bisected, 13 rounds)
      - specification
+   * - irq_meet
+     - small
+     - a write of 1 to INIT_DONE taken with an ``IRQ_STATUS`` read, swept across the end of the walk
+       (bisected, with a reset per round), and a write of 1 to LATCH swept one cycle at a time across the
+       decision of a contribution whose sequence gap latches its queue (replayed between rounds). The bit
+       stays set when the event and the write meet, and INIT_DONE does not come back once cleared
+     - specification, model
 
 In the last run of the suite at every build, with Scapy and tshark, all 69 lines passed and no line is a
 listed known failure. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
@@ -1185,15 +1192,17 @@ After that fix and the register changes that followed (address bits 1:0 ignored,
 ``open_up_plen``, ``regs``, ``status_order`` and ``reduce_basic``. All passed. The rest of the suite has not
 been run on this revision.
 
-The lines ``reg_rules`` and ``reg_same_cycle`` check the register access rules of Registers, Commands and
-Requests that meet in the interface specification that no earlier line checked. Both pass, and together
-they take about 4 seconds of simulation on one core. For the rules on requests that meet, the AXI4-Lite
-master can delay each channel by a chosen number of cycles and records the cycle in which each request
-is taken, and a test retries a pair that the engine takes in two cycles. An event inside the engine is
-not seen at the ports, so each sweep infers its cycle from a read taken in the same cycle as the write:
+The lines ``reg_rules``, ``reg_same_cycle`` and ``irq_meet`` check the register access rules of Registers,
+Commands and Requests that meet in the interface specification that no earlier line checked. All three
+pass, also on seeds 201 to 203 by hand, and together they take about 6 seconds of simulation on one core.
+For the rules on requests that meet, the AXI4-Lite master can delay each channel by a chosen number of
+cycles and records the cycle in which each request is taken, and a test retries a pair that the engine
+takes in two cycles. An event inside the engine is not seen at the ports, so each sweep infers its cycle
+from a read taken in the same cycle as the write:
 
-- a clear of RESULT and REJECT whose ``IRQ_STATUS`` read still showed 0 must leave both bits set, one whose
-  read showed them set must clear them, and the two bits must always agree for a rejected command;
+- a clear whose ``IRQ_STATUS`` read still showed the bit at 0 must leave it set, and one whose read showed
+  it set must clear it (RESULT and REJECT, which must always agree for a rejected command, INIT_DONE and
+  LATCH);
 - a ``RES_HDR`` read gives either the result, and the next read 0, or exactly 0, and the next read the
   result;
 - a ``CMD_FIFO`` write must get SLVERR and set CMD_OVERFLOW when the ``STATUS`` read taken with it shows
@@ -1201,11 +1210,13 @@ not seen at the ports, so each sweep infers its cycle from a read taken in the s
 
 The last check assumes that ``STATUS`` shows the FIFO as it is at the start of the cycle in which the read
 is taken. The sweeps saw both outcomes in every case, at offsets one cycle apart. In the small build the
-first word left the FIFO 1,548 cycles after the output was released, although the held frame left within
-four cycles, because the commit still read COMMIT_BUSY until then. Not checked: wrapping of a 48-bit counter (it needs 2\ :sup:`48` events), ``stat_read`` data
-above bit 31, and an event against its clear for CMD_OVERFLOW (the event is itself a write, and the master
-has one write channel), LATCH and INIT_DONE. Every AXI4-Lite response in every test is now also checked
-not to be DECERR.
+walk ended about 1,200 cycles after reset and the latch about 17 cycles after the frame was offered. The
+first word left the full FIFO about 1,550 cycles after the output was released, although the held frame
+left within four cycles, because the commit still read COMMIT_BUSY until then.
+
+Not checked: the wrap of a 48-bit counter (it needs 2\ :sup:`48` events), ``stat_read`` data above bit 31,
+and CMD_OVERFLOW against its clear (the event is itself a write, and the master has one write channel).
+Every AXI4-Lite response in every test is now also checked not to be DECERR.
 
 Seeds outside the test lists were run once by hand, all without a failure. In the unit testbenches these
 were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random, dense and exhaust on seeds

@@ -4697,6 +4697,91 @@ class tb_tests;
     e.finish();
   endtask
 
+  // One round of an interrupt event against its clear: the clear and an IRQ_STATUS read are taken in one
+  // cycle, and IRQ_STATUS is read again once the event is surely over. Returns the bit as first read.
+  static task automatic irq_meet_check(tb_env e, string what, int bit_index, int delay, tb_axil_req w,
+                                       tb_axil_req r, bit [31:0] after, ref int seen[string]);
+    bit first = r.rdata[bit_index];
+    bit last = after[bit_index];
+    $display("IRQ_MEET %s delay %0d: read %0b after %0b", what, delay, first, last);
+    if (w.taken() != r.taken())
+      e.error($sformatf("%s sweep %0d: clear and read taken in different cycles", what, delay));
+    else if (!first && !last)
+      e.error($sformatf("%s sweep %0d: the event came in the cycle of its clear and the bit was lost", what,
+                        delay));
+    else if (first && last) e.error($sformatf("%s sweep %0d: a write of 1 left the bit set", what, delay));
+    seen[$sformatf("%s %0b", what, first)] = 1;
+  endtask
+
+  // INIT_DONE and LATCH against a write of 1 to their IRQ_STATUS bit: the write is swept across the end of
+  // the initialization walk (bisected, with a reset per round) and across the decision of a contribution
+  // that latches its queue (one cycle at a time, around the 18 cycles of the decision).
+  static task automatic irq_meet(tb_env e);
+    tb_axil_req w;
+    tb_axil_req r;
+    bit [31:0] after;
+    int seen[string];
+    int before_at = 0;
+    int after_at = 512;
+    int epoch = 1;
+    tb_producer p;
+
+    // INIT_DONE
+    for (int round = 0; round < 40; round++) begin
+      int delay;
+      if (round == 0) delay = before_at;
+      else if (!seen.exists("INIT_DONE 1")) delay = after_at;
+      else if (after_at - before_at > 1) delay = (before_at + after_at) / 2;
+      else break;
+      @(negedge e.vif.clk);
+      e.vif.rst_n = 1'b0;
+      e.tick(8);
+      @(negedge e.vif.clk);
+      e.vif.rst_n = 1'b1;
+      axil_pair(e, RegIrqStatus, 32'h10, RegIrqStatus, delay, w, r);
+      e.wait_init();
+      e.tick(8);
+      e.rd(RegIrqStatus, after);
+      irq_meet_check(e, "INIT_DONE", 4, delay, w, r, after, seen);
+      if (round == 0 && r.rdata[4]) e.error("INIT_DONE sweep: the walk had ended by the first cycle");
+      if (round > 0) begin
+        if (r.rdata[4]) after_at = delay;
+        else begin
+          before_at = delay;
+          if (delay == after_at) after_at *= 2;
+        end
+      end
+      if (after_at > 65536) begin
+        e.error("INIT_DONE sweep: the walk never ended in the read");
+        break;
+      end
+    end
+    if (!seen.exists("INIT_DONE 0") || !seen.exists("INIT_DONE 1") || after_at - before_at != 1)
+      e.error("INIT_DONE sweep: the clear never came both just before and just after the walk's end");
+    $display("IRQ_MEET INIT_DONE boundary: before +%0d, after +%0d", before_at, after_at);
+
+    // LATCH: a sequence gap latches the queue at its decision
+    e.setup_engine();
+    e.open_queue_(qcfg(1, 2, 4, 64), 0);
+    e.sync();
+    p = e.producer(1, 0);
+    for (int delay = 8; delay < 28; delay++) begin
+      epoch++;
+      e.replay(1, epoch);
+      enable_queue(e, 1, 0);
+      e.wr(RegIrqStatus, 32'h1f);
+      e.send(craft(e, p, 2, epoch, 64));
+      axil_pair(e, RegIrqStatus, 32'h8, RegIrqStatus, delay, w, r);
+      e.drain(200);
+      e.rd(RegIrqStatus, after);
+      irq_meet_check(e, "LATCH", 3, delay, w, r, after, seen);
+    end
+    if (!seen.exists("LATCH 0") || !seen.exists("LATCH 1"))
+      e.error("LATCH sweep: the clear never came both before and after the latch");
+    e.wr(RegIrqStatus, 32'h1f);
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -4762,6 +4847,7 @@ class tb_tests;
       "open_up_plen": open_up_plen(e);
       "reg_rules": reg_rules(e);
       "reg_same_cycle": reg_same_cycle(e);
+      "irq_meet": irq_meet(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
