@@ -57,6 +57,7 @@ class tb_env;
   int burst_left = 0;
   bit loopback_repl = 0;  // replicas to this engine's Replicate SID come back in
   int credit_delay = 0;  // cycles before a producer learns of a credit packet
+  int credit_delay_q[int];  // the same for the producers of one queue, by qid
   tb_credit_delivery deliveries[$];
   tb_axil_req armed_w[$];  // started in the first cycle after reset
   tb_axil_req armed_r[$];
@@ -392,6 +393,7 @@ class tb_env;
         d.epoch = get16(f, 80);
         d.count = int'(get32(f, 82));
         d.due = cycle + credit_delay;
+        if (credit_delay_q.exists(d.producer.qid)) d.due = cycle + credit_delay_q[d.producer.qid];
         deliveries.push_back(d);
       end
     end else if (kind == "aggregate" && model.last_agg != null) begin

@@ -1527,6 +1527,16 @@ class tb_model;
             q.credit_seen[pid],
             q.completed
             ));
+    // an up slot is freed only after its aggregate has taken a parent credit
+    if (q.cfg.dest == DestUp && q.credit_seen[pid] * q.cfg.cbatch > q.parent_avail)
+      error($sformatf(
+            "q%0d p%0d got credit packet %0d at batch %0d, but the queue has had only %0d parent credits",
+            qid,
+            pid,
+            q.credit_seen[pid],
+            q.cfg.cbatch,
+            q.parent_avail
+            ));
     for (int o = 0; o < pid; o++)
     if (q.credit_seen[o] < q.credit_seen[pid])
       error($sformatf(

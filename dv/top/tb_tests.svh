@@ -3,6 +3,7 @@ typedef class hitless_gen;
 typedef class acl_shapes_gen;
 typedef class input_stall_gen;
 typedef class stall_gen;
+typedef class corner_gen;
 class tb_tests;
 
   static function tb_qcfg qcfg(int qid, int fanin, int slots, int bytes, int op = OpSum,
@@ -3454,6 +3455,307 @@ class tb_tests;
     end
   endtask
 
+  // CORNER CASES UNDER RANDOM TIMING
+  // Rounds of dense random traffic with random events: table batches that flip SID, ACL and group results,
+  // committed under traffic; a replay of queue 2 while a producer that has used every credit it holds
+  // waits for a credit packet on its way; latching errors and replays; a parent held at zero credits
+  // while queues 1 and 3 fill every slot; and changes of the output's stall pattern. Queue 0 has fan-in 1
+  // and two slots, and its producer sends as soon as a credit packet arrives, so its slots are refilled
+  // around their emission. Every round ends drained, with the model's end checks, the credit invariant and
+  // every counter.
+  static task automatic corner_stress(tb_env e);
+    corner_gen g = new;
+    int rounds = 6;
+    int events = 8;
+    int fmax = (e.model.max_fanin < 8) ? e.model.max_fanin : 8;
+    tb_qcfg cfg[4];
+    string patterns[$] = '{"mixed", "random", "boundary", "beat1", "bubble", "alternate", "long", "none"};
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("events=%d", events));
+    e.setup_engine();
+    e.axil.skew = 1;
+
+    // groups of the Replicate traffic and of the moved SIDs, the moved SIDs and the ACL probe rules
+    group(e, 1, 3, 128'hfc00_000d_0001_0000_0000_0000_0000_0000);
+    group(e, 2, 2, 128'hfc00_000d_0002_0000_0000_0000_0000_0000);
+    foreach (g.move_qids[m]) begin
+      group(e, g.move_qids[m], 2, {64'hfc00_000d_00f0_0000 | 64'(m), 64'h0});
+      g.move_sid[m] = {64'hfc00_000a_0001_0030 | 64'(m), 64'h0};
+      g.move_behav[m] = (m == 0) ? BehavReduce : BehavReplicate;
+      e.cmd_($sformatf("sid_add %s/64 behav=%s", ip6_str(g.move_sid[m]), behav_name(g.move_behav[m])));
+    end
+    foreach (g.acl_qids[k]) begin
+      g.probe_rule[k] = 8 + k;
+      g.probe_permit[k] = (k == 0);
+      e.cmd_(acl_text(g.probe_rule[k], g.probe_src(k), 64, g.acl_qids[k], g.acl_qids[k], 0, 0,
+                      g.probe_permit[k]));
+    end
+    for (int r = 0; r < 8; r++) g.free_rules.push_back(r);
+    for (int k = 0; k < 8; k++) begin
+      g.hot.push_back({64'hfc00_000e_0002_0000 | 64'(k), 64'h0});
+      g.hot_len.push_back(64);
+      g.hot_on.push_back(0);
+    end
+    for (int k = 0; k < 4; k++) begin
+      g.hot.push_back({64'hfc00_000e_0003_0000 | 64'(k << 8), 64'h0});
+      g.hot_len.push_back(56);
+      g.hot_on.push_back(0);
+    end
+    e.cmd_("commit");
+    e.sync();
+    e.repl_gids = '{1, 2};
+
+    // queue 0: fan-in 1, two slots, credit batch 1, producer without credit delay, to a sink, a parent
+    // that always has credits or the local group 1
+    // queue 1: parent with one credit at open
+    // queue 2: credit packets reach the producers late
+    // queue 3: parent with no credit at open, held until a round releases it
+    case (e.rng.range(0, 3))
+      0: begin
+        cfg[0] = qcfg(0, 1, 2, 64, OpXor, TypeU32, 0, DestUp, 1);
+        cfg[0].up_credits = 65535;
+      end
+      1: begin
+        cfg[0] = qcfg(0, 1, 2, 64, OpXor, TypeU32, 0, DestLocal, 1);
+        cfg[0].local_gid = 1;
+      end
+      default: cfg[0] = qcfg(0, 1, 2, 64, OpXor, TypeU32, 0, DestSink, 1);
+    endcase
+    cfg[1] = qcfg(1, e.rng.range(2, fmax), 4, 64, OpSum, TypeS32, 1, DestUp, e.rng.range(1, 2));
+    cfg[1].up_credits = 1;
+    cfg[2] = qcfg(2, e.rng.range(2, fmax), e.rng.range(2, 6), 128, OpSum, TypeU16, 0, DestSink, 1);
+    cfg[2].cbatch = e.rng.range(1, cfg[2].slots / 2);
+    cfg[3] = qcfg(3, e.rng.range(2, fmax), e.rng.range(2, 5), 64, OpMin, TypeS32, 0, DestUp, 1);
+    cfg[3].cbatch = e.rng.range(1, cfg[3].slots / 2);
+    cfg[3].up_credits = 0;
+    foreach (cfg[q]) begin
+      cfg[q].epoch = e.rng.range(1, 30000);
+      g.epoch[q] = cfg[q].epoch;
+      e.open_queue_(cfg[q], -1);
+      value_mode(e, q, e.rng.range(0, 5));
+      foreach (e.producers[i]) if (e.producers[i].qid == q) g.plain.push_back(e.producers[i]);
+    end
+    e.parent_hold[3] = 1;
+    foreach (g.acl_qids[k]) begin
+      e.open_queue_(qcfg(g.acl_qids[k], 1, 2, 64, OpSum, TypeU32, 0, DestSink, 1, 100 + k), -1);
+      e.producer(g.acl_qids[k], 0).sa = g.probe_src(k) | 128'h1;
+    end
+    foreach (g.move_qids[m]) begin
+      e.open_queue_(qcfg(g.move_qids[m], 1, 2, 64, OpXor, TypeU32, 0, DestSink, 1, 200 + m), -1);
+      e.producer(g.move_qids[m], 0).sid = g.move_sid[m];
+    end
+    vary_headers(e, 1);
+
+    for (int round = 0; round < rounds; round++) begin
+      e.ing.gap_pct = e.rng.chance(50) ? 0 : e.rng.range(1, 15);
+      e.ing.idle_pct = e.rng.chance(50) ? 0 : e.rng.range(1, 15);
+      e.credit_delay_q[2] = e.rng.range(60, 400);
+      e.parent_delay_lo = e.rng.range(5, 60);
+      e.parent_delay_hi = e.parent_delay_lo + e.rng.range(0, 200);
+      stall_pattern(e, patterns[e.rng.range(0, patterns.size() - 1)]);
+      if (e.egr.stall_mode == StallRandom && e.egr.ready_pct < 100) e.egr.ready_pct = e.rng.range(15, 90);
+      e.gen = g;
+      e.traffic_on = 1;
+      for (int ev = 0; ev < events; ev++) begin
+        int pick = e.rng.range(0, 99);
+        corner_wait(e, g, e.rng.range(30, 600));
+        if (pick < 30) corner_batch(e, g);
+        else if (pick < 45) corner_inflight_replay(e, g);
+        else if (pick < 60) corner_latch(e, g);
+        else if (pick < 70) corner_replay(e, g, g.plain_qid(e.rng));
+        else if (pick < 90) corner_parent(e, g, e.rng.chance(50) ? 1 : 3);
+        else begin
+          stall_pattern(e, patterns[e.rng.range(0, patterns.size() - 1)]);
+          if (e.egr.stall_mode == StallRandom && e.egr.ready_pct < 100)
+            e.egr.ready_pct = e.rng.range(15, 90);
+        end
+      end
+      corner_wait(e, g, e.rng.range(100, 1000));
+
+      // end of the round: latched queues replayed, parents released, output always ready
+      while (g.latched.size() > 0) corner_replay(e, g, g.latched[0]);
+      for (int q = 1; q <= 3; q += 2) begin
+        e.parent_hold[q] = 0;
+        e.parent_release(q);
+        e.prio_q.push_back(e.wrap(e.credit_frame(q, e.model.queues[q].epoch, cfg[q].slots,
+                                                 cfg[q].up_prefix)));
+      end
+      stall_pattern(e, "none");
+      e.traffic_on = 0;
+      e.gen = null;
+      e.drain(1500);
+      e.model.resolve_probes();
+      e.apply_rollbacks();
+      e.model.final_check();
+      e.check_credit_invariant();
+      e.check_counters(e.queues_used);
+      e.note($sformatf("corner_stress: round %0d drained", round));
+      if (e.model.errors > 0) e.finish_fail("errors");
+      e.parent_hold[3] = 1;
+    end
+    e.parent_hold[3] = 0;
+    g.ambiguous = e.model.amb_q.size() + e.model.repl_amb_q.size() + e.model.probes_done.size();
+    $display(
+        "CORNER dest0=%0d fanin=%0d,%0d,%0d slots=%0d,%0d batch=%0d,%0d,%0d rounds=%0d commits=%0d ambiguous=%0d probes=%0d inflight_replays=%0d stopped_replays=%0d replays=%0d latches=%0d zero_full=%0d refill_early=%0d",
+        cfg[0].dest, cfg[1].fanin, cfg[2].fanin, cfg[3].fanin, cfg[2].slots, cfg[3].slots,
+        cfg[1].cbatch, cfg[2].cbatch, cfg[3].cbatch, rounds, g.commits, g.ambiguous, e.model.probes_done.size(), g.inflight_replays,
+        g.stopped_replays, g.replays, g.latches, g.zero_full, g.refill_early);
+    // every corner must have been reached
+    if (g.commits == 0 || g.ambiguous == 0 || g.inflight_replays == 0 || g.latches == 0 ||
+        g.zero_full == 0)
+      e.error("corner_stress: a corner case was not reached");
+    e.finish();
+  endtask
+
+  static function string behav_name(int behav);
+    string name = "REPLICATE";
+    if (behav == BehavReduce) name = "REDUCE";
+    return name;
+  endfunction
+
+  // Waits, and samples a parent queue with every slot complete and no parent credit left
+  static task automatic corner_wait(tb_env e, corner_gen g, int cycles);
+    for (int t = 0; t < cycles; t += 8) begin
+      e.tick(8);
+      for (int qid = 1; qid <= 3; qid += 2) begin
+        tb_queue q = e.model.queues[qid];
+        if (q.open && !q.latched && !q.busy && q.completed - q.agg_seen == q.cfg.slots &&
+            q.parent_avail <= q.agg_seen)
+          g.zero_full++;
+      end
+    end
+  endtask
+
+  // One batch: locator prefixes added or deleted, ACL probe rules moved to the opposite action, a
+  // Replicate group rewritten, the moved SIDs swapped between REDUCE and REPLICATE, and the commit
+  static task automatic corner_batch(tb_env e, corner_gen g);
+    string batch[$];
+    foreach (g.hot[k]) begin
+      if (!e.rng.chance(40)) continue;
+      if (g.hot_on[k]) batch.push_back($sformatf("sid_del %s/%0d", ip6_str(g.hot[k]), g.hot_len[k]));
+      else batch.push_back($sformatf("sid_add %s/%0d behav=LOCATOR", ip6_str(g.hot[k]), g.hot_len[k]));
+      g.hot_on[k] = !g.hot_on[k];
+    end
+    foreach (g.acl_qids[k]) begin
+      int rule;
+      if (!e.rng.chance(50)) continue;
+      rule = g.free_rules.pop_front();
+      g.probe_permit[k] = !g.probe_permit[k];
+      batch.push_back($sformatf("acl_del prio=%0d", g.probe_rule[k]));
+      batch.push_back(acl_text(rule, g.probe_src(k), 64, g.acl_qids[k], g.acl_qids[k], 0, 0,
+                               g.probe_permit[k]));
+      g.free_rules.push_back(g.probe_rule[k]);
+      g.probe_rule[k] = rule;
+    end
+    if (e.rng.chance(60)) begin
+      int gid = e.rng.range(1, 2);
+      string text = $sformatf("group_set gid=%0d", gid);
+      int children = e.rng.range(1, 3);
+      g.serial++;
+      for (int i = 0; i < children; i++)
+        text = {text, " child=", ip6_str({16'hfc00, 16'h000d, 16'(gid), 16'(g.serial), 16'(i), 48'h0})};
+      batch.push_back(text);
+    end
+    batch.shuffle();
+    foreach (g.move_qids[m]) begin
+      int at;
+      if (!e.rng.chance(50)) continue;
+      at = e.rng.range(0, batch.size());
+      g.move_behav[m] = (g.move_behav[m] == BehavReduce) ? BehavReplicate : BehavReduce;
+      batch.insert(at, $sformatf("sid_del %s/64", ip6_str(g.move_sid[m])));
+      batch.insert(e.rng.range(at + 1, batch.size()), $sformatf(
+                   "sid_add %s/64 behav=%s", ip6_str(g.move_sid[m]), behav_name(g.move_behav[m])));
+    end
+    batch.push_back("commit");
+    e.note($sformatf("corner_stress: batch of %0d commands", batch.size()));
+    foreach (batch[i]) e.cmd_(batch[i]);
+    e.sync();
+    g.commits++;
+  endtask
+
+  // A replay of queue 2 while one of its producers has used every credit it holds and a credit packet
+  // is on its way to it
+  static task automatic corner_inflight_replay(tb_env e, corner_gen g);
+    longint unsigned start = e.cycle;
+    bit found = 0;
+    while (!found && e.cycle - start < 4000) begin
+      foreach (e.deliveries[i]) begin
+        tb_producer p = e.deliveries[i].producer;
+        if (p.qid == 2 && p.used >= p.credits && e.deliveries[i].epoch == p.epoch) found = 1;
+      end
+      if (!found) e.tick();
+    end
+    if (found) g.inflight_replays++;
+    e.tick(e.rng.range(0, 8));
+    corner_replay(e, g, 2, e.rng.chance(50));
+  endtask
+
+  // A sequence gap or repeat, a stated length that differs, or a frame longer than it states; the queue
+  // latches and its producers stop until it is replayed
+  static task automatic corner_latch(tb_env e, corner_gen g, int qid = -1);
+    tb_producer p;
+    int kind = e.rng.range(0, 3);
+    int bytes;
+    if (qid < 0) qid = g.plain_qid(e.rng);
+    foreach (g.latched[i]) if (g.latched[i] == qid) return;
+    p = e.producer(qid, e.rng.range(0, e.model.queues[qid].cfg.fanin - 1));
+    bytes = p.cfg.bytes;
+    e.note($sformatf("corner_stress: latching error %0d on q%0d p%0d", kind, qid, p.pid));
+    if (kind == 1 && p.seq == 0) kind = 0;
+    if (kind == 3 && p.used >= p.credits) kind = 0;
+    case (kind)
+      0: e.send(craft(e, p, p.seq + 1 + e.rng.range(0, 3), p.epoch, bytes));
+      1: e.send(craft(e, p, p.seq - 1, p.epoch, bytes));
+      2: e.send(craft(e, p, p.seq, p.epoch, bytes + 64));
+      default: e.send(craft(e, p, p.seq, p.epoch, bytes + 64, -64));
+    endcase
+    enable_queue(e, qid, 0);
+    g.latched.push_back(qid);
+    g.latches++;
+  endtask
+
+  // A replay to a new epoch, which clears a latch. With stop set the output stops first, so credit
+  // packets of freed slots wait in the engine when the replay arrives, and starts again before its result.
+  static task automatic corner_replay(tb_env e, corner_gen g, int qid, bit stop = 0);
+    g.epoch[qid] = (g.epoch[qid] + e.rng.range(1, 5)) % 65536;
+    enable_queue(e, qid, 0);
+    if (stop) begin
+      stall_mode_e mode = e.egr.stall_mode;
+      int pct = e.egr.ready_pct;
+      tb_cmd c;
+      e.egr.stall_mode = StallRandom;
+      e.egr.ready_pct = 0;
+      e.tick(e.rng.range(20, 300));
+      e.cmd($sformatf("queue_replay qid=%0d epoch=%0d", qid, g.epoch[qid]), c);
+      e.tick(e.rng.range(0, 300));
+      e.egr.stall_mode = mode;
+      e.egr.ready_pct = pct;
+      e.sync();
+      if (c.got_status == StatusOk) begin
+        foreach (e.producers[i]) if (e.producers[i].qid == qid) e.producers[i].restart(g.epoch[qid]);
+        enable_queue(e, qid, 1);
+        e.parent_owed[qid] = 0;
+      end
+      g.stopped_replays++;
+    end else e.replay(qid, g.epoch[qid]);
+    for (int i = g.latched.size() - 1; i >= 0; i--) if (g.latched[i] == qid) g.latched.delete(i);
+    g.replays++;
+  endtask
+
+  // Holds a parent, or releases it with a credit record of 1 to slots credits
+  static task automatic corner_parent(tb_env e, corner_gen g, int qid);
+    tb_queue q = e.model.queues[qid];
+    if (!e.parent_hold[qid]) begin
+      e.parent_hold[qid] = 1;
+      return;
+    end
+    e.parent_hold[qid] = 0;
+    e.parent_release(qid);
+    if (!q.busy)
+      e.prio_q.push_back(e.wrap(e.credit_frame(qid, q.epoch, e.rng.range(1, q.cfg.slots),
+                                               q.cfg.up_prefix)));
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -3511,6 +3813,7 @@ class tb_tests;
       "stall_out": stall_out(e);
       "stall_hold": stall_hold(e);
       "reset_stalled": reset_stalled(e);
+      "corner_stress": corner_stress(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
@@ -3835,5 +4138,96 @@ class stall_gen extends tb_gen;
     end
     if (pick < w_reduce + w_pass) return pass(env);
     return replicate(env);
+  endfunction
+endclass
+
+// Traffic of corner_stress: contributions of queues 0 to 3, contributions whose ACL result or SID a batch
+// changes, two-beat frames at the locator prefixes that batches add and delete, Replicate frames to the
+// groups that batches rewrite, and pass-through frames
+class corner_gen extends tb_gen;
+  int n = 0;
+  tb_producer plain[$];
+  int acl_qids[2] = '{8, 9};
+  int move_qids[2] = '{12, 13};
+  bit [127:0] move_sid[2];
+  int move_behav[2];
+  int probe_rule[2];
+  bit probe_permit[2];
+  int free_rules[$];
+  bit [127:0] hot[$];
+  int hot_len[$];
+  bit hot_on[$];
+  int epoch[int];
+  int latched[$];
+  int serial = 0;
+
+  // what was reached
+  int commits = 0;
+  int ambiguous = 0;
+  int inflight_replays = 0;
+  int stopped_replays = 0;  // of the replays of queue 2, those issued with the output stopped
+  int replays = 0;
+  int latches = 0;
+  int zero_full = 0;
+  int refill_early = 0;  // queue 0 contributions sent while the last aggregate of their slot had not left
+
+  function bit [127:0] probe_src(int k);
+    return {64'h2001_0db8_0077_0000 | 64'(k), 64'h0};
+  endfunction
+
+  function int plain_qid(tb_rng rng);
+    return rng.range(0, 3);
+  endfunction
+
+  // queue 0's producer first half of the time, so that it sends as soon as a credit packet arrives
+  function bytes_t plain_frame(tb_env env);
+    bytes_t none;
+    for (int t = 0; t < 8 && plain.size() > 0; t++) begin
+      tb_producer p = plain[env.rng.range(0, plain.size() - 1)];
+      if (t == 0 && env.rng.chance(50)) p = plain[0];
+      if (!p.can_send()) continue;
+      if (p.qid == 0) begin
+        tb_queue q = env.model.queues[0];
+        foreach (q.agg_q[i]) if (q.agg_q[i].slot == p.used % p.cfg.slots) refill_early++;
+      end
+      env.gen_key = p.qid * 64 + p.pid;
+      return p.make(env.rng);
+    end
+    return none;
+  endfunction
+
+  // a fan-in 1 producer whose frame may become a probe: one at a time per queue
+  function bytes_t probe_frame(tb_env env, int qid);
+    bytes_t none;
+    tb_producer p = env.producer(qid, 0);
+    if (p == null || !p.can_send() || env.model.queues[qid].probe_pending) return none;
+    env.gen_key = p.qid * 64 + p.pid;
+    return p.make(env.rng);
+  endfunction
+
+  function bytes_t hot_frame(tb_env env);
+    tb_srv6 s = new;
+    int k = env.rng.range(0, hot.size() - 1);
+    bit [127:0] d = hot[k] | ({64'(env.rng.next64()), 64'h0} & ~prefix_mask(hot_len[k]));
+    d[63:0] = {32'(n), 32'h0};
+    s.segs.push_back(128'h2001_0db8_00ff_0000_0000_0000_0000_0001);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    for (int i = 0; i < env.rng.range(1, 32); i++) s.payload.push_back(env.rng.next8());
+    return s.build();
+  endfunction
+
+  virtual function bytes_t next(tb_env env);
+    int pick = env.rng.range(0, 99);
+    bytes_t f;
+    n++;
+    if (pick < 45) f = plain_frame(env);
+    else if (pick < 48) f = probe_frame(env, acl_qids[env.rng.range(0, 1)]);
+    else if (pick < 51) f = probe_frame(env, move_qids[env.rng.range(0, 1)]);
+    else if (pick < 78) f = hot_frame(env);
+    else if (pick < 84) f = env.repl_frame();
+    else f = env.pass_frame();
+    if (f.size() == 0 && env.rng.chance(50)) f = hot_frame(env);
+    return f;
   endfunction
 endclass
