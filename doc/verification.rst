@@ -1085,10 +1085,77 @@ one parent credit per aggregate after a random delay.
        word, a STATUS read and a frame in the first cycle after reset, then the frame leaves once the
        output is released. Mixed traffic and stalls to finish
      - model
+   * - corner_stress
+     - small, medium
+     - the requirement's corner cases at random moments under traffic at up to the full input rate, in six
+       rounds of eight events. Queue 0 has fan-in 1 and two slots, and its producer sends as soon as a
+       credit packet arrives (to a sink, a parent that always has credits or a ``local`` group, by seed).
+       Queue 1 starts with one parent credit, queue 3 with none, and their parents are held and released
+       at random, so every slot fills while no parent credit is left. Credit packets reach the producers
+       of queue 2 60 to 400 cycles late, and queue 2 is replayed while one of its producers has used every
+       credit it holds and a credit packet is on its way to it, half of the time with the output stopped
+       so that credit packets of freed slots also wait in the engine. The other events are table batches
+       committed under traffic (locator prefixes from /32 to /64 nested in one small cluster added and
+       deleted, two ACL probe rules moved to the opposite action, a Replicate group rewritten, and two
+       SIDs swapped between REDUCE and REPLICATE), latching errors (sequence gap and repeat, stated
+       length, late length), replays with contributions of the old epoch behind them, a close and reopen
+       at a new epoch, parent credit records of another epoch or from outside the up prefix, and changes
+       of the output's stall pattern. Fan-in, slots and credit batches are drawn per seed. Every round
+       ends drained with the model's end checks, the credit invariant of every producer and every counter
+       of every queue. Prints ``CORNER`` with what was reached, and fails unless a commit, a frame whose
+       result differs between the versions, a replay with a credit in flight, a latch and a full queue at
+       zero parent credits were all reached
+     - model per version, counters
+   * - credit_pair
+     - small
+     - parent credit records to two queues back to back, in every order and right after a replay of
+       either, under pass-through frames at the full input rate and an output ready half of the time.
+       CreditIn and every error counter compared after every fourth pair
+     - model, counters
+   * - late_latch_credit
+     - small
+     - a late length error latches a parent queue that has a complete slot waiting for a parent credit,
+       then parent credit records 100 to 3,000 cycles later must be dropped as inactive, and a record
+       after the replay accepted
+     - model, counters
 
 In the last run of the suite at every build, with Scapy and tshark, all 69 lines passed and no line is a
 listed known failure. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
+
+``corner_stress``, ``credit_pair`` and ``late_latch_credit`` were added after that run. Their seven
+lines take about 35 seconds on one core. The two ``corner_stress`` lines of the small build fail and are
+listed known failures (cases below), and the other five pass. Besides the listed seeds we ran
+``corner_stress`` on seeds 101 to 124 at the small build and 201 to 212 at the medium build with this
+revision of the testbench. Four small seeds failed (102 and 106 as in case 1, 114 and 120 as in case 2),
+and every medium seed passed. Each run reached every corner it checks for: about 10 to 20 commits with 500
+to 8,000 frames whose SID, ACL or group result differed between the two versions, 1 to 13 replays of queue
+2 with a credit on its way, and hundreds of samples of a parent queue full at zero parent credits.
+``refill_early`` counts queue 0 contributions sent while the last aggregate of their slot was still
+waiting to leave. It was above zero only when queue 0 sends to a sink, because a credit packet can then
+overtake an aggregate that waits behind another frame.
+
+The cases for the known failures, from the ports:
+
+- Case 1, ``corner_stress`` small seed 102 (also 106). Stimulus: queue 1 (fan-in 2, four slots, ``up``,
+  one parent credit at open) gets parent credit records from the testbench's parent, every one with the
+  queue's live epoch in Tag and record and none sent while a queue command of queue 1 was in flight.
+  At the end of the round one record to queue 1 and one to queue 3 are sent back to back, and the
+  record to queue 1 arrives 7 cycles after a replay result of queue 3 (seed 102) or 6 cycles after a
+  replay result of queue 1 itself (seed 106). Expected: every record accepted and counted in CreditIn
+  (the CREDIT checks of Checks and errors, and Close, replay and open). Observed at the end of the round:
+  CreditIn of queue 1 one lower and ErrStale of queue 1 one higher than the model (87 and 1 against 88
+  and 0 at seed 102). Which record was dropped is not visible at the ports, and the record right after
+  the replay result is our best candidate. ``credit_pair`` sends such pairs right after replays, with and
+  without traffic, and does not reproduce it.
+- Case 2, ``corner_stress`` small seed 114 (also 120). Stimulus: a contribution of queue 1 that is 64
+  bytes longer than it states, at the producer's expected seq and with a credit, latches the queue at
+  ``tlast`` (ContribOk and ErrLength both count it, as the model expects). The producers stop. 430
+  cycles later (200 and 290 at seed 120) four parent credit records for queue 1 arrive with its epoch.
+  Expected: all four dropped as inactive queue, because a latched queue takes no credit record (CREDIT
+  checks of Checks and errors). Observed: CreditIn of queue 1 three above the model (148 against 144 to
+  145) and ErrInactive of queue 1 three below (1 against 4 to 8). ``late_latch_credit`` does the same
+  without other traffic and passes, so the case needs the traffic of ``corner_stress``.
 
 Seeds outside the test lists were run once by hand, all without a failure. In the unit testbenches these
 were 61 seeds of the ``pna_parse`` random tests and, for ``pna_sid_lpm``, random, dense and exhaust on seeds
@@ -1177,7 +1244,10 @@ of skipping the check:
   frame that used the new version must follow every frame that used the old one.
 - While a queue command is in flight, a contribution may be decided before or after it, so its aggregates
   become optional and its counters become ranges.
-- After a late length error, later contributions of the queue may or may not see the latch for 64 cycles.
+- After a late length error, later contributions and credit records of the queue may or may not see the
+  latch for 64 cycles.
+- After a close and an open, a credit packet of the closed incarnation may still leave, as after a replay,
+  until the first credit packet of the new epoch to the same producer.
 - After a latch or a close, unsent aggregates become optional, and AggDropped is checked only as a range.
 
 The expected status of a command follows the order of the specification. The opcode is checked first,
@@ -1222,6 +1292,9 @@ Besides matching every output frame, the scoreboard checks these rules in every 
   order, never exceed completed slots / credit_batch per producer, and at the end equal freed slots /
   credit_batch for every producer.
 - **Parent credits.** An ``up`` aggregate beyond up_credits plus the credit records accepted is an error.
+  An ``up`` slot is freed only after its aggregate took a parent credit, so credit packet k to a producer
+  of an ``up`` queue is an error while k x credit_batch is above up_credits plus the credit records
+  accepted in the epoch.
 - **Streams.** ``tvalid`` is held and the beat stable while stalled, ``tkeep`` is a contiguous low mask and
   partial only on the last beat, no beat is empty, and aggregates, replicas and credit packets have no
   gaps. AXI4-Lite responses come only for requests.

@@ -558,6 +558,7 @@ class tb_model;
     case (c.opcode)
       OpcQueueOpen: begin
         tb_queue q = queues[c.cfg.qid];
+        int closed_epoch = q.epoch;
         q.busy_end = cycle;
         q.cfg = c.cfg.copy();
         q.open = 1;
@@ -565,7 +566,8 @@ class tb_model;
         q.opened_count++;
         q.epoch = c.cfg.epoch;
         q.restart(c.cfg.epoch);
-        q.prev_epoch = -1;
+        // credit packets of a closed incarnation that were already on their way may still follow
+        q.prev_epoch = (q.opened_count > 1) ? closed_epoch : -1;
         for (int p = 0; p < q.cfg.fanin; p++) begin
           q.ret_sid[p] = child[q.cfg.ret_base+p];
           ret_owner_q[q.ret_sid[p]] = c.cfg.qid;
@@ -1038,6 +1040,8 @@ class tb_model;
 
   function void latch(tb_queue q, longint late_cycle);
     if (q.latched) return;
+    if (verbose)
+      $display("NOTE cycle %0d: q%0d latches%s", cycle, q.cfg.qid, (late_cycle >= 0) ? " at tlast" : "");
     q.latched = 1;
     q.late_latch_cycle = late_cycle;
     foreach (q.agg_q[i]) q.agg_q[i].optional = 1;
@@ -1267,6 +1271,7 @@ class tb_model;
     longint unsigned rec_count;
     int err = ErrNone;
     bit busy;
+    bit amb;
     if (malformed(h, in.frame, BehavCredit)) begin
       count(CntErrMalformed);
       return;
@@ -1287,7 +1292,9 @@ class tb_model;
     end
     up_mask = prefix_mask(q.cfg.up_plen) >> 64;
     stated_pay = h.ip_pay - h.srh_bytes;
-    if (q.latched) err = ErrInactive;
+    // a late latch of an earlier contribution may not be seen yet, as for contributions
+    amb = q.latched && q.late_latch_cycle >= 0 && in.first_cycle < q.late_latch_cycle + late_window;
+    if (q.latched && !amb) err = ErrInactive;
     else if (q.cfg.dest != DestUp) err = ErrAclDeny;
     else if (h.tag != q.epoch) err = ErrStale;
     else if ((h.sa[127:64] & up_mask) != (q.cfg.up_prefix[127:64] & up_mask)) err = ErrAclDeny;
@@ -1303,8 +1310,13 @@ class tb_model;
       count_maybe(CntErrInactive, qid);
       count_maybe(CntErrStale, qid);
     end
+    if (amb) count_maybe(CntErrInactive, qid);
+    if (verbose && err != ErrNone)
+      $display("NOTE cycle %0d: credit frame %0d (beat 0 at %0d) for q%0d epoch %0d dropped as %0d%s%s",
+               cycle, in.index, in.first_cycle, qid, h.tag, err, busy ? " or other" : "",
+               amb ? " or accepted" : "");
     if (err != ErrNone) begin
-      if (busy) count_maybe(err_cnt(err), qid);
+      if (busy || amb) count_maybe(err_cnt(err), qid);
       else count_recent(err_cnt(err), qid, in.last_cycle);
       return;
     end
@@ -1316,12 +1328,12 @@ class tb_model;
           in.first_cycle,
           qid,
           h.tag,
-          busy ? " or dropped" : "",
+          (busy || amb) ? " or dropped" : "",
           q.busy_end
       );
     q.parent_avail += int'(rec_count);
     if (q.parent_avail > 65535 + q.agg_seen) q.parent_avail = 65535 + q.agg_seen;
-    if (busy) count_maybe(CntCreditIn, qid);
+    if (busy || amb) count_maybe(CntCreditIn, qid);
     else count_recent(CntCreditIn, qid, in.last_cycle);
   endfunction
 

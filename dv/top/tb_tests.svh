@@ -3467,11 +3467,13 @@ class tb_tests;
     corner_gen g = new;
     int rounds = 6;
     int events = 8;
+    int wait_max = 600;  // longest wait between events
     int fmax = (e.model.max_fanin < 8) ? e.model.max_fanin : 8;
     tb_qcfg cfg[4];
     string patterns[$] = '{"mixed", "random", "boundary", "beat1", "bubble", "alternate", "long", "none"};
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("events=%d", events));
+    void'($value$plusargs("wait_max=%d", wait_max));
     e.setup_engine();
     e.axil.skew = 1;
 
@@ -3499,6 +3501,18 @@ class tb_tests;
     for (int k = 0; k < 4; k++) begin
       g.hot.push_back({64'hfc00_000e_0003_0000 | 64'(k << 8), 64'h0});
       g.hot_len.push_back(56);
+      g.hot_on.push_back(0);
+    end
+    // nested prefixes from /32 to /64 in one small cluster, so that one batch changes several trie levels
+    while (g.hot.size() < 24) begin
+      int lens[13] = '{32, 36, 40, 44, 48, 52, 56, 58, 60, 61, 62, 63, 64};
+      int plen = lens[e.rng.range(0, 12)];
+      bit [127:0] pfx = g.cluster_addr(e.rng) & prefix_mask(plen);
+      bit taken = 0;
+      foreach (g.hot[k]) if (g.hot[k] == pfx && g.hot_len[k] == plen) taken = 1;
+      if (taken) continue;
+      g.hot.push_back(pfx);
+      g.hot_len.push_back(plen);
       g.hot_on.push_back(0);
     end
     e.cmd_("commit");
@@ -3558,11 +3572,12 @@ class tb_tests;
       e.traffic_on = 1;
       for (int ev = 0; ev < events; ev++) begin
         int pick = e.rng.range(0, 99);
-        corner_wait(e, g, e.rng.range(30, 600));
+        corner_wait(e, g, e.rng.range(30, wait_max));
         if (pick < 30) corner_batch(e, g);
         else if (pick < 45) corner_inflight_replay(e, g);
-        else if (pick < 60) corner_latch(e, g);
-        else if (pick < 70) corner_replay(e, g, g.plain_qid(e.rng));
+        else if (pick < 58) corner_latch(e, g);
+        else if (pick < 66) corner_replay(e, g, g.plain_qid(e.rng));
+        else if (pick < 71) corner_reopen(e, g, cfg[g.plain_qid(e.rng)]);
         else if (pick < 90) corner_parent(e, g, e.rng.chance(50) ? 1 : 3);
         else begin
           stall_pattern(e, patterns[e.rng.range(0, patterns.size() - 1)]);
@@ -3596,10 +3611,10 @@ class tb_tests;
     e.parent_hold[3] = 0;
     g.ambiguous = e.model.amb_q.size() + e.model.repl_amb_q.size() + e.model.probes_done.size();
     $display(
-        "CORNER dest0=%0d fanin=%0d,%0d,%0d slots=%0d,%0d batch=%0d,%0d,%0d rounds=%0d commits=%0d ambiguous=%0d probes=%0d inflight_replays=%0d stopped_replays=%0d replays=%0d latches=%0d zero_full=%0d refill_early=%0d",
+        "CORNER dest0=%0d fanin=%0d,%0d,%0d slots=%0d,%0d batch=%0d,%0d,%0d rounds=%0d commits=%0d ambiguous=%0d probes=%0d inflight_replays=%0d stopped_replays=%0d replays=%0d reopens=%0d latches=%0d zero_full=%0d refill_early=%0d",
         cfg[0].dest, cfg[1].fanin, cfg[2].fanin, cfg[3].fanin, cfg[2].slots, cfg[3].slots,
         cfg[1].cbatch, cfg[2].cbatch, cfg[3].cbatch, rounds, g.commits, g.ambiguous, e.model.probes_done.size(), g.inflight_replays,
-        g.stopped_replays, g.replays, g.latches, g.zero_full, g.refill_early);
+        g.stopped_replays, g.replays, g.reopens, g.latches, g.zero_full, g.refill_early);
     // every corner must have been reached
     if (g.commits == 0 || g.ambiguous == 0 || g.inflight_replays == 0 || g.latches == 0 ||
         g.zero_full == 0)
@@ -3717,6 +3732,7 @@ class tb_tests;
   // A replay to a new epoch, which clears a latch. With stop set the output stops first, so credit
   // packets of freed slots wait in the engine when the replay arrives, and starts again before its result.
   static task automatic corner_replay(tb_env e, corner_gen g, int qid, bit stop = 0);
+    int old_epoch = g.epoch[qid];
     g.epoch[qid] = (g.epoch[qid] + e.rng.range(1, 5)) % 65536;
     enable_queue(e, qid, 0);
     if (stop) begin
@@ -3738,8 +3754,29 @@ class tb_tests;
       end
       g.stopped_replays++;
     end else e.replay(qid, g.epoch[qid]);
+    // contributions of the old epoch still on their way
+    if (e.rng.chance(30)) begin
+      tb_producer p = e.producer(qid, 0);
+      e.send(craft(e, p, e.rng.range(0, 3), old_epoch, p.cfg.bytes));
+    end
     for (int i = g.latched.size() - 1; i >= 0; i--) if (g.latched[i] == qid) g.latched.delete(i);
     g.replays++;
+  endtask
+
+  // A close with contributions in flight, then an open at a new epoch on the same resources
+  static task automatic corner_reopen(tb_env e, corner_gen g, tb_qcfg cfg);
+    int qid = cfg.qid;
+    enable_queue(e, qid, 0);
+    e.cmd_($sformatf("queue_close qid=%0d", qid));
+    e.sync();
+    for (int i = g.latched.size() - 1; i >= 0; i--) if (g.latched[i] == qid) g.latched.delete(i);
+    e.tick(e.rng.range(0, 200));
+    g.epoch[qid] = (g.epoch[qid] + e.rng.range(1, 5)) % 65536;
+    cfg.epoch = g.epoch[qid];
+    e.open_queue_(cfg, -1);
+    void'(e.queues_used.pop_back());
+    e.parent_owed[qid] = 0;
+    g.reopens++;
   endtask
 
   // Holds a parent, or releases it with a credit record of 1 to slots credits
@@ -3751,9 +3788,104 @@ class tb_tests;
     end
     e.parent_hold[qid] = 0;
     e.parent_release(qid);
-    if (!q.busy)
-      e.prio_q.push_back(e.wrap(e.credit_frame(qid, q.epoch, e.rng.range(1, q.cfg.slots),
-                                               q.cfg.up_prefix)));
+    // a record of another epoch or from outside the up prefix adds nothing
+    case (e.rng.range(0, 5))
+      0: e.prio_q.push_back(e.wrap(e.credit_frame(qid, q.epoch ^ 16'h8000, q.cfg.slots,
+                                                  q.cfg.up_prefix)));
+      1: e.prio_q.push_back(e.wrap(e.credit_frame(qid, q.epoch, q.cfg.slots,
+                                                  q.cfg.up_prefix ^ {64'h1_0000, 64'h0})));
+      default: ;
+    endcase
+    e.prio_q.push_back(e.wrap(e.credit_frame(qid, q.epoch, e.rng.range(1, q.cfg.slots),
+                                             q.cfg.up_prefix)));
+  endtask
+
+  // Credit records to two parent queues back to back at the full input rate, with and without a replay of
+  // one of the queues just before, in every order. Each record is accepted and counted in CreditIn.
+  static task automatic credit_pair(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1, 100);
+    tb_qcfg b = qcfg(3, 2, 2, 64, OpMin, TypeS32, 0, DestUp, 1, 200);
+    int epoch[4];
+    int rounds = 24;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.open_queue_(b, 0);
+    e.parent_on = 0;
+    epoch[1] = 100;
+    epoch[3] = 200;
+    // +busy=1: pass-through frames at the full input rate and a slow output around the records
+    if ($test$plusargs("busy")) begin
+      e.w_reduce = 0;
+      e.w_pass = 100;
+      e.egr.ready_pct = 50;
+      e.traffic_on = 1;
+    end
+    for (int r = 0; r < rounds; r++) begin
+      int first = (r % 2) ? 3 : 1;
+      int second = (r % 4 < 2) ? 4 - first : first;
+      tb_qcfg c;
+      // a replay of one of them every third round, its result read just before the records
+      if (r % 3 == 2) begin
+        int q = (r % 6 == 2) ? first : 4 - first;
+        epoch[q]++;
+        e.replay(q, epoch[q]);
+      end
+      e.tick(e.rng.range(0, 300));
+      e.prio_q.push_back(e.wrap(e.credit_frame(first, epoch[first], 1, (first == 1) ? a.up_prefix :
+                                               b.up_prefix)));
+      e.prio_q.push_back(e.wrap(e.credit_frame(second, epoch[second], 1, (second == 1) ?
+                                               a.up_prefix : b.up_prefix)));
+      if (e.traffic_on) begin
+        e.tick(e.rng.range(100, 400));
+        if (r % 4 != 3) continue;
+        e.traffic_on = 0;
+        e.drain(300);
+      end else e.drain(100);
+      e.note($sformatf("credit_pair: round %0d, q%0d then q%0d", r, first, second));
+      e.check_counters(e.queues_used);
+      if (e.model.errors > 0) e.finish_fail("errors");
+      if ($test$plusargs("busy")) e.traffic_on = 1;
+    end
+    e.traffic_on = 0;
+    e.finish();
+  endtask
+
+  // A contribution longer than it states latches its parent queue at tlast. Parent credit records sent
+  // afterwards, at several distances, must be dropped as inactive until the replay, and the records
+  // after the replay accepted.
+  static task automatic late_latch_credit(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1, 100);
+    int epoch = 100;
+    int gaps[4] = '{100, 400, 1000, 3000};
+    // +waiting=1: no parent credit at open, one slot complete and waiting, and the late error completes
+    // the next slot
+    if ($test$plusargs("waiting")) a.up_credits = 0;
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.parent_on = 0;
+    foreach (gaps[k]) begin
+      tb_producer p0 = e.producer(1, 0);
+      tb_producer p1 = e.producer(1, 1);
+      if ($test$plusargs("waiting")) begin
+        e.send(p0.make(e.rng));
+        e.send(p1.make(e.rng));
+        e.send(p1.make(e.rng));
+      end
+      e.send(craft(e, p0, p0.seq, p0.epoch, 128, -64));
+      e.drain(200);
+      e.tick(gaps[k]);
+      for (int i = 0; i < 3; i++) e.send(e.credit_frame(1, epoch, 1, a.up_prefix));
+      e.drain(200);
+      e.note($sformatf("late_latch_credit: records %0d cycles after the latch", gaps[k]));
+      e.check_counters(e.queues_used);
+      epoch++;
+      e.replay(1, epoch);
+      e.send(e.credit_frame(1, epoch, 1, a.up_prefix));
+      e.drain(200);
+      e.check_counters(e.queues_used);
+    end
+    e.finish();
   endtask
 
   static task automatic run(tb_env e, string name);
@@ -3814,6 +3946,8 @@ class tb_tests;
       "stall_hold": stall_hold(e);
       "reset_stalled": reset_stalled(e);
       "corner_stress": corner_stress(e);
+      "credit_pair": credit_pair(e);
+      "late_latch_credit": late_latch_credit(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
@@ -4167,6 +4301,7 @@ class corner_gen extends tb_gen;
   int inflight_replays = 0;
   int stopped_replays = 0;  // of the replays of queue 2, those issued with the output stopped
   int replays = 0;
+  int reopens = 0;
   int latches = 0;
   int zero_full = 0;
   int refill_early = 0;  // queue 0 contributions sent while the last aggregate of their slot had not left
@@ -4205,10 +4340,18 @@ class corner_gen extends tb_gen;
     return p.make(env.rng);
   endfunction
 
+  // an address under fc00:e::/32 whose other four bytes are 0 or 1 each
+  function bit [127:0] cluster_addr(tb_rng rng);
+    return {32'hfc00_000e, 8'(rng.range(0, 1)), 8'(rng.range(0, 1)), 8'(rng.range(0, 1)),
+            8'(rng.range(0, 1)), 64'h0};
+  endfunction
+
   function bytes_t hot_frame(tb_env env);
     tb_srv6 s = new;
     int k = env.rng.range(0, hot.size() - 1);
-    bit [127:0] d = hot[k] | ({64'(env.rng.next64()), 64'h0} & ~prefix_mask(hot_len[k]));
+    bit [127:0] fill = (hot_len[k] < 64 && env.rng.chance(70)) ? cluster_addr(env.rng) :
+        {64'(env.rng.next64()), 64'h0};
+    bit [127:0] d = hot[k] | (fill & ~prefix_mask(hot_len[k]));
     d[63:0] = {32'(n), 32'h0};
     s.segs.push_back(128'h2001_0db8_00ff_0000_0000_0000_0000_0001);
     s.segs.push_back(d);
