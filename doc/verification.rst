@@ -1125,7 +1125,11 @@ each, and every other line 8 seconds or less.
 
 ``corner_stress``, ``credit_pair`` and ``late_latch_credit`` were added after that run. Their seven
 lines take about 35 seconds on one core. The two ``corner_stress`` lines of the small build fail and are
-listed known failures (cases below), and the other five pass. Besides the listed seeds we ran
+listed known failures (cases below), and the other five pass. The model gained a check and two
+alternatives for these tests (see Reference model and Scoreboard invariants), so we ran every other line of
+the three builds again on this revision. All of them passed, but Scapy was not installed for that run,
+so the four lines with a capture (``model_check`` and ``pcap_case``) passed their simulation and their
+capture check did not run. Besides the listed seeds we ran
 ``corner_stress`` on seeds 101 to 124 at the small build and 201 to 212 at the medium build with this
 revision of the testbench. Four small seeds failed (102 and 106 as in case 1, 114 and 120 as in case 2),
 and every medium seed passed. Each run reached every corner it checks for: about 10 to 20 commits with 500

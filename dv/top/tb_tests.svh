@@ -3613,8 +3613,8 @@ class tb_tests;
     $display(
         "CORNER dest0=%0d fanin=%0d,%0d,%0d slots=%0d,%0d batch=%0d,%0d,%0d rounds=%0d commits=%0d ambiguous=%0d probes=%0d inflight_replays=%0d stopped_replays=%0d replays=%0d reopens=%0d latches=%0d zero_full=%0d refill_early=%0d",
         cfg[0].dest, cfg[1].fanin, cfg[2].fanin, cfg[3].fanin, cfg[2].slots, cfg[3].slots,
-        cfg[1].cbatch, cfg[2].cbatch, cfg[3].cbatch, rounds, g.commits, g.ambiguous, e.model.probes_done.size(), g.inflight_replays,
-        g.stopped_replays, g.replays, g.reopens, g.latches, g.zero_full, g.refill_early);
+        cfg[1].cbatch, cfg[2].cbatch, cfg[3].cbatch, rounds, g.commits, g.ambiguous,
+        e.model.probes_done.size(), g.inflight_replays, g.stopped_replays, g.replays, g.reopens, g.latches, g.zero_full, g.refill_early);
     // every corner must have been reached
     if (g.commits == 0 || g.ambiguous == 0 || g.inflight_replays == 0 || g.latches == 0 ||
         g.zero_full == 0)
