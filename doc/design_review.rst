@@ -500,6 +500,84 @@ and ``pna_csr``.
        macros get wider halos.
      - ``make pnr``
 
+Review of the scheduler, the drain, the counters and the port paths
+-------------------------------------------------------------------
+
+A second code review read the common blocks, ``pna_parse``, ``pna_emit``, ``pna_csr`` and the top level
+against the specification, and showed each fault on a testbench of its own. Tests written from the
+specification alone then drove each case at the ports. Further tests written from the specification
+found the gaps and faults in H4 to H6, and a layout found H8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Two truncated completing contributions (a stated 64-byte payload in a 94-byte frame) leave the
+       FIFO two cycles apart while the output is stopped. The emitter's scheduler keeps one completion in
+       a hold while a release and a start use its port, and the second completion arrives while the hold
+       is full and is dropped. The queue's last aggregate is then never sent.
+     - serious
+     - A completing contribution whose length verdict is bad at its first beat is not announced as a
+       release, since its slot can never be staged. Every announced release then spans three cycles or
+       more, which an assertion checks.
+     - ``top:trunc_hold``, ``top:trunc_mix``, ``unit:parse``
+   * - H2
+     - A ``queue_replay`` or ``queue_close`` while the queue's aggregate is stopped on ``m_axis`` posts its
+       result once the last beat has entered the two-beat output stage, before the beat has left.
+     - serious
+     - The last beat of an aggregate carries a tag through the output stage, and the queue's transmit state
+       ends when that beat is taken. The next aggregate starts once it has left.
+     - ``top:drain_on_output``, ``unit:emit/replay_on_output``
+   * - H3
+     - Per-queue error events at the full rate fill the counter unit's per-queue event FIFOs, and a
+       per-queue ``stat_read`` during the burst takes a read-modify-write cycle, so events overflow the
+       FIFOs and counts are lost.
+     - serious
+     - See the verification notes for the state of the fix.
+     - ``top:cnt_burst``
+   * - H4
+     - ``queue_open`` of a sink or ``local`` queue took an up prefix length above 64, which the
+       specification refuses with BAD_PARAM for every destination.
+     - minor
+     - Checked for every destination.
+     - ``top:open_up_plen``, ``unit:tblmgr``
+   * - H5
+     - The specification left open the response to writes of read-only registers and reads of CMD_FIFO,
+       unaligned addresses, unused bits, the meaning of IRQ_STATUS.RESULT, the version read during a
+       drain, the words a command of bad length takes, counter wrap, result data of a rejected command,
+       and the outcome of a read and a write of one register, an event and its clear, a RES_HDR read
+       against a post, and a CMD_FIFO write against a word leaving the full FIFO in one cycle.
+     - minor
+     - Specified. Addresses are decoded on whole words.
+     - ``top:reg_rules``, ``top:reg_same_cycle``, ``top:irq_meet``, ``unit:csr/meet``
+   * - H6
+     - Parent credit records under dense random traffic with replays and late length errors: one record
+       of the live epoch counted as stale, and records to a queue latched by a late length error counted
+       as taken.
+     - serious
+     - See the verification notes for the state of the fix.
+     - ``top:corner_stress``
+   * - H7
+     - A check of the port paths on a netlist of single-bit gates found paths that the word-level check
+       had missed, among them the SID lookup valid at 1,274 enables of the allocator, the queue command
+       port at the command registers of ``pna_ctx``, and the live version at the ACL's 512 mask flops.
+     - minor
+     - Each unit except the RAM enables listed in the architecture notes now takes its input ports to
+       data inputs only, with no added cycle and no change at its ports.
+     - unit and top-level suites, ``make pnr``
+   * - H8
+     - The macro placer could not fit the cells of ``pna_csr`` among its 42 register files, whose 6 um
+       halos took more room than 40 % utilization leaves.
+     - minor
+     - The core is sized from the macros with their halos as well as from the cells.
+     - ``make pnr``
+
 SID trie strides and storage
 ----------------------------
 
