@@ -175,6 +175,7 @@ with the sizes that the trie passes it in the unit (`syn/config.mk`).
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | `pna_tblmgr` | full | +412 | +69 | +592 | +31 | 0 | 0 | 0 | 5,186 | 43.6 % | 0 | pass |
 | `pna_credit` | small | +268 | +69 | +764 | +4 | 0 | 0 | 0 | 12,436 | 31.1 % | 5 | pass |
+| `pna_parse_intake` | block of `pna_parse` | +527 | +68 | +635 | +40 | 0 | 0 | 0 | 4,121 | 47.9 % | 0 | pass |
 
 TNS is the total negative slack of setup and hold at both corners. Both runs above used the `make pnr`
 settings. `pna_credit` ran before its port paths were taken off its RAM and load enables (architecture
