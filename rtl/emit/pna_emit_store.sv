@@ -136,22 +136,47 @@ module pna_emit_store
   // ---------------------------------------------------------------------------
   // NEXT SEGMENT
   // ---------------------------------------------------------------------------
-  // Segment List[SL-1] starts at byte 46 + 16 * SL and can straddle header lines, so its bytes are
-  // picked up from each header line as it is written. Header lines arrive in order, line 0 first.
+  // Segment List[SL-1] starts at byte 46 + 16 * SL and can straddle header lines. Each byte loads the
+  // write data in every cycle until its own header line is present, and holds from then on, as head_q
+  // does. The line comes from SL in head_q, so the load enables are flops. Before line 0 is in, that
+  // SL follows the write data and means nothing, but no header line is present then and every byte
+  // loads.
+  localparam int unsigned HdrLineW = 2;
+
   logic [SidW-1:0] da_q;
   logic [SidW-1:0] da_d;
+  logic [SidBytes-1:0][HdrLineW-1:0] da_line;
+  logic [SidBytes-1:0] da_load;
   logic [7:0] wr_seg_left;
 
-  assign wr_seg_left = (wr_idx_i == '0) ? wr_data_i[8*SegLeftOffset+:8] : seg_left;
+  // Source line of each byte
+  always_comb begin
+    for (int unsigned j = 0; j < SidBytes; j++) begin
+      da_line[j] = '0;
+      for (int unsigned s = 0; s < NumSegs; s++) begin
+        // Frame byte of byte j of Segment List[s]; byte 0 is the most significant
+        automatic int unsigned pos = SegListOffset + SidBytes * s + j;
+        if (seg_left == 8'(s + 1)) begin
+          da_line[j] = HdrLineW'(pos >> BeatBytesW);
+        end
+      end
+      da_load[j] = !present_q[BufIdxW'(da_line[j])];
+    end
+  end
+
+  // Byte select, with SL taken from line 0 itself while line 0 is written. An SL out of range selects
+  // Segment List[0], so that the load never depends on the write data.
+  assign wr_seg_left = present_q[0] ? seg_left : wr_data_i[8*SegLeftOffset+:8];
 
   always_comb begin
     da_d = da_q;
-    for (int unsigned s = 0; s < NumSegs; s++) begin
-      for (int unsigned j = 0; j < SidBytes; j++) begin
-        // Frame byte of byte j of Segment List[s]; byte 0 is the most significant
-        automatic int unsigned pos = SegListOffset + SidBytes * s + j;
-        if (wr_valid_i && (wr_seg_left == 8'(s + 1)) && (32'(wr_idx_i) == (pos >> BeatBytesW))) begin
-          da_d[8*(SidBytes-1-j)+:8] = wr_data_i[8*(pos&(BeatBytes-1))+:8];
+    for (int unsigned j = 0; j < SidBytes; j++) begin
+      if (da_load[j]) begin
+        for (int unsigned s = 0; s < NumSegs; s++) begin
+          automatic int unsigned pos = SegListOffset + SidBytes * s + j;
+          if ((s == 0) || (wr_seg_left == 8'(s + 1))) begin
+            da_d[8*(SidBytes-1-j)+:8] = wr_data_i[8*(pos&(BeatBytes-1))+:8];
+          end
         end
       end
     end
@@ -189,6 +214,11 @@ module pna_emit_store
   `PNA_ASSERT(header_length_legal, head_valid_o |-> (ext_len <= 8'd16) && (ext_len >= 8'd2))
   `PNA_ASSERT(segments_left_legal,
               head_valid_o |-> (seg_left >= 8'd1) && (seg_left <= 8'(MaxSegLeft)))
+  // A header line is written once, so a byte that holds its line is never owed a later write, and
+  // Segment List[SL-1] lies inside the header, so it is whole once the packer's carry line is in.
+  `PNA_ASSERT(header_line_once, (wr_valid_i && (32'(wr_idx_i) < HdrLines)) |-> !present_q[wr_idx_i])
+  `PNA_ASSERT(next_segment_whole,
+              (head_valid_o && present_q[BufIdxW'(head_full_o)]) |-> (da_load == '0))
   `PNA_ASSERT_KNOWN(write_known, wr_valid_i)
   `PNA_ASSERT_KNOWN(read_known, rd_en_i)
 
