@@ -1344,12 +1344,9 @@ Port paths
 ~~~~~~~~~~
 
 A port of a unit should drive no RAM enable and no load enable of about 100 flops or more through logic,
-because in layout such a path carries the port's 30 % budget and a buffer tree. ``pna_parse`` and
-``pna_csr`` follow the rule. In ``pna_emit`` the local aggregate's ready (``lagg_ready_i``) no longer reaches
-the packer's 512-flop carry register, because the carry is loaded from registered state and a waiting beat
-reads the line before its own (see ``pna_emit`` above), with no added cycle and no change at the unit's
-ports. A check with a Yosys script, with the RAMs as black boxes and enables only, found these paths, which
-stay until a layout shows them failing:
+because in layout such a path carries the port's 30 % budget and a buffer tree. ``pna_parse``,
+``pna_csr`` and ``pna_emit`` follow the rule. A check with a Yosys script, with the RAMs as black boxes
+and enables only, found these paths in the other units, which stay until a layout shows them failing:
 
 .. list-table::
    :header-rows: 1
@@ -1369,10 +1366,21 @@ stay until a layout shows them failing:
      - ``rpl_valid_i``, ``rpl_i``, ``lagg_valid_i``; ``grp_rd_valid_i``; ``child_rd_valid_i``
      - request and write enable of both replica buffer banks; of both group entry tables; of the child
        table
-   * - ``pna_emit``
-     - ``fwd_valid_i``, ``fwd_i``, ``rb_rsp_valid_i``, ``rb_rsp_i``
-     - byte enables of the next segment register ``da_q`` (128 flops, 112 of them on one enable), which
-       picks Segment List[SL-1] out of the header lines as they are written
+
+In ``pna_emit`` the local aggregate's ready (``lagg_ready_i``) no longer reaches the packer's 512-flop
+carry register, because the carry is loaded from registered state and a waiting beat reads the line before
+its own (see ``pna_emit`` above), with no added cycle and no change at the unit's ports. The forwarded
+lines and read-back responses (``fwd_valid_i``, ``fwd_i``, ``rb_rsp_valid_i``, ``rb_rsp_i``) no longer
+reach the next segment register ``da_q`` (128 flops), which takes Segment List[SL-1] out of the header
+lines. Each of its bytes loads the write data in every cycle until the header line it comes from is
+present, and then holds, as the header line 0 register does. That line is chosen by SL from the header
+line 0 register, so the two byte enables (16 and 112 flops) are decoded from flops and the ports steer
+only the byte select. The register is complete before beat 0 can be offered, because a header line is
+written once per aggregate and Segment List[SL-1] lies inside the header, which is present once the
+partial header line is in the carry. Both are assertions of ``pna_emit_store``. No cycle is added, and
+every valid, ready and valid data word at the unit's ports is unchanged. Only ``m_axis_tdata_o`` and the
+beat of ``lagg_o`` can carry other bytes while their valid is low, because beat 0 sits on the packer's
+output when no beat is offered.
 
 ``pna_credit`` has no such path left. The job service asks for the configuration word and for a batch
 of the grant memory from flops only. A queue event that meets the take of its own queue cancels the job

@@ -226,10 +226,9 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
   (`make unit UNIT=sid_lpm`, test `capacity`).
 - Input ports of most units still reach a RAM enable or a load enable of 100 flops or more through
   combinational logic: `pna_sid_lpm`, `pna_acl`, `pna_tblmgr`, `pna_ctx`, `pna_accum`, `pna_credit` and
-  `pna_repl`, and in `pna_emit` the forwarded lines and read-back responses, which reach the byte enables of
-  the 128-flop next segment register (all listed in the architecture notes). `pna_parse` and `pna_csr` are
-  clear of such paths. Each unit meets timing before placement with its ports given 30 % of the period, so
-  these are fixed where a layout shows a failing path.
+  `pna_repl` (all listed in the architecture notes). `pna_parse`, `pna_csr` and `pna_emit` are clear of such
+  paths. Each unit meets timing before placement with its ports given 30 % of the period, so these are
+  fixed where a layout shows a failing path.
 - A stream of two-beat Replicate frames to one child at the full input rate is limited to about two thirds
   of the input rate, because the replica writer spends one cycle at each frame's first beat setting its
   space aside. The input is then held once the output buffer is full, as the specification allows.
