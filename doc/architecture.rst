@@ -842,6 +842,45 @@ is counted at once, so ``CMD_SPACE``, ``CMD_FULL`` and the SLVERR of a word that
 before, and it is written into the RAM one cycle later from a register, so no AXI4-Lite input reaches the
 RAM's write enable. The result FIFO holds 32 results in flops.
 
+Per-queue counter events reach two memories, each with one read-modify-write per cycle, through a
+four-entry FIFO per source. The sources and their highest rates are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Per-queue ids
+     - Memory
+     - Highest rate
+   * - ``pna_ctx`` decision
+     - ContribOk and the decision errors
+     - ingress
+     - one per lookup, so one every 2 cycles
+   * - ``pna_parse`` release
+     - ErrLength at ``tlast``
+     - ingress
+     - one per looked-up frame, and such a frame has at least 2 beats
+   * - ``pna_credit``
+     - CreditIn, ErrStale
+     - ingress
+     - one per credit packet (2 beats)
+   * - ``pna_emit``
+     - LocalAgg, AggSent, CreditSent, AggDropped
+     - egress
+     - one per cycle
+
+A looked-up frame raises at most two ingress events, one at its release and one from the decision of a
+contribution or from the record of a credit packet, and the input takes one beat per cycle. Ingress events therefore average at most one
+per cycle, which is all the ingress memory takes, and a run of 2-beat contributions that pass their
+decisions and fail at ``tlast`` keeps it at that rate for as long as the run lasts. The egress memory is
+just as full while ``pna_emit`` raises an event every cycle. No FIFO depth could hold the backlog that reads
+would leave if they took memory cycles from queued events, so a per-queue read is taken only in a cycle in
+which its memory has no event queued. It waits out a run, and once the events stop the six FIFOs drain at
+least one entry per cycle, so it is taken within 24 cycles of the last event (``queue_read_wait_bound``).
+Inside a run the decision of one frame and the release of another can meet in one cycle, which leaves a
+few entries queued. We have not proved that four entries always suffice, and ``event_fifo_no_overflow``
+checks it in every simulation. A global read never waits, because it flushes the pending count of its id.
+
 Reset and initialization
 ------------------------
 
@@ -1418,7 +1457,8 @@ The plan that went through the design review was changed in these places, each f
   largest aggregate. Read-back fetches all three header lines, and an unused third one is ignored.
 - **Counters.** Three counter memories instead of two. Global counters are collected in 8-bit pending
   counts per id and folded into their memory round robin. The per-queue counters are split into an ingress
-  memory (8 ids) and an egress memory (4 ids), with a four-entry event FIFO per source.
+  memory (8 ids) and an egress memory (4 ids), with a four-entry event FIFO per source. A per-queue read
+  waits for a cycle in which its memory has no event queued instead of taking an update's cycle.
 - **ACL source in chunk tables.** The plan found the source in a trie that selected one of 512 source
   vectors. A trie node holds a bounded number of prefixes and each level has a fixed bank, so some sets of
   256 rules did not fit, and a delete could be refused for good (review of the ACL, R1). Eleven chunk

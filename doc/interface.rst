@@ -845,6 +845,14 @@ the copies of ``local`` aggregates. The counters of frames sent (PassThrough, Ag
 CreditSent) count a frame when its last beat enters the emitter's two-beat output stage, so a read can include
 up to two frames whose last beat has not yet been taken on ``m_axis``.
 
+No event is ever lost. A per-queue ``stat_read`` therefore waits while per-queue events of its direction
+(ingress ids or egress ids, see the table) are still being counted. The counters take one such event per
+cycle in each direction, and the engine can raise them that fast for as long as the traffic lasts, for
+example with a run of 2-beat contributions that pass their decisions and fail the length check at
+``tlast``. During such a run the read, and every command behind it, waits until the run ends. A global
+``stat_read`` never waits. The egress ids are LocalAgg, AggSent, CreditSent and AggDropped, and the other
+ids marked Q are ingress ids.
+
 .. list-table::
    :header-rows: 1
 

@@ -718,6 +718,12 @@ from the events the testbench drives.
        traffic within bounds, 1,500 cycles with every source active every cycle, exact reads of every
        global and per-queue counter (design review, finding 13)
      - counter model
+   * - queue_burst
+     - 48 runs of 20 to 200 cycles at the highest per-queue rate (a 2-beat contribution that passes its
+       decision and fails at ``tlast`` every 2 cycles, so ContribOk and ErrLength, and a per-queue egress
+       event every cycle) with a per-queue or global read always offered. A per-queue read must be taken
+       within 30 cycles of the last per-queue event, and every counter is then read exactly
+     - counter model
    * - init
      - STATUS.INIT_BUSY, counter reads held during the walk, command words accepted and offered,
        registers usable, INIT_DONE when the last unit finishes, init_done sticky

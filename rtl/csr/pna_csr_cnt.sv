@@ -23,7 +23,9 @@ module pna_csr_cnt
   // Global counters take every event: a small flop count per id collects the increments of all
   // ports, and a round-robin flush folds one id per cycle into the memory. Per-queue counters
   // are split by direction into an ingress memory (eight ids per queue) and an egress memory
-  // (four ids per queue), each fed through small per-port event FIFOs.
+  // (four ids per queue), each fed through small per-port event FIFOs. A per-queue read never
+  // takes a memory cycle from a queued event, because at the highest event rate the ingress
+  // memory has no spare cycle and every stolen one would leave an event behind for good.
 
   localparam int unsigned QidAddrW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
   localparam int unsigned InSlots = 8;
@@ -116,8 +118,15 @@ module pna_csr_cnt
   logic rd_global;
   logic rd_ingress;
   logic rd_egress;
+  logic rd_egress_id;
+  logic rd_queue_wait;
+  logic in_arb_valid;
+  logic eg_arb_valid;
 
-  assign stat_rd_ready_o = walk_done_q && !rd_busy_q;
+  // Per-queue reads wait for a cycle with no event queued for their memory
+  assign rd_egress_id = is_egress_id(stat_rd_i.id);
+  assign rd_queue_wait = !stat_rd_i.global_cnt && (rd_egress_id ? eg_arb_valid : in_arb_valid);
+  assign stat_rd_ready_o = walk_done_q && !rd_busy_q && !rd_queue_wait;
   assign rd_accept = stat_rd_valid_i && stat_rd_ready_o;
   assign rd_global = rd_accept && stat_rd_i.global_cnt;
   assign rd_ingress = rd_accept && !stat_rd_i.global_cnt && !is_egress_id(stat_rd_i.id);
@@ -247,7 +256,6 @@ module pna_csr_cnt
   // ---------------------------------------------------------------------------
   // INGRESS QUEUE COUNTERS
   // ---------------------------------------------------------------------------
-  logic in_arb_valid;
   logic [SrcIdxW-1:0] in_arb_idx;
   logic in_take;
   logic in_valid;
@@ -264,7 +272,7 @@ module pna_csr_cnt
       .idx_o  (in_arb_idx)
   );
 
-  assign in_take  = walk_done_q && !rd_ingress && in_arb_valid;
+  assign in_take  = walk_done_q && in_arb_valid;
   assign in_valid = rd_ingress || in_take;
 
   always_comb begin
@@ -297,7 +305,6 @@ module pna_csr_cnt
   // ---------------------------------------------------------------------------
   // EGRESS QUEUE COUNTERS
   // ---------------------------------------------------------------------------
-  logic eg_arb_valid;
   logic [SrcIdxW-1:0] eg_arb_idx;
   logic eg_take;
   logic eg_valid;
@@ -314,7 +321,7 @@ module pna_csr_cnt
       .idx_o  (eg_arb_idx)
   );
 
-  assign eg_take  = walk_done_q && !rd_egress && eg_arb_valid;
+  assign eg_take  = walk_done_q && eg_arb_valid;
   assign eg_valid = rd_egress || eg_take;
 
   always_comb begin
@@ -398,6 +405,30 @@ module pna_csr_cnt
                              ) && (32'(stat_rd_i.qid) < NumQueues)))
   `PNA_ASSERT(read_id_valid, rd_accept |-> (32'(stat_rd_i.id) < NumCnt))
   `PNA_ASSERT(one_response, $onehot0({global_rsp_valid, in_rsp_valid, eg_rsp_valid}))
+  `PNA_ASSERT(ingress_read_idle_cycle, !(rd_ingress && in_take))
+  `PNA_ASSERT(egress_read_idle_cycle, !(rd_egress && eg_take))
+
+  // Once events stop, the FIFOs drain at least one entry per cycle, so a waiting per-queue read is
+  // taken within one cycle per FIFO entry.
+`ifndef SYNTHESIS
+  localparam int unsigned DrainCycles = NumStatSrc * EventFifoDepth;
+
+  int unsigned quiet_q;  // cycles without a per-queue event
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= 0;
+    end else if (|qev_push) begin
+      quiet_q <= 0;
+    end else if (quiet_q < DrainCycles) begin
+      quiet_q <= quiet_q + 1;
+    end
+  end
+
+  `PNA_ASSERT(
+      queue_read_wait_bound,
+      (stat_rd_valid_i && walk_done_q && !rd_busy_q && (quiet_q == DrainCycles)) |-> stat_rd_ready_o)
+`endif
   `PNA_ASSERT(response_expected, (global_rsp_valid || in_rsp_valid || eg_rsp_valid) |-> rd_busy_q)
   `PNA_ASSERT_KNOWN(stat_rd_valid_known, stat_rd_valid_i)
   `PNA_ASSERT_KNOWN(stat_valid_known, stat_valid_i)

@@ -15,6 +15,7 @@ module tb_csr_env
   localparam int unsigned NumInit = 2;
   localparam int unsigned Window = 48;  // cycles an event may take to reach its counter
   localparam int unsigned RspBound = 12;  // cycles from a counter read to its value
+  localparam int unsigned QueueReadWait = 30;  // cycles a per-queue read may wait after the last event
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [31:0] IdRelease = 32'h504e_4110;  // "PNA", release 1.0
@@ -383,6 +384,9 @@ module tb_csr_env
   bit traffic_on = 1'b0;
   bit burst_on = 1'b0;
   bit min_frames = 1'b0;  // every frame as short as its kind allows
+  bit queue_burst_on = 1'b0;
+  int unsigned release_skew = 0;
+  int unsigned last_queue_ev_cyc = 0;
   int unsigned max_queue_events_in_cycle = 0;
 
   function automatic bit is_queue_id(int id);
@@ -496,6 +500,23 @@ module tb_csr_env
     eg_next_start = t0 + len;
   endfunction
 
+  // The highest per-queue rate of the engine: back-to-back 2-beat contributions that pass their
+  // decision and fail the length check at tlast, each counted in ContribOk and in ErrLength, and
+  // one per-queue event from the emitter in every cycle
+  function automatic void gen_truncated_frame(int unsigned t0);
+    int unsigned q;
+    q = $urandom_range(NumQueues - 1);
+    schedule(1, t0, mk_ev(CntFramesIn, 1'b0, 0));
+    schedule(0, t0 + DecisionDelay, mk_ev(CntContribOk, 1'b1, q));
+    schedule(2, t0 + 4 + release_skew, mk_ev(CntErrLength, 1'b1, q));
+    in_next_start = t0 + 2;
+  endfunction
+
+  function automatic void gen_egress_queue_event(int unsigned t0);
+    pna_cnt_e ids[4] = '{CntLocalAgg, CntAggSent, CntCreditSent, CntAggDropped};
+    schedule(3, t0, mk_ev(ids[$urandom_range(3)], 1'b1, $urandom_range(NumQueues - 1)));
+  endfunction
+
   // Every port in every cycle, global only, then short bursts of queue events on all ports
   function automatic void gen_burst(int unsigned t0);
     for (int p = 0; p < NumStatSrc; p++) begin
@@ -540,12 +561,19 @@ module tb_csr_env
         if (cyc + 1 >= eg_next_start) gen_egress_frame(cyc + 1);
       end
       if (burst_on) gen_burst(cyc + 1);
+      if (queue_burst_on) begin
+        if (cyc + 1 >= in_next_start) gen_truncated_frame(cyc + 1);
+        gen_egress_queue_event(cyc + 1);
+      end
       // Drive the next cycle, one event per port
       n_ports = 0;
       for (int p = 0; p < NumStatSrc; p++) begin
         if ((port_q[p].size() != 0) && (port_q[p][0].at <= cyc + 1)) begin
           stat_valid[p] <= 1'b1;
           stat[p] <= port_q[p][0].ev;
+          if (port_q[p][0].ev.qid_valid && is_queue_id(int'(port_q[p][0].ev.id))) begin
+            last_queue_ev_cyc = cyc + 1;
+          end
           void'(port_q[p].pop_front());
           n_ports++;
         end else begin
@@ -595,6 +623,8 @@ module tb_csr_env
   longint unsigned stat_want;
   longint unsigned stat_recent;
   int unsigned stat_reads = 0;
+  int unsigned queue_reads_waited = 0;
+  bit stat_waited = 1'b0;
 
   function automatic void queue_read(bit global_cnt, int unsigned qid, int id, bit exact);
     stat_req_t r;
@@ -626,7 +656,16 @@ module tb_csr_env
       stat_req_t r;
       if (stat_busy) begin
         r = stat_q[0];
+        // A per-queue read waits only while per-queue events are still being counted
+        if (stat_rd_valid && !stat_rd_ready && !r.global_cnt && init_done) begin
+          stat_waited = 1'b1;
+          if (cyc == last_queue_ev_cyc + QueueReadWait + 1) begin
+            fail($sformatf("queue read qid %0d id %0d still waits after the events", r.qid, r.id));
+          end
+        end
         if (stat_rd_valid && stat_rd_ready) begin
+          if (stat_waited) queue_reads_waited++;
+          stat_waited = 1'b0;
           stat_rd_valid <= 1'b0;
           stat_accepted = 1'b1;
           stat_accept_cyc = cyc;
@@ -1193,6 +1232,51 @@ module tb_csr_env
              events_queue, stat_reads);
   endtask
 
+  // Per-queue events at the highest rate in bursts of random length, with a counter read always
+  // offered, then every counter compared exactly
+  task automatic test_queue_burst();
+    int unsigned start;
+    int unsigned length;
+    int unsigned kind;
+    int unsigned reads_before;  // then the reads under the bursts
+    model_clear();
+    reads_before = stat_reads;
+    for (int b = 0; b < 48; b++) begin
+      release_skew = $urandom_range(1);
+      queue_burst_on = 1'b1;
+      start = cyc;
+      length = $urandom_range(200, 20);
+      while (cyc < start + length) begin
+        if (stat_q.size() == 0) begin
+          kind = $urandom_range(4);
+          unique case (kind)
+            0: queue_read(1'b0, $urandom_range(NumQueues - 1), CntContribOk, 1'b0);
+            1: queue_read(1'b0, $urandom_range(NumQueues - 1), CntErrLength, 1'b0);
+            2: queue_read(1'b0, $urandom_range(NumQueues - 1), CntAggSent, 1'b0);
+            3: queue_read(1'b0, $urandom_range(NumQueues - 1), CntCreditSent, 1'b0);
+            default: queue_read(1'b1, 0, CntErrLength, 1'b0);
+          endcase
+        end
+        tick();
+      end
+      queue_burst_on = 1'b0;
+      tick($urandom_range(3));
+    end
+    stat_sync();
+    reads_before = stat_reads - reads_before;
+    while (!ports_idle()) tick();
+    tick(Window);
+    queue_all_counters();
+    stat_sync();
+    if (queue_reads_waited < 32) begin
+      fail($sformatf("only %0d per-queue reads waited for events", queue_reads_waited));
+    end
+    if (reads_before < 48) fail($sformatf("only %0d counter reads under the bursts", reads_before));
+    $display(
+        "[%s] queue_burst: %0d per-queue updates, %0d reads under the bursts, %0d of them waited",
+        Name, events_queue, reads_before, queue_reads_waited);
+  endtask
+
   task automatic test_init();
     // Held initialization: register accesses and command words work, counters and commands wait
     cmdw_ready_pct = 0;
@@ -1337,6 +1421,7 @@ module tb_csr_env
       "results": test_results();
       "irq": test_irq();
       "counters": test_counters();
+      "queue_burst": test_queue_burst();
       "init": test_init();
       "reset": test_reset();
       "meet": test_meet();
