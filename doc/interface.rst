@@ -101,10 +101,14 @@ queue, counter and register, and the table version number returns to 0.
 
 After reset the engine runs its initialization walk, which clears the state held in SRAM (statistics
 counters, free lists and per-queue state). During the walk ``s_axis_tready_o`` and ``m_axis_tvalid_o`` stay
-low and ``STATUS.INIT_BUSY`` reads 1. AXI4-Lite takes register accesses and command words from the first
-cycle after reset (its ready outputs are registered, so an access presented in that cycle is taken in the
-next), but commands are executed only after the walk ends. At the end of the walk
-``IRQ_STATUS.INIT_DONE`` is set.
+low and ``STATUS.INIT_BUSY`` reads 1. AXI4-Lite takes register accesses and command words while the walk
+runs, but commands are executed only after the walk ends. At the end of the walk ``IRQ_STATUS.INIT_DONE`` is
+set.
+
+``rst_ni`` is released to the engine through a two-stage synchronizer, and the AXI4-Lite ready outputs are
+registered. An access presented in the first cycle after ``rst_ni`` rises is therefore taken at the fourth
+rising edge of ``clk_i`` after the rise. Later, an access is taken at the second rising edge after it is
+presented, provided the response to the previous access on its channel has been taken.
 
 ``rst_ni`` is the ``ARESETn`` of both streams. A frame cut by reset on ``m_axis`` is incomplete and the
 egress neighbour must discard it, because it has seen no ``tlast``. The ingress neighbour is reset with the
