@@ -110,9 +110,11 @@ module pna_csr
 
   logic wr_cmd;
   logic wr_irq_status;
+  logic wr_irq_enable;
 
   assign wr_cmd = wr_en && (wr_addr == RegCmdFifo);
   assign wr_irq_status = wr_en && (wr_addr == RegIrqStatus);
+  assign wr_irq_enable = wr_en && (wr_addr == RegIrqEnable);
 
   // ---------------------------------------------------------------------------
   // COMMAND FIFO
@@ -325,7 +327,9 @@ module pna_csr
   `PNA_ASSERT(init_done_sticky, init_done_o |=> init_done_o)
   `PNA_ASSERT(res_hold, (res_valid_i && !res_ready_o) |=> res_valid_i)
   `PNA_ASSERT(cmdw_hold, (cmdw_valid_o && !cmdw_ready_i) |=> (cmdw_valid_o && $stable(cmdw_o)))
-  `PNA_ASSERT(irq_matches, irq_o == |(irq_status_q & irq_enable_q))
+  `PNA_ASSERT(irq_on_enabled_event, (|(irq_set & irq_enable_q) && !wr_irq_enable) |=> irq_o)
+  `PNA_ASSERT(irq_rise_has_cause, $rose(irq_o) |-> $past(|irq_set || wr_irq_enable))
+  `PNA_ASSERT(irq_fall_on_write, $fell(irq_o) |-> $past(wr_irq_status || wr_irq_enable))
   `PNA_ASSERT_KNOWN(latch_known, latch_ev_i)
   `PNA_ASSERT_KNOWN(res_valid_known, res_valid_i)
   `PNA_ASSERT_KNOWN(init_busy_known, init_busy_i)

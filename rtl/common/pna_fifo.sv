@@ -77,6 +77,7 @@ module pna_fifo #(
       count_matches_pointers,
       32'(wr_ptr_q) == (((32'(rd_ptr_q) + 32'(count_q)) >= Depth) ? (32'(rd_ptr_q) + 32'(count_q) - Depth) : (32'(rd_ptr_q) + 32'(count_q))))
   `PNA_ASSERT(in_stable, (in_valid_i && !in_ready_o && !flush_i) |=> in_valid_i)
+  `PNA_ASSERT(in_data_held, (in_valid_i && !in_ready_o && !flush_i) |=> $stable(in_data_i))
   `PNA_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `PNA_ASSERT_KNOWN(out_ready_known, out_ready_i)
 

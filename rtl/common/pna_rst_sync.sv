@@ -7,6 +7,11 @@ module pna_rst_sync #(
     output logic rst_no
 );
 
+  // PARAMETER CHECK
+  if (Stages < 2) begin : g_stages_check
+    $error("pna_rst_sync: Stages must be at least 2");
+  end
+
   logic [Stages-1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -394,8 +394,23 @@ module pna_parse_intake
       keep_contiguous_last,
       (s_axis_tvalid_i && s_axis_tlast_i) |-> (s_axis_tkeep_i[0] && ((s_axis_tkeep_i & (s_axis_tkeep_i + 1'b1)) == '0)))
   `PNA_ASSERT(tvalid_held, (s_axis_tvalid_i && !ready_i) |=> s_axis_tvalid_i)
+  `PNA_ASSERT(tkeep_held, (s_axis_tvalid_i && !ready_i) |=> $stable(s_axis_tkeep_i))
+  `PNA_ASSERT(tlast_held, (s_axis_tvalid_i && !ready_i) |=> $stable(s_axis_tlast_i))
   `PNA_ASSERT(lookup_spacing, lkup_valid_o |=> !lkup_valid_o)
   `PNA_ASSERT(first_flag_matches_index, first_q == (beat_idx_q == '0))
   `PNA_ASSERT(header_by_last_beat, verdict_valid_o |-> (frame_hdr_done_q || hdr_fire))
+
+  // A waiting beat holds its data bytes, and its null bytes (tkeep low) may change
+`ifndef SYNTHESIS
+  logic [DataW-1:0] kept_data;
+
+  always_comb begin
+    for (int j = 0; j < BeatBytes; j++) begin
+      kept_data[8*j+:8] = s_axis_tkeep_i[j] ? s_axis_tdata_i[8*j+:8] : 8'h00;
+    end
+  end
+
+  `PNA_ASSERT(tdata_held, (s_axis_tvalid_i && !ready_i) |=> $stable(kept_data))
+`endif
 
 endmodule
