@@ -23,9 +23,7 @@ module pna_csr_cnt
   // Global counters take every event: a small flop count per id collects the increments of all
   // ports, and a round-robin flush folds one id per cycle into the memory. Per-queue counters
   // are split by direction into an ingress memory (eight ids per queue) and an egress memory
-  // (four ids per queue), each fed through small per-port event FIFOs. A per-queue read never
-  // takes a memory cycle from a queued event, because at the highest event rate the ingress
-  // memory has no spare cycle and every stolen one would leave an event behind for good.
+  // (four ids per queue), each fed through small per-port event FIFOs.
 
   localparam int unsigned QidAddrW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
   localparam int unsigned InSlots = 8;
@@ -123,7 +121,9 @@ module pna_csr_cnt
   logic in_arb_valid;
   logic eg_arb_valid;
 
-  // Per-queue reads wait for a cycle with no event queued for their memory
+  // A per-queue read is taken only in a cycle in which its memory has no event queued. At the
+  // highest event rate the ingress memory has no spare cycle, so a read that took one from an
+  // event would leave that event behind in its FIFO for good.
   assign rd_egress_id = is_egress_id(stat_rd_i.id);
   assign rd_queue_wait = !stat_rd_i.global_cnt && (rd_egress_id ? eg_arb_valid : in_arb_valid);
   assign stat_rd_ready_o = walk_done_q && !rd_busy_q && !rd_queue_wait;
