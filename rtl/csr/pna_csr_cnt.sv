@@ -409,7 +409,7 @@ module pna_csr_cnt
   `PNA_ASSERT(egress_read_idle_cycle, !(rd_egress && eg_take))
 
   // Once events stop, the FIFOs drain at least one entry per cycle, so a waiting per-queue read is
-  // taken within one cycle per FIFO entry.
+  // taken within one cycle per FIFO entry. The count starts after the walk, which pops nothing.
 `ifndef SYNTHESIS
   localparam int unsigned DrainCycles = NumStatSrc * EventFifoDepth;
 
@@ -418,7 +418,7 @@ module pna_csr_cnt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_q <= 0;
-    end else if (|qev_push) begin
+    end else if (|qev_push || !walk_done_q) begin
       quiet_q <= 0;
     end else if (quiet_q < DrainCycles) begin
       quiet_q <= quiet_q + 1;
