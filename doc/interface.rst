@@ -101,10 +101,14 @@ queue, counter and register, and the table version number returns to 0.
 
 After reset the engine runs its initialization walk, which clears the state held in SRAM (statistics
 counters, free lists and per-queue state). During the walk ``s_axis_tready_o`` and ``m_axis_tvalid_o`` stay
-low and ``STATUS.INIT_BUSY`` reads 1. AXI4-Lite takes register accesses and command words from the first
-cycle after reset (its ready outputs are registered, so an access presented in that cycle is taken in the
-next), but commands are executed only after the walk ends. At the end of the walk
-``IRQ_STATUS.INIT_DONE`` is set.
+low and ``STATUS.INIT_BUSY`` reads 1. AXI4-Lite takes register accesses and command words while the walk
+runs, but commands are executed only after the walk ends. At the end of the walk ``IRQ_STATUS.INIT_DONE`` is
+set.
+
+``rst_ni`` is released to the engine through a two-stage synchronizer, and the AXI4-Lite ready outputs are
+registered. An access presented in the first cycle after ``rst_ni`` rises is therefore taken at the fourth
+rising edge of ``clk_i`` after the rise. Later, an access is taken at the second rising edge after it is
+presented, provided the response to the previous access on its channel has been taken.
 
 ``rst_ni`` is the ``ARESETn`` of both streams. A frame cut by reset on ``m_axis`` is incomplete and the
 egress neighbour must discard it, because it has seen no ``tlast``. The ingress neighbour is reset with the
@@ -845,6 +849,14 @@ also in ErrLength if it is then discarded at ``tlast``. ReplicaSent counts every
 the copies of ``local`` aggregates. The counters of frames sent (PassThrough, AggSent, ReplicaSent and
 CreditSent) count a frame when its last beat enters the emitter's two-beat output stage, so a read can include
 up to two frames whose last beat has not yet been taken on ``m_axis``.
+
+No event is ever lost. A per-queue ``stat_read`` therefore waits while per-queue events of its direction
+(ingress ids or egress ids, see the table) are still being counted. The counters take one such event per
+cycle in each direction, and the engine can raise them that fast for as long as the traffic lasts, for
+example with a run of 2-beat contributions that pass their decisions and fail the length check at
+``tlast``. During such a run the read, and every command behind it, waits until the run ends. A global
+``stat_read`` never waits. The egress ids are LocalAgg, AggSent, CreditSent and AggDropped, and the other
+ids marked Q are ingress ids.
 
 .. list-table::
    :header-rows: 1
