@@ -1565,7 +1565,11 @@ proof that does not pass, and on any row that did not run.
 
 The table has 34 rows: four each for ``pna_accum``, ``pna_acl``, ``pna_ctx``, ``pna_parse`` and
 ``pna_emit``, three each for ``pna_tblmgr``, ``pna_csr``, ``pna_repl`` and ``pna_sid_lpm``, and two for
-``pna_credit``. In the last run of all rows, in CI, 30 were killed and 4 survived:
+``pna_credit``. M28 and M29 left the table when the next segment register of ``pna_emit_store`` was
+rewritten and their lines were gone, and M42 and M43 were drawn for ``pna_emit`` in their place. Run alone,
+M42 was killed and M43 survived. M43 sets the reset value of a flag of ``pna_emit_sched`` that every
+release writes before it is read, and eqy proves the module unchanged. In the last run of all rows before
+that change, in CI, 30 were killed and 4 survived:
 
 - M08 (``pna_ctx``, a loop bound one past the forwarding history) and M12 (``pna_parse``, the reset value of
   a flag that is written before it is read) are waived as equivalent;
