@@ -115,6 +115,13 @@ The length of the frame against its IPv6 header is known only at ``tlast``. Beca
 with the last beat, a contribution can be released before its tail has arrived (cut-through) and still have
 every beat past its stated length marked as not to be written.
 
+The release can fall far behind the input while the output holds the ingress FIFO, so a late length error
+cannot wait for it to latch the queue. ``pna_parse`` also joins each verdict with its frame's decision in a
+second verdict queue (34 x 1) and a two-entry decision queue, which need no other order than frame order,
+and latches the queue of an accepted contribution with a bad verdict as soon as both are known. A decision
+is at most one frame ahead of the verdicts, because the next frame's lookup starts after this frame's last
+beat. The accumulator's completion still latches the queue as well.
+
 ``pna_accum`` combines each data beat into its slot line. For a completing contribution it also forwards
 the header beats and every final data line to ``pna_emit``. If the queue can send at that moment, the
 emitter has already staged the aggregate at the release and builds the output frame from the forwarded
@@ -491,6 +498,11 @@ flags, and the configuration of the job in service.
   three missed takes. W counts the takes of its queue that the read missed (the T1 write at the end of the
   A1 cycle, the T1 in its own cycle and its own cycle's take), writes the matching sum and both flags, and
   takes over those takes, so T1 skips them. A take is thus always counted before an add of the same cycle.
+  The record check compares the record epoch with the frame's Tag, which the release compares and passes on
+  as one bit, because the decision found that Tag live. A record whose queue was closed, replayed or opened
+  since its decision (closed, another epoch in the configuration word, or a queue event in a later stage)
+  is still counted in CreditIn but adds nothing, because the command has replaced that incarnation's
+  parent credits.
 - **Credit jobs.** A registered round-robin choice over the queues with waiting batches is checked again,
   takes one batch and reads the queue's configuration word, and the batch size arrives from P1 in the next
   cycle. The job then requests one return SID per cycle from the child table for producers 0 to fanin - 1,
@@ -1029,7 +1041,8 @@ macro models of the gate-level test do the same, so a user that relies on a held
 
 Together these hold 4,178,560 bits, of which the slot pool is 50 %. The larger flop structures are:
 
-- The parse queues (frame queue 32 x 32, decision queue 32 x 81, verdict queue 34 x 1).
+- The parse queues (frame queue 32 x 32, decision queue 32 x 81, two verdict queues 34 x 1 and the
+  two-entry decision queue of the late latch).
 - The ``pna_ctx`` record, header and SID-result queues of 12 entries and its 12-entry forwarding history.
 - Per-queue state in ``pna_ctx`` (3 x 256), ``pna_emit`` (5 x 256), ``pna_credit`` (256 x 21,
   with the parent credits) and ``pna_repl`` (3 x 256).

@@ -247,8 +247,16 @@ counted globally, and per queue where the queue is known and the class has a per
      - length mismatch
    * - at ``tlast``, received length differs from stated length
      - length mismatch
-   * - record qid differs from the ARG qid, or record epoch differs from the queue's epoch
+   * - record qid differs from the ARG qid, or record epoch differs from the SRH Tag
      - stale epoch
+
+The checks down to the stated payload length are made at the frame's decision, so the record epoch is
+compared with the Tag that the decision found live. A record that passes every check is accepted and counted
+in CreditIn.
+
+A late length error of an accepted contribution latches its queue at most 21 cycles after the frame's last
+beat is accepted on ``s_axis``, even while the output holds the frame in the ingress FIFO. Every frame
+decided after that point, CREDIT frames included, sees the queue latched.
 
 A CREDIT frame never latches its queue. A LOCATOR match is an unmatched SID whatever its SRH holds, because
 no structure check runs for it.
@@ -696,6 +704,11 @@ replica buffer has taken its last beat. An aggregate that is staged but has not 
 The result is posted after the drain. After a replay or an open, a contribution whose lookup was issued
 before the queue's state was written is dropped as inactive or stale, never combined.
 
+A CREDIT frame decided before the command is accepted, even when its record reaches the parent credits
+after the command has taken effect. Its count goes to the incarnation that the command ended, so the
+parent credits of the new epoch still start at ``up_credits``. A CREDIT frame decided after that point is
+dropped as inactive or stale.
+
 ``queue_open`` initializes every per-queue structure that it uses: slot counts, producer contexts, emission
 and credit state. It is rejected while the queue is open or draining.
 
@@ -947,6 +960,9 @@ Requests that meet
    * - ``queue_close`` or ``queue_replay`` against contributions in flight
      - contributions decided before the command are combined (or latch the queue), later ones are dropped as
        inactive; an aggregate on ``m_axis`` finishes, a staged one is dropped
+   * - ``queue_close`` or ``queue_replay`` against CREDIT frames in flight
+     - frames decided before the command are counted in CreditIn and add nothing to the parent credits of
+       the new epoch; later ones are dropped as inactive or stale
    * - ``acl_add`` to an index deleted earlier in the same batch
      - INDEX_BUSY; the index is free once the next ``commit`` has posted its result
    * - a ``local`` aggregate's copies against ``queue_replay``, ``queue_close`` or a latch of its queue

@@ -133,6 +133,7 @@ module pna_credit
   // INTAKE AND PARENT CREDITS
   logic               rec_valid;
   logic               rec_ok;
+  logic               rec_add;
   logic [ QAddrW-1:0] rec_qid;
   logic [CountSW-1:0] rec_count [4];
 
@@ -152,6 +153,7 @@ module pna_credit
       .cfg_epoch_i(cfg_rdata.epoch),
       .rec_valid_o(rec_valid),
       .rec_ok_o   (rec_ok),
+      .rec_add_o  (rec_add),
       .rec_qid_o  (rec_qid),
       .rec_count_o(rec_count)
   );
@@ -167,6 +169,7 @@ module pna_credit
       .take_qid_i  (pcred_take_qid_i),
       .rec_valid_i (rec_valid),
       .rec_ok_i    (rec_ok),
+      .rec_add_i   (rec_add),
       .rec_qid_i   (rec_qid),
       .rec_count_i (rec_count),
       .avail_o     (pcred_avail_o),

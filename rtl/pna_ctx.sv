@@ -36,6 +36,10 @@ module pna_ctx
     output logic                grp_rd_ver_o,
     input  pna_grp_t            grp_rd_i,
 
+    // Late length errors of accepted contributions (pna_parse)
+    input logic            late_latch_valid_i,
+    input logic [QidW-1:0] late_latch_qid_i,
+
     // Contributions leaving the accumulator
     input logic          acc_done_valid_i,
     input pna_acc_done_t acc_done_i,
@@ -196,6 +200,8 @@ module pna_ctx
       .accum_i           (accum),
       .latch_valid_i     (latch_valid),
       .latch_qid_i       (latch_qid),
+      .late_latch_valid_i(late_latch_valid_i),
+      .late_latch_qid_i  (late_latch_qid_i),
       .acc_done_valid_i  (acc_done_valid_i),
       .acc_done_i        (acc_done_i),
       .agg_tx_busy_i     (agg_tx_busy_i),

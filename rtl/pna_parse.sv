@@ -48,6 +48,10 @@ module pna_parse
     output logic     cin_valid_o,
     output pna_cin_t cin_o,
 
+    // Accepted contribution that failed its length check at tlast (pna_ctx)
+    output logic            late_latch_valid_o,
+    output logic [QidW-1:0] late_latch_qid_o,
+
     // Version retirement of frames dropped or consumed
     output logic retire_valid_o,
     output logic retire_ver_o,
@@ -246,6 +250,73 @@ module pna_parse
   );
 
   // ---------------------------------------------------------------------------
+  // LATE LENGTH LATCH
+  // ---------------------------------------------------------------------------
+  // The release can wait far behind the input when the output holds the ingress FIFO, so the
+  // length verdict of an accepted contribution latches its queue here, when both the verdict and the
+  // decision are known, and later decisions see the latch. Verdicts and decisions come in frame
+  // order. A decision leads its verdict only while its own frame is still arriving.
+  localparam int unsigned JoinDecDepth = 2;
+
+  logic                              join_verdict_valid;
+  logic                              join_verdict_err;
+  logic                              join_verdict_ready;
+  logic [$clog2(VerdictDepth+1)-1:0] unused_join_verdict_count;
+  logic                              join_dec_valid;
+  logic [                    QidW:0] join_dec_in;
+  logic [                    QidW:0] join_dec;
+  logic                              join_dec_ready;
+  logic [$clog2(JoinDecDepth+1)-1:0] unused_join_dec_count;
+  logic                              join_fire;
+
+  assign join_dec_in = {dec_i.steer == SteerAccum, dec_i.qid};
+  assign join_fire   = join_verdict_valid && join_dec_valid;
+
+  pna_fifo #(
+      .Depth(VerdictDepth),
+      .Width(1)
+  ) u_join_verdicts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (verdict_push),
+      .in_ready_o (join_verdict_ready),
+      .in_data_i  (verdict_err_in),
+      .out_valid_o(join_verdict_valid),
+      .out_ready_i(join_fire),
+      .out_data_o (join_verdict_err),
+      .count_o    (unused_join_verdict_count)
+  );
+
+  pna_fifo #(
+      .Depth(JoinDecDepth),
+      .Width(QidW + 1)
+  ) u_join_decisions (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (dec_valid_i),
+      .in_ready_o (join_dec_ready),
+      .in_data_i  (join_dec_in),
+      .out_valid_o(join_dec_valid),
+      .out_ready_i(join_fire),
+      .out_data_o (join_dec),
+      .count_o    (unused_join_dec_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_latch_valid_o <= 1'b0;
+    end else begin
+      late_latch_valid_o <= join_fire && join_verdict_err && join_dec[QidW];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    late_latch_qid_o <= join_dec[QidW-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
   // INPUT READY
   // ---------------------------------------------------------------------------
   // Registered. A beat accepted now and one accepted next cycle may still need room,
@@ -337,6 +408,9 @@ module pna_parse
   `PNA_ASSERT(frame_queue_no_overflow, frame_push |-> frame_ready)
   `PNA_ASSERT(dec_queue_no_overflow, (dec_valid_i && !dec_bypass) |-> dec_queue_ready)
   `PNA_ASSERT(verdict_queue_no_overflow, verdict_push |-> verdict_ready)
+  `PNA_ASSERT(join_verdicts_no_overflow, verdict_push |-> join_verdict_ready)
+  `PNA_ASSERT(join_decisions_no_overflow, dec_valid_i |-> join_dec_ready)
+  `PNA_COVER(join_decision_first, join_dec_valid && !join_verdict_valid)
   `PNA_ASSERT(decision_for_lookup, dec_valid_i |-> (lkup_open_q != '0))
   `PNA_ASSERT(header_for_lookup, hdr_valid_o |-> (hdr_owed_q != '0))
   `PNA_COVER(cover_fifo_full_stall, s_axis_tvalid_i && !s_axis_tready_o && init_done_i)

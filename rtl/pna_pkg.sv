@@ -361,6 +361,7 @@ package pna_pkg;
     logic [15:0]        rec_qid;
     logic [EpochW-1:0]  rec_epoch;
     logic [31:0]        rec_count;
+    logic               tag_ok;    // record epoch equals the SRH Tag
     logic               len_err;
   } pna_cin_t;
 

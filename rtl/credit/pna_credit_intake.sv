@@ -24,7 +24,8 @@ module pna_credit_intake
 
     // Record in its check cycle, at most one every other cycle
     output logic               rec_valid_o,
-    output logic               rec_ok_o,
+    output logic               rec_ok_o,       // counted in CreditIn
+    output logic               rec_add_o,      // and added to the parent credits
     output logic [ QAddrW-1:0] rec_qid_o,
     output logic [CountSW-1:0] rec_count_o[4]
 );
@@ -48,7 +49,8 @@ module pna_credit_intake
           qid: cin_i.qid,
           rec_qid: cin_i.rec_qid,
           rec_epoch: cin_i.rec_epoch,
-          rec_count: cin_i.rec_count
+          rec_count: cin_i.rec_count,
+          tag_ok: cin_i.tag_ok
       };
 
   pna_fifo #(
@@ -74,11 +76,14 @@ module pna_credit_intake
   assign cfg_addr_o = QAddrW'(head_rec.qid);
 
   // CHECK
-  // A qev of the record's queue in the check cycle changes the epoch or closes the queue, so the
-  // record is stale.
+  // The frame passed its decision with its Tag equal to the queue's epoch, so a record that matches
+  // its qid and Tag is taken in. A close, replay or open of the queue since the decision shows as a
+  // closed queue, another epoch or a qev in the check cycle. The record then belonged to the old
+  // incarnation, whose parent credits the command has replaced, so it is counted but adds nothing.
   pna_credit_rec_t               chk_rec_q;
   logic            [ QAddrW-1:0] chk_qid;
   logic                          chk_ok;
+  logic                          chk_live;
   logic            [CreditW-1:0] count_clamped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,14 +101,16 @@ module pna_credit_intake
   end
 
   assign chk_qid = QAddrW'(chk_rec_q.qid);
-  assign chk_ok = open_i[chk_qid] && (chk_rec_q.rec_qid == 16'(chk_rec_q.qid))
-      && (chk_rec_q.rec_epoch == cfg_epoch_i) && !(qev_valid_i && (qev_qid_i == chk_qid));
+  assign chk_ok = (chk_rec_q.rec_qid == 16'(chk_rec_q.qid)) && chk_rec_q.tag_ok;
+  assign chk_live = open_i[chk_qid] && (chk_rec_q.rec_epoch == cfg_epoch_i)
+      && !(qev_valid_i && (qev_qid_i == chk_qid));
 
   // A count above the counter range saturates it whatever the current value.
   assign count_clamped = (chk_rec_q.rec_count[31:CreditW] != '0) ? '1 : chk_rec_q.rec_count[CreditW-1:0];
 
   assign rec_valid_o = chk_valid_q;
   assign rec_ok_o = chk_ok;
+  assign rec_add_o = chk_ok && chk_live;
   assign rec_qid_o = chk_qid;
 
   always_comb begin

@@ -17,7 +17,8 @@ module pna_credit_parent
 
     // Checked credit record, at most one every other cycle
     input logic               rec_valid_i,
-    input logic               rec_ok_i,
+    input logic               rec_ok_i,       // counted in CreditIn
+    input logic               rec_add_i,      // and added
     input logic [ QAddrW-1:0] rec_qid_i,
     input logic [CountSW-1:0] rec_count_i[4], // clamped count minus 0, 1, 2 and 3
 
@@ -67,10 +68,12 @@ module pna_credit_parent
   // over those takes, so the take stage skips them.
   logic               a1_valid_q;
   logic               a1_ok_q;
+  logic               a1_add_q;
   logic [ QAddrW-1:0] a1_qid_q;
   logic [CountSW-1:0] a1_count_q                                  [4];
   logic               w_valid_q;
   logic               w_ok_q;
+  logic               w_add_q;
   logic [ QAddrW-1:0] w_qid_q;
   logic [CreditW-1:0] w_sum_q                                     [4];
   logic [        3:0] w_nonzero_q;
@@ -95,7 +98,7 @@ module pna_credit_parent
     end
   end
 
-  assign w_write = w_valid_q && w_ok_q && !hit_by_qev(w_qid_q);
+  assign w_write = w_valid_q && w_add_q && !hit_by_qev(w_qid_q);
   assign t1_hits_w = t1_valid_q && (t1_qid_q == w_qid_q);
   assign take_hits_w = take_of(w_qid_q);
   assign w_takes = 2'(w_missed_q) + 2'(t1_hits_w) + 2'(take_hits_w);
@@ -112,13 +115,15 @@ module pna_credit_parent
   end
 
   always_ff @(posedge clk_i) begin
-    a1_ok_q  <= rec_ok_i && !hit_by_qev(rec_qid_i);
+    a1_ok_q  <= rec_ok_i;
+    a1_add_q <= rec_add_i && !hit_by_qev(rec_qid_i);
     a1_qid_q <= rec_qid_i;
     for (int unsigned i = 0; i < 4; i++) begin
       a1_count_q[i] <= rec_count_i[i];
     end
 
-    w_ok_q     <= a1_ok_q && !hit_by_qev(a1_qid_q);
+    w_ok_q     <= a1_ok_q;
+    w_add_q    <= a1_add_q && !hit_by_qev(a1_qid_q);
     w_qid_q    <= a1_qid_q;
     w_missed_q <= t1_valid_q && (t1_qid_q == a1_qid_q);
     for (int unsigned i = 0; i < 4; i++) begin
@@ -193,7 +198,7 @@ module pna_credit_parent
       stat_o       <= '0;
     end else begin
       stat_valid_o     <= w_valid_q;
-      stat_o.id        <= w_write ? CntCreditIn : CntErrStale;
+      stat_o.id        <= w_ok_q ? CntCreditIn : CntErrStale;
       stat_o.qid_valid <= 1'b1;
       stat_o.qid       <= QidW'(w_qid_q);
     end
@@ -206,7 +211,8 @@ module pna_credit_parent
   `PNA_ASSERT(take_stage_not_at_qev, !(t1_valid_q && hit_by_qev(t1_qid_q)))
   `PNA_ASSERT(records_spaced, a1_valid_q |-> !rec_valid_i)
   `PNA_ASSERT(take_from_nonzero, t1_write |-> (pcred_q[t1_qid_q] != '0))
-  `PNA_ASSERT(add_not_negative, (a1_valid_q && a1_ok_q) |-> !a1_sum[0][SumW-1])
+  `PNA_ASSERT(add_not_negative, (a1_valid_q && a1_add_q) |-> !a1_sum[0][SumW-1])
+  `PNA_ASSERT(add_only_counted, (a1_valid_q && a1_add_q) |-> a1_ok_q)
   `PNA_ASSERT(avail_matches_count, (t1_write && !take_of(t1_qid_q
                                    )) |-> (avail_q[t1_qid_q] == (t1_res != '0)))
   `PNA_COVER(add_meets_three_takes, w_write && (w_takes == 2'd3))

@@ -21,6 +21,7 @@ package pna_credit_pkg;
     logic [15:0]       rec_qid;
     logic [EpochW-1:0] rec_epoch;
     logic [31:0]       rec_count;
+    logic              tag_ok;
   } pna_credit_rec_t;
 
   localparam int unsigned RecW = $bits(pna_credit_rec_t);

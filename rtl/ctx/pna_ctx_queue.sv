@@ -41,6 +41,8 @@ module pna_ctx_queue
     input logic            latch_valid_i,
     input logic [QidW-1:0] latch_qid_i,
 
+    input logic                     late_latch_valid_i,
+    input logic          [QidW-1:0] late_latch_qid_i,
     input logic                     acc_done_valid_i,
     input pna_acc_done_t            acc_done_i,
     input logic                     agg_tx_busy_i,
@@ -375,10 +377,15 @@ module pna_ctx_queue
     draining_d = draining_q;
     latch_new  = 1'b0;
 
-    // Latching errors, at the decision and at the end of a contribution
+    // Latching errors, at the decision, at the late length verdict and at the end of a contribution
     if (latch_valid_i && 32'(latch_qid_i) < NumQueues && open_q[QAddrW'(latch_qid_i)]) begin
       latched_d[QAddrW'(latch_qid_i)] = 1'b1;
       latch_new = latch_new || !latched_q[QAddrW'(latch_qid_i)];
+    end
+    if (late_latch_valid_i && 32'(late_latch_qid_i) < NumQueues
+        && open_q[QAddrW'(late_latch_qid_i)]) begin
+      latched_d[QAddrW'(late_latch_qid_i)] = 1'b1;
+      latch_new = latch_new || !latched_q[QAddrW'(late_latch_qid_i)];
     end
     if (acc_done_valid_i && acc_done_i.len_err && 32'(acc_done_i.qid) < NumQueues
         && open_q[QAddrW'(acc_done_i.qid)]) begin

@@ -338,6 +338,7 @@ module pna_parse_release
   logic [RecordW-1:0] record;
   logic               record_here;
   logic               cin_fire;
+  logic [ EpochW-1:0] tag_q;
 
   assign record_here = at_hdr_last || at_data_first;
   // A credit header ends in beat 1 or later, so the record and the credit's last beat never come
@@ -348,6 +349,13 @@ module pna_parse_release
   always_ff @(posedge clk_i) begin
     if (fire_next && record_here) begin
       record_q <= shifted[RecordW-1:0];
+    end
+  end
+
+  // SRH Tag of the frame, loaded in every cycle between frames like the frame registers
+  always_ff @(posedge clk_i) begin
+    if (first) begin
+      tag_q <= {head_i.beat.data[8*TagOffset+:8], head_i.beat.data[8*(TagOffset+1)+:8]};
     end
   end
 
@@ -366,6 +374,7 @@ module pna_parse_release
       cin_o.rec_qid   <= {record[7:0], record[15:8]};
       cin_o.rec_epoch <= {record[23:16], record[31:24]};
       cin_o.rec_count <= {record[39:32], record[47:40], record[55:48], record[63:56]};
+      cin_o.tag_ok    <= {record[23:16], record[31:24]} == tag_q;
       cin_o.len_err   <= head_i.len_err;
     end
   end

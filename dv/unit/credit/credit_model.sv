@@ -15,6 +15,7 @@ package credit_model_pkg;
     int unsigned rec_qid;
     int unsigned rec_epoch;
     longint unsigned rec_count;
+    bit tag_ok;  // record epoch equals the frame's Tag, which its decision found live
   } rec_t;
 
   // Return SID held by child table entry idx
@@ -120,8 +121,14 @@ package credit_model_pkg;
       pcred[q]--;
     endfunction
 
+    // A record that matches its frame is counted. It adds its count only while its queue is still
+    // the incarnation whose epoch the frame carried.
     function bit rec_ok(rec_t r);
-      return open[r.qid] && (r.rec_qid == r.qid) && (r.rec_epoch == epoch[r.qid]);
+      return (r.rec_qid == r.qid) && r.tag_ok;
+    endfunction
+
+    function bit rec_live(rec_t r);
+      return open[r.qid] && (r.rec_epoch == epoch[r.qid]);
     endfunction
 
     function void add(int unsigned q, longint unsigned count);

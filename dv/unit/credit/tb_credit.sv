@@ -203,8 +203,8 @@ module tb_credit;
       child_q.push_back(c);
     end
 
-    // The counters take a qev one cycle after it: it makes every waiting record of its queue stale,
-    // and it overrides the take and the add of its queue in that cycle.
+    // The counters take a qev one cycle after it: every waiting record of its queue is still counted
+    // but adds nothing, and the qev overrides the take and the add of its queue in that cycle.
     if (late_qev_valid) begin
       foreach (recs[i]) begin
         if (recs[i].r.qid == late_qev.qid) recs[i].hit = 1'b1;
@@ -224,7 +224,7 @@ module tb_credit;
       stat_checks++;
       if (recs.size() == 0) fail("statistics event without a credit record");
       pr = recs.pop_front();
-      ok = !pr.hit && m.rec_ok(pr.r);
+      ok = m.rec_ok(pr.r);
       if (!stat.qid_valid || stat.qid != QidW'(pr.r.qid)) begin
         fail($sformatf("statistics event for queue %0d, record of queue %0d", stat.qid, pr.r.qid));
       end
@@ -233,7 +233,7 @@ module tb_credit;
       if (!ok && stat.id != CntErrStale)
         fail($sformatf("stale record of queue %0d accepted", pr.r.qid));
       if (ok) begin
-        m.add(pr.r.qid, pr.r.rec_count);
+        if (!pr.hit && m.rec_live(pr.r)) m.add(pr.r.qid, pr.r.rec_count);
         credit_in_seen++;
       end else begin
         stale_seen++;
@@ -267,6 +267,7 @@ module tb_credit;
       pr.r.rec_qid   = a_cin_v.rec_qid;
       pr.r.rec_epoch = a_cin_v.rec_epoch;
       pr.r.rec_count = a_cin_v.rec_count;
+      pr.r.tag_ok    = a_cin_v.tag_ok;
       pr.hit         = 1'b0;
       recs.push_back(pr);
     end
@@ -346,6 +347,9 @@ module tb_credit;
     cin.rec_qid   = 16'(rec_qid);
     cin.rec_epoch = EpochW'(rec_epoch);
     cin.rec_count = 32'(count);
+    // The frame passed its decision, so its Tag was the live epoch. A record to a closed queue stands
+    // for a frame whose Tag does not match its record.
+    cin.tag_ok    = m.open[q] && (EpochW'(rec_epoch) == EpochW'(m.epoch[q]));
     cin.len_err   = len_err;
     last_cin      = cyc;
   endtask

@@ -72,6 +72,8 @@ module tb_ctx;
       .grp_rd_gid_o      (grp_rd_gid),
       .grp_rd_ver_o      (grp_rd_ver),
       .grp_rd_i          (grp_rd),
+      .late_latch_valid_i(1'b0),
+      .late_latch_qid_i  ('0),
       .acc_done_valid_i  (acc_done_valid),
       .acc_done_i        (acc_done),
       .agg_tx_busy_i     (agg_tx_busy),

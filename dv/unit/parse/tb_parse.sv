@@ -41,6 +41,8 @@ module tb_parse;
   pna_rpl_beat_t                 rpl_beat;
   logic                          cin_valid;
   pna_cin_t                      cin;
+  logic                          late_latch_valid;
+  logic        [       QidW-1:0] late_latch_qid;
   logic                          retire_valid;
   logic                          retire_ver;
   logic                          stat_in_valid;
@@ -49,43 +51,45 @@ module tb_parse;
   pna_stat_ev_t                  stat_rel;
 
   pna_parse dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .init_done_i     (init_done),
-      .s_axis_tdata_i  (s_tdata),
-      .s_axis_tkeep_i  (s_tkeep),
-      .s_axis_tlast_i  (s_tlast),
-      .s_axis_tvalid_i (s_tvalid),
-      .s_axis_tready_o (s_tready),
-      .live_ver_i      (live_ver),
-      .lkup_valid_o    (lkup_valid),
-      .lkup_o          (lkup),
-      .hdr_valid_o     (hdr_valid),
-      .hdr_o           (hdr),
-      .dec_valid_i     (dec_valid),
-      .dec_i           (dec),
-      .acc_valid_o     (acc_valid),
-      .acc_o           (acc),
-      .cmpl_rel_valid_o(cmpl_rel_valid),
-      .cmpl_rel_o      (cmpl_rel),
-      .cmpl_len_valid_o(cmpl_len_valid),
-      .cmpl_len_ok_o   (cmpl_len_ok),
-      .pass_valid_o    (pass_valid),
-      .pass_ready_i    (pass_ready),
-      .pass_o          (pass_beat),
-      .pass_retire_o   (pass_retire),
-      .pass_ver_o      (pass_ver),
-      .rpl_valid_o     (rpl_valid),
-      .rpl_ready_i     (rpl_ready),
-      .rpl_o           (rpl_beat),
-      .cin_valid_o     (cin_valid),
-      .cin_o           (cin),
-      .retire_valid_o  (retire_valid),
-      .retire_ver_o    (retire_ver),
-      .stat_in_valid_o (stat_in_valid),
-      .stat_in_o       (stat_in),
-      .stat_rel_valid_o(stat_rel_valid),
-      .stat_rel_o      (stat_rel)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .init_done_i       (init_done),
+      .s_axis_tdata_i    (s_tdata),
+      .s_axis_tkeep_i    (s_tkeep),
+      .s_axis_tlast_i    (s_tlast),
+      .s_axis_tvalid_i   (s_tvalid),
+      .s_axis_tready_o   (s_tready),
+      .live_ver_i        (live_ver),
+      .lkup_valid_o      (lkup_valid),
+      .lkup_o            (lkup),
+      .hdr_valid_o       (hdr_valid),
+      .hdr_o             (hdr),
+      .dec_valid_i       (dec_valid),
+      .dec_i             (dec),
+      .acc_valid_o       (acc_valid),
+      .acc_o             (acc),
+      .cmpl_rel_valid_o  (cmpl_rel_valid),
+      .cmpl_rel_o        (cmpl_rel),
+      .cmpl_len_valid_o  (cmpl_len_valid),
+      .cmpl_len_ok_o     (cmpl_len_ok),
+      .pass_valid_o      (pass_valid),
+      .pass_ready_i      (pass_ready),
+      .pass_o            (pass_beat),
+      .pass_retire_o     (pass_retire),
+      .pass_ver_o        (pass_ver),
+      .rpl_valid_o       (rpl_valid),
+      .rpl_ready_i       (rpl_ready),
+      .rpl_o             (rpl_beat),
+      .cin_valid_o       (cin_valid),
+      .cin_o             (cin),
+      .late_latch_valid_o(late_latch_valid),
+      .late_latch_qid_o  (late_latch_qid),
+      .retire_valid_o    (retire_valid),
+      .retire_ver_o      (retire_ver),
+      .stat_in_valid_o   (stat_in_valid),
+      .stat_in_o         (stat_in),
+      .stat_rel_valid_o  (stat_rel_valid),
+      .stat_rel_o        (stat_rel)
   );
 
   initial clk = 1'b0;
@@ -134,6 +138,7 @@ module tb_parse;
   Frame  rpl_q[$];
   Frame  acc_q[$];
   Frame  cin_q[$];
+  Frame  late_q[$];
   Frame  retire_q[$];
   Frame  stat_q[$];
   Frame  rel_q[$];
@@ -192,6 +197,7 @@ module tb_parse;
     rpl_q.delete();
     acc_q.delete();
     cin_q.delete();
+    late_q.delete();
     retire_q.delete();
     stat_q.delete();
     rel_q.delete();
@@ -227,6 +233,7 @@ module tb_parse;
       SteerCredit: cin_q.push_back(f);
       default: ;
     endcase
+    if (f.lkup && f.len_err && f.steer == SteerAccum) late_q.push_back(f);
     // Looked-up pass-through frames retire downstream, from the version on their last beat
     if (f.lkup && !(f.steer inside {SteerPass, SteerRepl})) retire_q.push_back(f);
     if (f.lkup && f.len_err && (f.steer inside {SteerAccum, SteerCredit, SteerRepl})) begin
@@ -238,7 +245,8 @@ module tb_parse;
     return (tx_q.size() == 0) && (cur == null) && (lkup_q.size() == 0) && (hdr_q.size() == 0) &&
            (pass_q.size() == 0) && (rpl_q.size() == 0) && (acc_q.size() == 0) &&
            (cin_q.size() == 0) && (retire_q.size() == 0) && (stat_q.size() == 0) &&
-           (rel_q.size() == 0) && (len_q.size() == 0) && (dec_q.size() == 0);
+           (rel_q.size() == 0) && (len_q.size() == 0) && (dec_q.size() == 0) &&
+           (late_q.size() == 0);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -589,6 +597,13 @@ module tb_parse;
         rpl_pos = 0;
       end
     end
+    // The late latch of an accepted contribution comes by the end of its release at the latest
+    if (late_latch_valid) begin
+      if (late_q.size() == 0) fail("late latch without a contribution");
+      f = late_q.pop_front();
+      if (late_latch_qid != f.dec.qid)
+        fail($sformatf("frame %0d late latch of queue %0d", f.id, late_latch_qid));
+    end
     if (cin_valid) begin
       if (cin_q.size() == 0) fail("credit record without a frame");
       f = cin_q.pop_front();
@@ -603,7 +618,8 @@ module tb_parse;
              ));
       if (f.len >= f.h + 8) begin
         if (cin.rec_qid != {f.data[f.h], f.data[f.h+1]} || cin.rec_epoch != {f.data[f.h+2], f.data[f.h+3]} ||
-            cin.rec_count != {f.data[f.h+4], f.data[f.h+5], f.data[f.h+6], f.data[f.h+7]}) begin
+            cin.rec_count != {f.data[f.h+4], f.data[f.h+5], f.data[f.h+6], f.data[f.h+7]} ||
+            cin.tag_ok != ({f.data[f.h+2], f.data[f.h+3]} == {f.data[60], f.data[61]})) begin
           fail($sformatf(
                "frame %0d credit record %h %h %h", f.id, cin.rec_qid, cin.rec_epoch, cin.rec_count
                ));
