@@ -1452,7 +1452,10 @@ of skipping the check:
 - While a queue command is in flight, a contribution may be decided before or after it, so its aggregates
   become optional and its counters become ranges.
 - After a late length error, later contributions and credit records of the queue may or may not see the
-  latch for 64 cycles.
+  latch while their beat 0 comes less than 21 cycles after the erroneous frame's last beat, the
+  specification's bound.
+- A CREDIT frame that arrives before a queue command is counted in CreditIn, however late its record
+  reaches the parent credits, and the command's reset of the parent credits covers its count.
 - After a close and an open, a credit packet of the closed incarnation may still leave, as after a replay,
   until the first credit packet of the new epoch to the same producer.
 - After a latch or a close, unsent aggregates become optional, and AggDropped is checked only as a range.

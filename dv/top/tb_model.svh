@@ -270,7 +270,7 @@ class tb_model;
     return n;
   endfunction
 
-  int late_window = 64;  // cycles after a late length error in which the latch may not be seen yet
+  int late_window = 21;  // cycles after a late length error in which the latch may not be seen yet
   bit ignore_repl_order = 0;
 
   function new(int num_queues, int pool_lines, int max_fanin);
