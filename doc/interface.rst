@@ -226,6 +226,10 @@ counted globally, and per queue where the queue is known and the class has a per
      - length mismatch
      - yes, and the slot is never emitted
 
+A late length error of an accepted contribution latches its queue at most 21 cycles after the frame's last
+beat is accepted on ``s_axis``, even while the output holds the frame in the ingress FIFO. Every frame
+decided after that point, CREDIT frames included, sees the queue latched.
+
 .. list-table:: CREDIT checks, in order
    :header-rows: 1
 
@@ -253,10 +257,6 @@ counted globally, and per queue where the queue is known and the class has a per
 The checks down to the stated payload length are made at the frame's decision, so the record epoch is
 compared with the Tag that the decision found live. A record that passes every check is accepted and counted
 in CreditIn.
-
-A late length error of an accepted contribution latches its queue at most 21 cycles after the frame's last
-beat is accepted on ``s_axis``, even while the output holds the frame in the ingress FIFO. Every frame
-decided after that point, CREDIT frames included, sees the queue latched.
 
 A CREDIT frame never latches its queue. A LOCATOR match is an unmatched SID whatever its SRH holds, because
 no structure check runs for it.
