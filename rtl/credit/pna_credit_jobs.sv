@@ -237,7 +237,7 @@ module pna_credit_jobs
 
   // OUTPUT
   // In the cycle after the head is taken, the packet is shown straight from its ring entry and
-  // copied into cpkt_q, so the enable of those 156 flops is a flop. An issue in that cycle can take
+  // copied into cpkt_q, so the enable of those 168 flops is a flop. An issue in that cycle can take
   // the entry again, but it writes the entry only at the end of the cycle, and the response later.
   logic out_ring_q;  // packet shown from its ring entry
   logic [PtrW-1:0] out_ptr_q;
@@ -293,11 +293,12 @@ module pna_credit_jobs
               (child_rd_valid_o && !child_rd_ready_i) |=> (child_rd_valid_o && $stable
               (child_rd_idx_o)))
   `PNA_ASSERT(out_entry_kept, out_ring_q |-> (cpkt_o == $past(head_entry)))
-  `PNA_ASSERT(cancelled_take_no_job, (take_valid_o && sel_kill) |=> !job_valid_q)
+  `PNA_ASSERT(cancelled_take_no_load, (take_valid_o && sel_kill) |=> !load_q)
   `PNA_ASSERT(cpkt_stable, (cpkt_valid_o && !cpkt_ready_i) |=> (cpkt_valid_o && $stable(cpkt_o)))
   `PNA_ASSERT_KNOWN(child_rsp_valid_known, child_rd_rsp_valid_i)
   `PNA_ASSERT_KNOWN(cpkt_ready_known, cpkt_ready_i)
   `PNA_COVER(job_cancelled_mid_way, job_valid_q && job_kill && (job_p_q != '0))
   `PNA_COVER(dead_packet_dropped, pop && !head_live)
+  `PNA_COVER(take_cancelled_by_qev, take_valid_o && sel_kill)
 
 endmodule
