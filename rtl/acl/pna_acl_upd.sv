@@ -326,7 +326,8 @@ module pna_acl_upd
 `endif
   `PNA_ASSERT(rows_in_free_cycle, (qid_req_o || (|short_req_o)) |-> tbl_free_i)
   `PNA_ASSERT(rule_free_on_add, mask_set_o |-> !rule_busy)
-  `PNA_ASSERT(waiting_not_pending, cmd_valid_i && cmd_ready_o |-> (waiting_q & pend_mask_i) == '0)
+  `PNA_ASSERT(waiting_not_pending,
+              state_q inside {StAddCheck, StDelCheck} |-> (waiting_q & pend_mask_i) == '0)
   `PNA_ASSERT(reclaim_when_idle, reclaim_i |-> state_q == StIdle && !cmd_valid_i)
   `PNA_ASSERT(reclaim_in_idle, reclaim_done_q |-> state_q == StIdle)
   `PNA_ASSERT(one_command_at_a_time, done_valid_o |-> !cmd_ready_o)

@@ -659,6 +659,59 @@ module tb_acl;
     main_env.drain();
   endtask
 
+  // A command taken in the cycle of reclaim_done_o, after a commit that carried a delete. The
+  // command reads the masks after the reclaim, so the deleted index is free again.
+  task automatic commit_with_cmd(input bit del, input int i, input rule_t r,
+                                 output pna_status_e got);
+    fork
+      main_env.commit_batch();
+      begin
+        do @(negedge main_if.clk); while (main_if.reclaim_done !== 1'b1);
+        // The reclaim counts for this command, whichever thread sees it first
+        main_env.model.reclaimed();
+        if (del) main_env.del(i, got, 1'b1);
+        else main_env.add(i, r, got, 1'b1);
+      end
+    join
+  endtask
+
+  task automatic test_reclaim_cmd();
+    rule_t a;
+    rule_t b;
+    pna_status_e got;
+    a = make_rule(1, 64'hfd00_0042_0000_0000, 40, 0, 255, 0, 63);
+    b = make_rule(0, 64'hfd00_0042_0000_0000, 48, 8, 15, 0, 63);
+    add_edge_keys(main_env, a);
+    add_edge_keys(main_env, b);
+    add_chain_keys(main_env, a.prefix, 60);
+    main_env.lk_enable = 1'b1;
+    main_env.idle(100);
+    for (int round = 0; round < 3; round++) begin
+      // Both live, then 5 deleted and added back in the reclaim cycle
+      main_env.add_expect(5, a, StatusOk);
+      main_env.add_expect(7, b, StatusOk);
+      main_env.commit_batch();
+      main_env.idle(100);
+      main_env.del_expect(5, StatusOk);
+      commit_with_cmd(1'b0, 5, a, got);
+      if (got != StatusOk)
+        main_env.error($sformatf("acl_add 5 in the reclaim cycle: %s", got.name()));
+      main_env.idle(50);
+
+      // 5 deleted again, and 7 deleted in the reclaim cycle
+      main_env.commit_batch();
+      main_env.idle(100);
+      main_env.del_expect(5, StatusOk);
+      commit_with_cmd(1'b1, 7, b, got);
+      if (got != StatusOk)
+        main_env.error($sformatf("acl_del 7 in the reclaim cycle: %s", got.name()));
+      main_env.add_expect(7, b, StatusIndexBusy);
+      main_env.commit_batch();
+      main_env.idle(100);
+    end
+    main_env.drain();
+  endtask
+
   // Many prefixes that end within a few bits of each other under one base, at every depth: a dozen
   // lengths from w + 1 to w + 6 below each /w, and sixteen /56 under one /52
   task automatic test_dense_node();
@@ -1146,6 +1199,7 @@ module tb_acl;
       "churn":        test_churn();
       "add_time":     test_add_time();
       "chunk_edges":  test_chunk_edges();
+      "reclaim_cmd":  test_reclaim_cmd();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

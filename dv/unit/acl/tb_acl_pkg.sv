@@ -495,7 +495,10 @@ package tb_acl_pkg;
 
     // COMMANDS
     // Sends one command and returns its status. aborted is set when a reset cut the command off.
-    task send(input pna_acl_cmd_t c, output pna_status_e status, output bit aborted);
+    // at_once presents the command in the current cycle when called on a falling edge, instead of
+    // in the next one.
+    task send(input pna_acl_cmd_t c, output pna_status_e status, output bit aborted,
+              input bit at_once = 1'b0);
       int     gen;
       longint start;
       longint taken_at;
@@ -503,7 +506,7 @@ package tb_acl_pkg;
       aborted = 1'b0;
       status  = StatusOk;
       cut_off = 1'b0;
-      @(negedge vif.clk);
+      if (!at_once) @(negedge vif.clk);
       if (gen != generation || !init_done) begin
         aborted = 1'b1;
         return;
@@ -543,7 +546,7 @@ package tb_acl_pkg;
       cmd_taken = 1'b0;
     endtask
 
-    task add(input int i, input rule_t r, output pna_status_e got);
+    task add(input int i, input rule_t r, output pna_status_e got, input bit at_once = 1'b0);
       pna_acl_cmd_t c;
       pna_status_e  expected;
       bit           aborted;
@@ -559,7 +562,7 @@ package tb_acl_pkg;
       c.pid_lo = r.pid_lo;
       c.pid_hi = r.pid_hi;
       remember(r);
-      send(c, got, aborted);
+      send(c, got, aborted, at_once);
       if (aborted) begin
         cut_off = 1'b1;
         return;
@@ -580,7 +583,7 @@ package tb_acl_pkg;
       if (got == StatusOk) model.add(i, r);
     endtask
 
-    task del(input int i, output pna_status_e got);
+    task del(input int i, output pna_status_e got, input bit at_once = 1'b0);
       pna_acl_cmd_t c;
       pna_status_e  expected;
       bit           aborted;
@@ -589,7 +592,7 @@ package tb_acl_pkg;
       c        = noise_cmd();
       c.del    = 1'b1;
       c.rule   = RuleW'(i);
-      send(c, got, aborted);
+      send(c, got, aborted, at_once);
       if (aborted) begin
         cut_off = 1'b1;
         return;
