@@ -104,14 +104,12 @@ module pna_sid_lpm_mem #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rt_req_q <= 1'b0;
+      rt_req_q  <= 1'b0;
+      rt_half_q <= 1'b0;
     end else begin
-      rt_req_q <= rt_req_i;
+      rt_req_q  <= rt_req_i;
+      rt_half_q <= rt_addr[RootBits];
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rt_half_q <= rt_addr[RootBits];
   end
 
   assign rt_rdata_o = rt_rdata[rt_half_q];
