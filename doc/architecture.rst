@@ -350,7 +350,7 @@ statistics event never waits on the forwarded lines.
 The ``m_axis`` stage holds two beats in two entries, written in turn and read in turn, with the handshakes of
 a skid buffer: the sources see room while the entry at the write pointer is empty, and ``m_axis_tvalid_o`` is
 the flag of the entry at the read pointer. An empty entry loads the arbiter's mux output in every cycle, so
-the load enable of its 521 flops is a flop, and neither the aggregate's late valid nor ``m_axis_tready_i``
+the load enable of its 522 flops is a flop, and neither the aggregate's late valid nor ``m_axis_tready_i``
 reaches it. The output data passes one 2:1 mux after the flops. A beat after beat 0 of an aggregate goes out
 only while the arbiter is locked to the aggregate, so the packer takes it with a ready from flops
 (``agg_later_ready``), and no other source's valid reaches the packer's line state or the buffer read. For

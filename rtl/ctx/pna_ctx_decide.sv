@@ -349,8 +349,9 @@ module pna_ctx_decide
     end
   end
 
-  // Loaded in every cycle that the head waits only for its SID result, so that the result reaches
-  // no enable. They are read only in the cycle after the decision fires.
+  // Loaded in every cycle that the head needs nothing but its SID result, up to and including the
+  // cycle the decision fires, so that the result reaches no enable. The load of the firing cycle is
+  // the one read, in the cycle after.
   logic head_ready;
 
   assign head_ready = head_valid && head_stable_q && hdr_head_valid;
