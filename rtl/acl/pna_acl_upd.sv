@@ -329,7 +329,7 @@ module pna_acl_upd
   `PNA_ASSERT(waiting_not_pending,
               state_q inside {StAddCheck, StDelCheck} |-> (waiting_q & pend_mask_i) == '0)
   `PNA_ASSERT(reclaim_when_idle, reclaim_i |-> state_q == StIdle && !cmd_valid_i)
-  `PNA_ASSERT(reclaim_in_idle, reclaim_done_q |-> state_q == StIdle)
+  `PNA_ASSERT(delete_held, mask_clr_o |=> waiting_q[$past(mask_rule_o)])
   `PNA_ASSERT(one_command_at_a_time, done_valid_o |-> !cmd_ready_o)
   `PNA_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
   `PNA_ASSERT_KNOWN(reclaim_known, reclaim_i)

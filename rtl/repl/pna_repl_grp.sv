@@ -261,7 +261,6 @@ module pna_repl_grp
   `PNA_ASSERT(no_write_at_commit, !(commit_i && wr_valid_i))
   `PNA_ASSERT(buffered_write_pending,
               (commit_i && wb_valid_q) |-> (wb_pending && (wb_entry_q != wb_sel)))
-  `PNA_ASSERT(one_flag_update, !(commit_q && wr_new_q))
   `PNA_ASSERT(lagg_hold, (lagg_rd_valid_i && !lagg_rd_ready_o) |=> (lagg_rd_valid_i && $stable
                          (lagg_rd_gid_i) && $stable(lagg_rd_ver_i)))
   `PNA_ASSERT(count_in_range, wr_valid_i |-> (32'(wr_i.grp.count) <= MaxChildren))

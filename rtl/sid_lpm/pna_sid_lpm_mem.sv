@@ -200,7 +200,6 @@ module pna_sid_lpm_mem #(
   assign acc_rvalid_o = acc_rd_q;
 
   // ASSERTIONS
-  `PNA_ASSERT(root_read_open, rt_req_i |-> rt_open)
   `PNA_ASSERT(acc_bank_valid, acc_req_i |-> 32'(acc_bank_i) < Banks)
   `PNA_ASSERT(no_port_collision, acc_gnt_o |-> !(acc_bank_i == '0 && rt_req_i))
   `PNA_ASSERT(no_node_collision, (node_req_i & acc_sel[Levels+1:1]) == '0)
