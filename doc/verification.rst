@@ -301,6 +301,10 @@ only for a busy index, and a TABLE_FULL from the unit fails the test.
        its own, and on a base of all zeros with the shortest first. Keys hit each prefix exactly, with ones
        past it, and with its last bit inverted
      - rule lists
+   * - reclaim_cmd
+     - an ``acl_add`` and an ``acl_del`` taken in the cycle of ``reclaim_done_o``, after a commit whose
+       batch deleted a rule, in three rounds
+     - rule lists, statuses
 
 The add-time limit is twice the specification's figure under full lookup load. The test fails only past
 it, because the specification gives the figure as approximate. In the last run add_time measured these
