@@ -1414,9 +1414,12 @@ Port paths
 ~~~~~~~~~~
 
 A port of a unit should drive no RAM enable and no load enable of about 100 flops or more through logic,
-because in layout such a path carries the port's 30 % budget and a buffer tree. ``pna_parse``,
-``pna_csr`` and ``pna_emit`` follow the rule. A check with a Yosys script, with the RAMs as black boxes
-and enables only, found these paths in the other units, which stay until a layout shows them failing:
+because in layout such a path carries the port's 30 % budget and a buffer tree. Each unit was checked
+with a Yosys script, with the RAMs as black boxes. For every unit but ``pna_parse`` and ``pna_csr`` the
+script ran on a netlist mapped to single-bit gates, which also finds an enable split over many cells;
+those two were checked with the earlier word-level script only. Every unit follows the rule except for
+the RAM enables below, which cannot be taken off the ports without a cycle of latency or a change at the
+unit's ports:
 
 .. list-table::
    :header-rows: 1

@@ -224,11 +224,12 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
 - The SID table guarantees 58 prefixes of any plan from /40 to /64. Measured before TABLE_FULL: all 4,096 of
   the benchmark, 3,644 of 4,096 random /64 prefixes, and 1,913 /40 prefixes spread over the /24 block
   (`make unit UNIT=sid_lpm`, test `capacity`).
-- Input ports of most units still reach a RAM enable or a load enable of 100 flops or more through
-  combinational logic: `pna_sid_lpm`, `pna_acl`, `pna_tblmgr`, `pna_ctx`, `pna_accum`, `pna_credit` and
-  `pna_repl` (all listed in the architecture notes). `pna_parse`, `pna_csr` and `pna_emit` are clear of such
-  paths. Each unit meets timing before placement with its ports given 30 % of the period, so these are
-  fixed where a layout shows a failing path.
+- Input ports of two units still reach RAM enables through combinational logic, because every way to
+  remove them adds a cycle or changes the unit's ports: in `pna_ctx` the request and write enable of the
+  configuration RAM and of the count RAM, and in `pna_repl` those of the replica buffer banks, the group
+  entry tables and the child table (architecture notes, Port paths). Laid out alone, the `mem` block of
+  `pna_sid_lpm` takes its RAM enables from its own block ports, which is inherent to that split. Every
+  other unit takes its input ports to data inputs only.
 - A stream of two-beat Replicate frames to one child at the full input rate is limited to about two thirds
   of the input rate, because the replica writer spends one cycle at each frame's first beat setting its
   space aside. The input is then held once the output buffer is full, as the specification allows.
