@@ -166,10 +166,21 @@ flop means differ by 14 ps. The macros spread over 266 ps, because the tree driv
 macros from one buffer, so the earliest macro leads the flop mean by 139 ps and 82 macro pins fail hold at
 BC before the repair.
 
+The die of each run is sized from its cells and from its macros with their halos (`syn/floorplan_area.tcl`),
+at 40 % utilization or less. With a fixed 40 %, the macro placer could not fit the cells of `pna_csr` among
+its 42 register files and their halos.
+
 A unit past about 40,000 cells at the full size runs at the small build (16 queues, 256 pool lines, fan-in
 2), where it has those parameters. `pna_acl`, `pna_parse`, `pna_repl` and `pna_sid_lpm` have no size
-parameter. `pna_sid_lpm` is 73,507 cells at its only size (`make synth`), so it runs block by block, each block
-with the sizes that the trie passes it in the unit (`syn/config.mk`).
+parameter. `pna_parse` (41,814 cells) and `pna_sid_lpm` (73,507 cells) therefore run block by block, each
+block with the sizes that its unit passes it (`syn/config.mk`). The blocks of `pna_parse` are the intake
+and the release with its output buffer. Its ingress FIFO and the three small FIFOs at its top level are not
+laid out on their own.
+
+The detailed router needed about 0.55 MB of memory per instance on this flow (3.1 GB for `pna_tblmgr`,
+5.7 GB for `pna_credit` at the small build, 23.3 GB for `pna_acl`), which did not depend on its thread
+count (2 and 6 threads gave about the same memory at the same progress). A unit of about 35,000 instances or more
+therefore does not route on a machine of 24 GB, and only one detailed route ran at a time.
 
 | Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -177,20 +188,22 @@ with the sizes that the trie passes it in the unit (`syn/config.mk`).
 | `pna_credit` | small | +268 | +69 | +764 | +4 | 0 | 0 | 0 | 12,436 | 31.1 % | 5 | pass |
 | `pna_parse_intake` | block of `pna_parse` | +527 | +68 | +635 | +40 | 0 | 0 | 0 | 4,121 | 47.9 % | 0 | pass |
 
-TNS is the total negative slack of setup and hold at both corners. Both runs above used the `make pnr`
-settings. `pna_credit` ran before its port paths were taken off its RAM and load enables (architecture
-notes, Port paths), so its RTL has changed since. The other runs did not pass or did not finish:
+TNS is the total negative slack of setup and hold at both corners. Every run in the table used the `make
+pnr` settings. `pna_tblmgr` and `pna_credit` ran before their port paths were taken off their RAM and load
+enables (architecture notes, Port paths), and `pna_credit` also before its parent credit records were
+checked against their frame's Tag (design review H6), so their RTL has changed since. The other runs did
+not pass or did not finish:
 
 | Unit | Size | Attempts | Outcome |
 |---|---|---|---|
-| `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock: 4,554 endpoints failed hold, and the hold buffers crowded the child table's macros. The third, with the `make pnr` settings, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations and used 22 GB, and it was stopped in the second pass, which could not have finished in the time left. |
-| `pna_acl` | full | 3 | The first failed detailed placement of its hold buffers at clock tree synthesis (ports still timed against the ideal clock). The second was globally routed with no overflow after 70 minutes and was stopped during its hold repair (220 endpoints) to free memory for the other runs. The third, with the `make pnr` settings, passed clock tree synthesis (41 hold endpoints, 71 hold buffers) and global routing, after which the repair left setup WNS +3 ps at WC and no hold violation. It was stopped before detailed routing, which could not have finished in the time left. |
-| `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on the release RTL, failed detailed placement beside its slot-count macros. |
-| `pna_parse` | full | 2 | The first failed detailed placement (the tie cells above). The second reached detailed routing with, after global routing, setup WNS 0 ps and hold WNS -17.9 ps (TNS -24 ps), and was stopped there to free memory. |
-| `pna_csr` | full | 1 | Routed with no DRC violation and no unrouted net, and hold met at both corners, but setup fails at WC: WNS -67 ps, TNS -7,300 ps over 10 or more endpoints (34,108 cells, 41.8 %, 42 macros). The worst path runs from the AXI4-Lite write valid at the port into the write enable of the command FIFO's register files. The RTL now writes the FIFO from a register (design review G3); not laid out since. |
-| `pna_emit` | small | 1 | Clock tree synthesis left setup violations, and after global routing the setup WNS was -63.5 ps (TNS -954 ps) at WC, on the path from the line count of `pna_emit_ctl` through the packer's ready into the load enable of the output skid, which fans out to its 600 data flops. It was stopped in detailed routing to free memory. The path is cut in the RTL now (design review G4); not laid out since. |
-| `pna_accum` | small | 0 | Not run, for lack of time. |
-| `pna_sid_lpm` | blocks | 0 | Not run, for lack of time. |
+| `pna_acl` | full | 5 | The first failed detailed placement of its hold buffers at clock tree synthesis, and the second was stopped during its hold repair, both with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed global routing with setup WNS +3 ps at WC and no hold violation and was stopped for lack of time. The fourth, on the same RTL, reached detailed routing and was ended by the machine running out of memory (15.5 GB, beside another route). The fifth, on the RTL with its port paths removed, left 87 hold endpoints after clock tree synthesis (96 hold buffers) and no setup or hold violation after global routing. Running alone, its detailed route ended its first pass with 11,071 violations and was then ended by the machine running out of memory (23.3 GB peak). |
+| `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations at 22 GB. It was not run again, because its detailed route does not fit in this machine's memory. |
+| `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. |
+| `pna_csr` | full | 2 | The first, before the `make pnr` settings, routed clean and met hold but failed setup at WC by 67 ps, on the path from the AXI4-Lite write valid into the command FIFO's write enable, which the RTL now takes from a register (design review G3). The second failed macro placement (42 register files and their halos did not fit at 40 %), which led to the core sizing above (design review H8). |
+| `pna_parse_release` | block of `pna_parse` | 0 | Running. |
+| `pna_emit` | small | 1 | Before the `make pnr` settings: setup WNS -63.5 ps after global routing, on a path cut in the RTL since (design review G4). Not laid out with the `make pnr` settings. |
+| `pna_accum` | small | 0 | Not run. |
+| `pna_sid_lpm` | blocks | 0 | Not run. |
 
 ## Release status
 
