@@ -1260,6 +1260,28 @@ one parent credit per aggregate after a random delay.
        then parent credit records 100 to 3,000 cycles later must be dropped as inactive, and a record
        after the replay accepted
      - model, counters
+   * - latch_bound
+     - small
+     - a contribution that fails its length check at ``tlast`` latches its queue, then a contribution of
+       the other producer or a parent credit record to the same queue follows at each distance of 1 to 30
+       cycles after the last beat (beat 0 of the probe against the last beat of the contribution, both
+       taken on ``s_axis``), with a replay between probes. Three lines: the output ready, the output
+       stopped behind four transit frames of four beats, and the output stopped behind twelve, so that
+       more beats are accepted than the output buffer and the emitter's output stage hold and the
+       contribution and its probe wait in the ingress FIFO. A probe at 21 cycles or more must be dropped
+       as inactive, and one at less may go either way. ContribOk, CreditIn, ErrInactive, ErrStale,
+       ErrLength and AggSent of the queue are read after every probe and compared with the model by
+       their change since the previous read. Prints how many early probes saw the latch
+     - model, counters
+   * - credit_decided
+     - small
+     - a parent credit record held in the ingress FIFO behind twelve transit frames and a stopped output,
+       with a ``queue_replay`` (or a ``queue_close`` and a ``queue_open`` at a new epoch) written 50 cycles
+       after its last beat is taken and returning while the record is still held. The output is then
+       released. The record must be counted in CreditIn, and the new epoch, opened with one parent
+       credit, must send exactly one aggregate of two complete slots until the parent returns a credit,
+       and then the second. Four rounds per line, with records of 5 to 8 credits
+     - specification, model, counters
 
 In the last run of the suite at every build, with Scapy and tshark, all 69 lines passed and no line is a
 listed known failure. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
@@ -1351,6 +1373,20 @@ to 8,000 frames whose SID, ACL or group result differed between the two versions
 ``refill_early`` counts queue 0 contributions sent while the last aggregate of their slot was still
 waiting to leave. It was above zero only when queue 0 sends to a sink, because a credit packet can then
 overtake an aggregate that waits behind another frame.
+
+``latch_bound`` (three lines) and ``credit_decided`` (two lines) check the bound on a late latch in the
+REDUCE checks of Checks and errors, and the rule for CREDIT frames decided before a queue command in Close,
+replay and open and in Requests that meet. All five lines pass, also on seeds 201 to 203 by hand, and
+together they take about 7 seconds of simulation on one core. The rest of the suite was not run for this
+change, which adds only tests. A frame's decision needs its SRH, so it comes at least one cycle after its
+beat 0 is taken. A probe whose beat 0 is taken 21 cycles after the contribution's last beat is therefore
+decided after the latest latch, and the model (``late_window``) requires the latch from that distance on.
+In every line the engine showed the latch from a distance of 2 cycles, and only the back-to-back probes
+(distance 1) were taken. To confirm that the comparison by change can fail, we built the testbench once
+with ``late_window`` set to 1, outside the suite, and all three ``latch_bound`` lines failed at distance
+1. At the ports we cannot see where a held frame is, so the held lines rely on the output buffer and
+output stage holding at most 36 beats (Input backpressure, Counters). The input took every beat at once
+in these lines, so every distance from 1 to 30 was reached with the output stopped.
 
 The cases for the known failures, from the ports:
 

@@ -5527,6 +5527,231 @@ class tb_tests;
     e.finish();
   endtask
 
+  // PROBE COUNTERS
+  // The per-queue counters that a probe moves are compared with the model by their change since the
+  // previous read, so the spans left by earlier frames that may go either way cannot hide a wrong outcome.
+  static int probe_ids[6] = '{CntContribOk, CntCreditIn, CntErrInactive, CntErrStale, CntErrLength,
+                              CntAggSent};
+  static longint unsigned probe_seen[int];
+  static longint probe_lo[int];
+  static longint probe_hi[int];
+
+  static task automatic probe_mark(tb_env e, int qid);
+    foreach (probe_ids[k]) begin
+      longint unsigned value;
+      int id = probe_ids[k];
+      read_counter(e, qid, id, value);
+      probe_seen[id] = value;
+      probe_lo[id] = e.model.qcnt_lo[qid][id];
+      probe_hi[id] = e.model.qcnt_hi[qid][id];
+    end
+  endtask
+
+  // returns the change of ErrInactive
+  static task automatic probe_check(tb_env e, int qid, string what, output longint inactive);
+    foreach (probe_ids[k]) begin
+      longint unsigned value;
+      int id = probe_ids[k];
+      longint change;
+      longint lo;
+      longint hi;
+      read_counter(e, qid, id, value);
+      change = longint'(value - probe_seen[id]);
+      lo = e.model.qcnt_lo[qid][id] - probe_lo[id];
+      hi = e.model.qcnt_hi[qid][id] - probe_hi[id];
+      if (change < lo || change > hi)
+        e.error($sformatf("%s: %s of q%0d went up by %0d, expected %0d%s", what, cnt_name(id), qid,
+                          change, lo, (hi != lo) ? $sformatf("..%0d", hi) : ""));
+      if (id == CntErrInactive) inactive = change;
+      probe_seen[id] = value;
+      probe_lo[id] = e.model.qcnt_lo[qid][id];
+      probe_hi[id] = e.model.qcnt_hi[qid][id];
+    end
+  endtask
+
+  // SRv6 frame of four beats to an address that matches no SID
+  static function bytes_t transit_fill(tb_env e, int mark);
+    tb_srv6 s = new;
+    s.segs.push_back(128'h2001_0db8_00ff_0000_0000_0000_0000_0001);
+    s.segs.push_back({64'h2001_0db8_0099_0000, 32'(mark), 32'h0});
+    s.segments_left = 1;
+    s.flow_label = 20'(mark);
+    for (int i = 94; i < 4 * BeatBytes; i++) s.payload.push_back(e.rng.next8());
+    return s.build();
+  endfunction
+
+  static task automatic wait_in(tb_env e, tb_in_frame f, int timeout, output bit taken);
+    longint unsigned start = e.cycle;
+    while (f.last_cycle == 0 && e.cycle - start < timeout) e.tick();
+    taken = f.last_cycle != 0;
+  endtask
+
+  // A contribution that fails its length check at tlast, then a contribution of the other producer or a
+  // parent credit record to the same queue 1 to 30 cycles after its last beat. Probes more than 21 cycles
+  // after the last beat must be dropped as inactive. +out=free: output ready; stalled: output stopped
+  // behind four transit frames; held: output stopped behind twelve, so the output buffer fills
+  // and the contribution and probe wait in the ingress FIFO.
+  static task automatic latch_bound(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1, 300);
+    int epoch = 300;
+    string out = "free";
+    int fill;
+    int mark = 0;
+    int reached[int];
+    int early_latched = 0;
+    int early = 0;
+    int held = 0;
+    int nearest = 1000;
+    int farthest = 0;
+    void'($value$plusargs("out=%s", out));
+    fill = (out == "held") ? 12 : (out == "stalled") ? 4 : 0;
+    a.up_credits = 100;
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.parent_on = 0;
+    probe_mark(e, 1);
+    for (int kind = 0; kind < 2; kind++)
+      for (int d = 1; d <= 30; d++) begin
+        tb_producer p0 = e.producer(1, 0);
+        tb_producer p1 = e.producer(1, 1);
+        tb_in_frame bad = e.wrap(craft(e, p0, p0.seq, p0.epoch, 128, -64));
+        tb_in_frame probe = e.wrap(kind ? e.credit_frame(1, epoch, 1, a.up_prefix) : p1.make(e.rng));
+        longint distance;
+        longint inactive;
+        bit taken;
+        string what;
+        string probe_kind;
+        if (fill > 0) e.egr.ready_pct = 0;
+        for (int i = 0; i < fill; i++) e.send(transit_fill(e, mark++));
+        e.tx_q.push_back(bad);
+        // back to back at distance 1, else placed after the last beat is seen
+        if (d == 1) e.tx_q.push_back(probe);
+        wait_in(e, bad, 400, taken);
+        if (!taken) begin
+          e.egr.ready_pct = 100;
+          wait_in(e, bad, 2000, taken);
+        end
+        if (d > 1) begin
+          e.tick(d - 2);
+          e.tx_q.push_back(probe);
+        end
+        wait_in(e, probe, 400, taken);
+        if (e.egr.ready_pct == 0 && taken) held++;
+        e.tick(60);
+        e.egr.ready_pct = 100;
+        e.drain(100);
+        distance = longint'(probe.first_cycle) - longint'(bad.last_cycle);
+        probe_kind = kind ? "credit record" : "contribution";
+        what = $sformatf("latch_bound out=%s %s %0d cycles after the last beat", out, probe_kind,
+                         distance);
+        probe_check(e, 1, what, inactive);
+        if (distance <= 21) begin
+          early++;
+          if (inactive == 1) early_latched++;
+        end
+        reached[int'(distance)] = 1;
+        if (inactive == 1) e.note($sformatf("%s: dropped as inactive", what));
+        else e.note($sformatf("%s: taken", what));
+        epoch++;
+        e.replay(1, epoch);
+        probe_mark(e, 1);
+      end
+    foreach (reached[d]) begin
+      if (d < nearest) nearest = d;
+      if (d > farthest) farthest = d;
+    end
+    $display("latch_bound out=%s: %0d distances from %0d to %0d, %0d probes sent with the output stopped, %0d of %0d probes at 21 cycles or less saw the latch",
+             out, reached.size(), nearest, farthest, held, early_latched, early);
+    for (int d = 1; d <= 30; d++)
+      if (!reached.exists(d) && out != "held") e.error($sformatf("TB: no probe at distance %0d", d));
+    if (fill > 0 && held < 40) e.error("TB: too few probes were sent with the output stopped");
+    e.finish();
+  endtask
+
+  // A CREDIT frame decided before a queue_replay (or a queue_close and a queue_open), held in the ingress
+  // FIFO behind transit frames that fill the stopped output's buffer until the command has returned. It is
+  // counted in CreditIn, and the new epoch still starts with up_credits (1) parent credits, so of two
+  // complete slots one aggregate leaves until the parent returns a credit.
+  static task automatic credit_decided(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1, 500);
+    int epoch = 500;
+    string action = "replay";
+    int mark = 0;
+    int reached = 0;
+    void'($value$plusargs("action=%s", action));
+    a.up_credits = 1;
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.parent_on = 0;
+    probe_mark(e, 1);
+    for (int r = 0; r < 4; r++) begin
+      tb_in_frame record = e.wrap(e.credit_frame(1, epoch, 5 + r, a.up_prefix));
+      longint inactive;
+      bit taken;
+      bit got = 0;
+      bit opened = 0;
+      tb_cmd c;
+      longint unsigned start;
+      e.egr.ready_pct = 0;
+      for (int i = 0; i < 12; i++) e.send(transit_fill(e, mark++));
+      e.tx_q.push_back(record);
+      wait_in(e, record, 400, taken);
+      if (!taken) e.error("TB: the input did not take the CREDIT frame behind the stopped output");
+      // decided 18 cycles after its first beat; past the model's decision window too
+      e.tick(50);
+      epoch++;
+      if (action == "close") e.cmd($sformatf("queue_close qid=1"), c);
+      else e.cmd($sformatf("queue_replay qid=1 epoch=%0d", epoch), c);
+      start = e.cycle;
+      while (e.outstanding.size() > 0 && e.cycle - start < 1500) begin
+        e.poll_result(got);
+        if (!got) e.tick(4);
+      end
+      if (e.outstanding.size() == 0) reached++;
+      // the queue_open goes in while the frame is still held
+      if (action == "close" && e.outstanding.size() == 0) begin
+        a.epoch = epoch;
+        e.open_queue_(a, 0);
+        void'(e.queues_used.pop_back());
+        opened = 1;
+      end
+      e.egr.ready_pct = 100;
+      e.sync();
+      if (action == "close" && !opened) begin
+        a.epoch = epoch;
+        e.open_queue_(a, 0);
+        void'(e.queues_used.pop_back());
+      end
+      if (action != "close") begin
+        foreach (e.producers[i]) if (e.producers[i].qid == 1) e.producers[i].restart(epoch);
+      end
+      e.drain(200);
+      probe_check(e, 1, $sformatf("credit_decided %s round %0d, record", action, r), inactive);
+      if (e.model.qcnt_lo[1][CntCreditIn] != e.model.qcnt_hi[1][CntCreditIn])
+        e.error("TB: the record's outcome is not fixed in the model");
+
+      // two complete slots at the new epoch and one parent credit
+      for (int k = 0; k < 2; k++) begin
+        e.send(e.producer(1, 0).make(e.rng));
+        e.send(e.producer(1, 1).make(e.rng));
+      end
+      e.drain(300);
+      probe_check(e, 1, $sformatf("credit_decided %s round %0d, new epoch", action, r), inactive);
+      if (e.model.queues[1].agg_seen != 1)
+        e.error($sformatf("credit_decided %s round %0d: %0d aggregates left with 1 parent credit",
+                          action, r, e.model.queues[1].agg_seen));
+      e.send(e.credit_frame(1, epoch, 1, a.up_prefix));
+      e.drain(300);
+      probe_check(e, 1, $sformatf("credit_decided %s round %0d, parent credit", action, r), inactive);
+      if (e.model.queues[1].agg_seen != 2)
+        e.error($sformatf("credit_decided %s round %0d: %0d aggregates left with 2 parent credits",
+                          action, r, e.model.queues[1].agg_seen));
+    end
+    if (reached < 4)
+      e.error($sformatf("TB: %0d of 4 commands returned while the CREDIT frame was held", reached));
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -5600,6 +5825,8 @@ class tb_tests;
       "corner_stress": corner_stress(e);
       "credit_pair": credit_pair(e);
       "late_latch_credit": late_latch_credit(e);
+      "latch_bound": latch_bound(e);
+      "credit_decided": credit_decided(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
