@@ -506,7 +506,8 @@ Review of the scheduler, the drain, the counters and the port paths
 A second code review read the common blocks, ``pna_parse``, ``pna_emit``, ``pna_csr`` and the top level
 against the specification, and showed each fault on a testbench of its own. Tests written from the
 specification alone then drove each case at the ports. Further tests written from the specification
-found the gaps and faults in H4 to H6, and a layout found H8.
+found the gaps and faults in H4 to H6, the port-path checks of the units found H7, and a layout found
+H8.
 
 .. list-table::
    :header-rows: 1
@@ -539,8 +540,9 @@ found the gaps and faults in H4 to H6, and a layout found H8.
        per-queue ``stat_read`` during the burst takes a read-modify-write cycle, so events overflow the
        FIFOs and counts are lost.
      - serious
-     - See the verification notes for the state of the fix.
-     - ``top:cnt_burst``
+     - A per-queue ``stat_read`` is taken only in a cycle in which its memory has no event queued, so it
+       waits while a burst lasts and at most 24 cycles after it. The data path gets no backpressure.
+     - ``top:cnt_burst``, ``unit:csr/queue_burst``
    * - H4
      - ``queue_open`` of a sink or ``local`` queue took an up prefix length above 64, which the
        specification refuses with BAD_PARAM for every destination.
@@ -561,8 +563,13 @@ found the gaps and faults in H4 to H6, and a layout found H8.
        of the live epoch counted as stale, and records to a queue latched by a late length error counted
        as taken.
      - serious
-     - See the verification notes for the state of the fix.
-     - ``top:corner_stress``
+     - Both came from a frame's checks being split between its decision and its release, which can be
+       hundreds of cycles apart while the output is held. A credit record is now checked against its own
+       frame's Tag, found live at the decision, and adds credits only if the queue is unchanged since then.
+       A late length error latches its queue as soon as the verdict and the decision of its frame are both
+       known, at most 21 cycles after the last beat, which the specification now states.
+     - ``top:corner_stress``, ``top:credit_pair``, ``top:late_latch_credit``, ``top:latch_bound``,
+       ``top:credit_decided``
    * - H7
      - A check of the port paths on a netlist of single-bit gates found paths that the word-level check
        had missed, among them the SID lookup valid at 1,274 enables of the allocator, the queue command
