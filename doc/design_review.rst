@@ -584,6 +584,14 @@ H8.
      - minor
      - The core is sized from the macros with their halos as well as from the cells.
      - ``make pnr``
+   * - H9
+     - A review of the port-path changes found two wrong assertions. The check that a take cancelled by a
+       queue event starts no job could never fire, and the ACL's check that no waiting rule is pending
+       fired on a legal command taken in the cycle of a reclaim answer.
+     - minor
+     - The first checks the job load one cycle after the take, the second the masks where the command
+       reads them. Four assertions that could never fire or repeated another were made real or removed.
+     - ``unit:acl/reclaim_cmd``, ``unit:credit``
 
 SID trie strides and storage
 ----------------------------
