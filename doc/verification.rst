@@ -1283,8 +1283,7 @@ one parent credit per aggregate after a random delay.
        and then the second. Four rounds per line, with records of 5 to 8 credits
      - specification, model, counters
 
-In the last run of the suite at every build, with Scapy and tshark, all 69 lines passed and no line is a
-listed known failure. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
+In an early run of the suite at every build, with Scapy and tshark, all 69 lines of that time passed. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
 
 The six tests from ``reg_access`` to ``open_up_plen`` (seven lines) were written later from the interface
@@ -1609,16 +1608,16 @@ proof that does not pass, and on any row that did not run.
 The table has 34 rows: four each for ``pna_accum``, ``pna_acl``, ``pna_ctx``, ``pna_parse`` and
 ``pna_emit``, three each for ``pna_tblmgr``, ``pna_csr``, ``pna_repl`` and ``pna_sid_lpm``, and two for
 ``pna_credit``. M28 and M29 left the table when the next segment register of ``pna_emit_store`` was
-rewritten and their lines were gone, and M42 and M43 were drawn for ``pna_emit`` in their place. Run alone,
-M42 was killed and M43 survived. M43 sets the reset value of a flag of ``pna_emit_sched`` that every
-release writes before it is read, and eqy proves the module unchanged. In the last run of all rows before
-that change, in CI, 30 were killed and 4 survived:
+rewritten and their lines were gone, and M42 and M43 were drawn for ``pna_emit`` in their place. In the
+last run of all rows, in CI, 29 were killed and 5 survived:
 
 - M08 (``pna_ctx``, a loop bound one past the forwarding history) and M12 (``pna_parse``, the reset value of
   a flag that is written before it is read) are waived as equivalent;
 - M30 (``pna_emit``, a loop bound one past a local array) is proved equivalent by eqy;
-- M03 (``pna_accum``, the unused read-back input of the guard banks tied high) was open then, and is now
-  proved equivalent by a SymbiYosys miter (below).
+- M43 (``pna_emit``, the reset value of a flag of ``pna_emit_sched`` that every release writes before it is
+  read) is proved equivalent by eqy;
+- M03 (``pna_accum``, the unused read-back input of the guard banks tied high) is proved equivalent by a
+  SymbiYosys miter (below).
 
 With M03 tied high, each guard bank reads its word 0 in every cycle that has no beat read and no write.
 The read data of a guard bank is used only by a beat that read that bank in the cycle before, so we
@@ -2621,11 +2620,11 @@ Gaps
 Every unhit line and branch after the exclusions in the last run, with the line numbers of this revision:
 
 - ``pna_emit``: the bodies of the next-value functions of the scheduler's per-queue flags
-  (``pna_emit_sched`` lines 224 to 250). They are called for every queue, and Verilator counts the lines of
+  (``pna_emit_sched`` lines 226 to 252). They are called for every queue, and Verilator counts the lines of
   a function inlined into such a loop against none of its calls. One branch of the slot-order shadow in
-  ``pna_emit.sv`` (line 470), a simulation-only block, is unhit too.
+  ``pna_emit.sv`` (line 473), a simulation-only block, is unhit too.
 - ``pna_sid_lpm``: the default arm of the gather's state machine (``pna_sid_lpm_gather`` line 223), and one
-  branch of the version shadow of ``pna_sid_lpm_trie`` (lines 785 and 786), a simulation-only block.
+  branch of the version shadow of ``pna_sid_lpm_trie`` (lines 788 and 789), a simulation-only block.
 
 The gaps of the earlier run in ``pna_parse`` (the beat index of the intake and the data-line index of the
 release reaching their saturation value) and the saturating beat count of ``pna_repl_wr`` are hit by the
@@ -2640,52 +2639,46 @@ Run time
 ~~~~~~~~
 
 We ran the whole of ``.ci/run`` on a clean clone of this revision, with an empty ``HOME`` and ``taskset -c
-0,1``, while two layouts ran on the shared eight-core machine at a higher priority than the tests. It passed
-in 55.6 minutes (3,335 seconds), with every stage running two jobs at a time. The revision before the RAM
-models stopped holding their read data passed in 19.7 minutes on two cores with the machine less loaded,
-and 18.3 minutes on eight. That revision had 129 unit and 71 top-level lines, and proved the ring at 512
-lines under a limit of 300 seconds. A second run of this revision on all eight cores, with nothing else
-running, passed in 20.4 minutes (1,222 seconds), with eight jobs and eight proofs at a time.
+0,1``, while a detailed route of 20 GB ran on the shared eight-core machine at a higher priority than the
+tests. It passed in 44.1 minutes (2,645 seconds), with every stage running two jobs at a time. The revision
+before this one's fixes and tests passed in 55.6 minutes on two cores with two layouts running, and in 20.4
+minutes on eight idle cores, with 145 unit and 92 top-level lines.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 50 12 12 12
+   :widths: 14 62 12 12
 
    * - Stage
      - What it ran
      - Result
      - Seconds, 2 cores
-     - Seconds, 8 cores
    * - ``lint``
      - Verilator and slang at the three builds
      - PASS
-     - 33
-     - 34
+     - 22
    * - ``elab``
      - Yosys at the three builds
      - PASS
-     - 50
-     - 47
+     - 31
    * - ``coverage``
-     - 13 instrumented builds (852 s and 222 s), 145 unit lines and 92 top-level lines, merge and report
+     - 13 instrumented builds (565 s), 149 unit lines and 116 top-level lines (no known failure), merge and
+       report
      - PASS
-     - 1,757
-     - 579
+     - 1,234
    * - ``mutants``
-     - the 34 rows of the planted-fault table: 30 killed, M03 proved by the ``accum_miter`` proof, M08 and
-       M12 waived, M30 proved by eqy
+     - the 34 rows of the planted-fault table: 29 killed, M03 proved by the ``accum_miter`` proof, M08 and
+       M12 waived, M30 and M43 proved by eqy
      - PASS
-     - 1,238
-     - 465
+     - 1,164
    * - ``formal``
-     - 25 SymbiYosys tasks, two or eight at a time, and ``tb_formal`` (seed 1)
+     - 25 SymbiYosys tasks, two at a time, and ``tb_formal`` (seed 1)
      - PASS
-     - 244
-     - 83
+     - 181
 
-The rest is the Python environment for Scapy. Of the proofs ``emit_sched`` (68 s), ``ctx_slot`` with fan-in
-3 (62 s) and ``emit_ctl`` (51 s) took the longest on two cores, each under a tenth of its limit. Nothing had
-to leave CI to fit in 120 minutes.
+The rest is the Python environment for Scapy. Of the proofs ``ctx_slot`` with fan-in 3 (51 s),
+``emit_ctl`` (47 s) and ``emit_sched`` (43 s) took the longest, each under a tenth of its limit. Nothing
+had to leave CI to fit in 120 minutes. The five ``latch_bound`` and ``credit_decided`` lines were merged
+after this run, and a second run on the revision with them is given in the README.
 
 Gate-level test
 ---------------
