@@ -188,19 +188,22 @@ therefore does not route on a machine of 24 GB, and only one detailed route ran 
 | `pna_credit` | small | +268 | +69 | +764 | +4 | 0 | 0 | 0 | 12,436 | 31.1 % | 5 | pass |
 | `pna_parse_intake` | block of `pna_parse` | +527 | +68 | +635 | +40 | 0 | 0 | 0 | 4,121 | 47.9 % | 0 | pass |
 | `pna_parse_release` | block of `pna_parse` | +59 | +63 | +415 | +31 | 0 | 0 | 0 | 18,862 | 27.2 % | 13 | pass |
+| `pna_csr` | full | +110 | +54 | +484 | +20 | 0 | 0 | 0 | 31,390 | 26.2 % | 42 | pass |
 
 TNS is the total negative slack of setup and hold at both corners. Every run in the table used the `make
 pnr` settings. `pna_tblmgr` and `pna_credit` ran before their port paths were taken off their RAM and load
 enables (architecture notes, Port paths), and `pna_credit` and `pna_parse_release` before parent credit records
-were checked against their frame's Tag (design review H6), so their RTL has changed since. The other runs did
-not pass or did not finish:
+were checked against their frame's Tag (design review H6), so their RTL has changed since. `pna_csr` passed
+at its third attempt. The first, before the `make pnr` settings, failed setup at WC by 67 ps on the path from
+the AXI4-Lite write valid into the command FIFO's write enable, which the RTL now takes from a register
+(design review G3), and the second failed macro placement, which led to the core sizing above (design review
+H8). The other runs did not pass or did not finish:
 
 | Unit | Size | Attempts | Outcome |
 |---|---|---|---|
 | `pna_acl` | full | 5 | The first failed detailed placement of its hold buffers at clock tree synthesis, and the second was stopped during its hold repair, both with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed global routing with setup WNS +3 ps at WC and no hold violation and was stopped for lack of time. The fourth, on the same RTL, reached detailed routing and was ended by the machine running out of memory (15.5 GB, beside another route). The fifth, on the RTL with its port paths removed, left 87 hold endpoints after clock tree synthesis (96 hold buffers) and no setup or hold violation after global routing. Running alone, its detailed route ended its first pass with 11,071 violations and was then ended by the machine running out of memory (23.3 GB peak). |
 | `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations at 22 GB. It was not run again, because its detailed route does not fit in this machine's memory. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. |
-| `pna_csr` | full | 2 | The first, before the `make pnr` settings, routed clean and met hold but failed setup at WC by 67 ps, on the path from the AXI4-Lite write valid into the command FIFO's write enable, which the RTL now takes from a register (design review G3). The second failed macro placement (42 register files and their halos did not fit at 40 %), which led to the core sizing above (design review H8). |
 | `pna_emit` | small | 1 | Before the `make pnr` settings: setup WNS -63.5 ps after global routing, on a path cut in the RTL since (design review G4). Not laid out with the `make pnr` settings. |
 | `pna_accum` | small | 0 | Not run. |
 | `pna_sid_lpm` | blocks | 0 | Not run. |
