@@ -210,26 +210,26 @@ H8). The other runs did not pass or did not finish:
 
 ## Release status
 
-Release 1.0 is held, because `make pnr` has not passed. `make ci` passes on this revision (lint, elab, the
-tests once on coverage builds with the coverage check, the planted faults and the formal proofs). `make gls`
-passed on the release RTL before the RAM models stopped holding their read data and before the port-path
-changes of `pna_parse`, `pna_emit` and `pna_csr`, and has not been run on this revision. The layouts that
-ran, and what stopped the others, are in Layout above and in the known issues.
+Release 1.0 is held, because `make pnr` has not passed: `pna_acl`, `pna_repl` and `pna_ctx` do not finish
+detailed routing at their full size in this machine's memory, and `pna_emit`, `pna_accum` and the blocks of
+`pna_sid_lpm` have not been laid out with the `make pnr` settings (Layout above). `make ci` passes on this
+revision (lint, elab, the tests once on coverage builds with the coverage check, the planted faults and the
+formal proofs). `make gls` passed on the release RTL before the RAM models stopped holding their read data
+and before the port-path and fault fixes since, and has not been run on this revision.
 
 ## Known issues
 
 Each line is a missing feature, a failing check or a weakness, with its reason.
 
-- `make pnr` does not pass, so the release is held. Of the planned runs, only `pna_tblmgr` and `pna_credit`
-  have routed clean, both before the changes of the RAM wrappers and the port timing. In the first layouts
-  the ports were timed against 200 ps of clock latency while the built tree is about 600 ps deep at WC, so
-  thousands of pins failed hold and the hold buffers crowded the macro edges (`pna_repl`, `pna_ctx`,
-  `pna_acl`). The ports now follow the built tree (Layout above), and the paths that failed setup in
-  `pna_csr` and `pna_emit` are cut in the RTL. With these settings `pna_repl` and `pna_acl` pass clock tree
-  synthesis and global routing, but neither finished detailed routing: `pna_repl` left 8,858 violations
-  after its first pass, in 22 GB. `pna_csr`, `pna_emit`, `pna_parse`, `pna_ctx`, `pna_accum`, `pna_tblmgr`,
-  `pna_credit` and the blocks of `pna_sid_lpm` have not been laid out with these settings. Layout above
-  gives each run's figures.
+- `make pnr` does not pass, so the release is held. With the `make pnr` settings, `pna_csr`, `pna_tblmgr`,
+  `pna_credit` (small build) and both blocks of `pna_parse` routed with no DRC violation and no negative
+  slack at either corner (`make pnr`, Layout above); `pna_tblmgr`, `pna_credit` and the release block of
+  `pna_parse` on RTL that has changed since. `pna_acl` passed global routing with no setup or hold violation,
+  but its detailed route ran out of the machine's memory (23.3 GB after the first pass, 11,071 violations),
+  and `pna_repl` needed 22 GB in its first pass. The detailed router takes about 0.55 MB per instance, so
+  `pna_acl`, `pna_repl` and `pna_ctx` do not route at their full size on a machine of 24 GB. `pna_ctx`,
+  `pna_emit` and `pna_accum` at the small build and the blocks of `pna_sid_lpm` have not been laid out with
+  these settings.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
