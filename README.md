@@ -106,9 +106,10 @@ batch's own share. The 2% limit applies to the batch window's total.
 ### Synthesis
 
 Synthesis by `make synth` (stock OpenROAD flow, ASAP7, slow corner, before placement, no wire load, data
-pins only). `pna_parse`, `pna_emit` and `pna_csr` were synthesized on this revision, and the other units and
-the whole engine on the release RTL, since when the other units changed only in assertions and in a
-parameter for the proofs. Each unit is synthesized and fan-out repaired alone, with 30% of the period given
+pins only). `pna_parse`, `pna_emit` and `pna_csr` were synthesized on the revision before this one, and the
+other units and the whole engine on the release RTL. Every unit has changed since, in its port paths
+(architecture notes) and in the fixes of the design review's H1 to H6, and `make synth` has not been run on
+this revision. The layouts above synthesize each unit again in the same flow. Each unit is synthesized and fan-out repaired alone, with 30% of the period given
 to the outside of its ports, and the whole engine is timed on the repaired unit netlists joined by the top
 level's own nets, which are point to point. Cells, area and flops are counted after the repair.
 
