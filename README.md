@@ -206,7 +206,7 @@ H8). The other runs did not pass or did not finish:
 | `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations at 22 GB. It was not run again, because its detailed route does not fit in this machine's memory. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. |
 | `pna_emit` | small | 1 | Before the `make pnr` settings: setup WNS -63.5 ps after global routing, on a path cut in the RTL since (design review G4). Not laid out with the `make pnr` settings. |
-| `pna_accum` | small | 0 | Not run. |
+| `pna_accum` | small | 1 | Stopped at clock tree synthesis. It has 46,066 instances at the small build, because its lane ALU does not scale with the size parameters, so its detailed route would need about 25 GB. |
 | `pna_sid_lpm` | blocks | 0 | Not run. |
 
 ## Release status
@@ -228,9 +228,9 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
   `pna_parse` on RTL that has changed since. `pna_acl` passed global routing with no setup or hold violation,
   but its detailed route ran out of the machine's memory (23.3 GB after the first pass, 11,071 violations),
   and `pna_repl` needed 22 GB in its first pass. The detailed router takes about 0.55 MB per instance, so
-  `pna_acl`, `pna_repl` and `pna_ctx` do not route at their full size on a machine of 24 GB. `pna_ctx`,
-  `pna_emit` and `pna_accum` at the small build and the blocks of `pna_sid_lpm` have not been laid out with
-  these settings.
+  `pna_acl`, `pna_repl` and `pna_ctx` at their full size and `pna_accum` even at the small build (46,066
+  instances) do not route on a machine of 24 GB. `pna_ctx` and `pna_emit` at the small build and the blocks
+  of `pna_sid_lpm` have not been laid out with these settings.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
