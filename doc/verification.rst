@@ -2678,7 +2678,8 @@ minutes on eight idle cores, with 145 unit and 92 top-level lines.
 The rest is the Python environment for Scapy. Of the proofs ``ctx_slot`` with fan-in 3 (51 s),
 ``emit_ctl`` (47 s) and ``emit_sched`` (43 s) took the longest, each under a tenth of its limit. Nothing
 had to leave CI to fit in 120 minutes. The five ``latch_bound`` and ``credit_decided`` lines were merged
-after this run, and a second run on the revision with them is given in the README.
+after this run. A second run the same way, on the revision with them, passed in 42.9 minutes (2,573
+seconds: coverage 1,153 s, mutants 1,170 s, formal 190 s).
 
 Gate-level test
 ---------------
