@@ -181,7 +181,8 @@ laid out on their own.
 The detailed router needed about 0.55 MB of memory per instance on this flow (3.1 GB for `pna_tblmgr`,
 5.7 GB for `pna_credit` at the small build, 23.3 GB for `pna_acl`), which did not depend on its thread
 count (2 and 6 threads gave about the same memory at the same progress). A unit of about 35,000 instances or more
-therefore does not route on a machine of 24 GB, and only one detailed route ran at a time.
+therefore does not route on a machine of 24 GB, and only one detailed route ran at a time. `pna_ctx` ran at
+the small build for that reason, although it is under 40,000 cells at the full size.
 
 | Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
