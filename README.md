@@ -193,6 +193,7 @@ the small build for that reason, although it is under 40,000 cells at the full s
 | `pna_csr` | full | +110 | +54 | +484 | +20 | 0 | 0 | 0 | 31,390 | 26.2 % | 42 | pass |
 | `pna_ctx` | small | +98 | +50 | +504 | +31 | 0 | 0 | 0 | 28,042 | 19.4 % | 71 | pass |
 | `pna_sid_lpm_alloc` | block of `pna_sid_lpm` | +136 | +72 | +683 | +38 | 0 | 0 | 0 | 10,866 | 43.1 % | 0 | pass |
+| `pna_sid_lpm_root` | block of `pna_sid_lpm` | +380 | +77 | +531 | +44 | 0 | 0 | 0 | 1,800 | 45.5 % | 0 | pass |
 
 TNS is the total negative slack of setup and hold at both corners. Every run in the table used the `make
 pnr` settings. `pna_tblmgr` and `pna_credit` ran before their port paths were taken off their RAM and load
@@ -210,13 +211,13 @@ H8). The other runs did not pass or did not finish:
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. It was not run at the full size with the `make pnr` settings, because its detailed route would not fit in memory; the small build passed instead (table above). |
 | `pna_emit` | small | 1 | Before the `make pnr` settings: setup WNS -63.5 ps after global routing, on a path cut in the RTL since (design review G4). Not laid out with the `make pnr` settings. |
 | `pna_accum` | small | 1 | Stopped at clock tree synthesis. It has 46,066 instances at the small build, because its lane ALU does not scale with the size parameters, so its detailed route would need about 25 GB. |
-| `pna_sid_lpm` | blocks | 1 each | `alloc` passed (table above). `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so the core sizing needs more room for a block of a few macros and almost no cells. The other seven blocks were not run. |
+| `pna_sid_lpm` | blocks | 1 each | `alloc` and `root` passed (table above). `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so the core sizing needs more room for a block of a few macros and almost no cells. The other six blocks were not run. |
 
 ## Release status
 
 Release 1.0 is held, because `make pnr` has not passed: `pna_acl`, `pna_repl` and `pna_ctx` at their full
 size and `pna_accum` at the small build do not finish detailed routing in this machine's memory, the
-`release` block of `pna_sid_lpm` fails macro placement, and `pna_emit` and seven blocks of `pna_sid_lpm`
+`release` block of `pna_sid_lpm` fails macro placement, and `pna_emit` and six blocks of `pna_sid_lpm`
 have not been laid out with the `make pnr` settings (Layout above). `make ci` passes on this
 revision (lint, elab, the tests once on coverage builds with the coverage check, the planted faults and the
 formal proofs). `make gls` passed on the release RTL before the RAM models stopped holding their read data
@@ -233,9 +234,9 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
   but its detailed route ran out of the machine's memory (23.3 GB after the first pass, 11,071 violations),
   and `pna_repl` needed 22 GB in its first pass. The detailed router takes about 0.55 MB per instance, so
   `pna_acl`, `pna_repl` and `pna_ctx` at their full size and `pna_accum` even at the small build (46,066
-  instances) do not route on a machine of 24 GB. `pna_ctx` passed at the small build, and the `alloc` block of `pna_sid_lpm`
-  passed. Its `release` block failed macro placement (no tiling for five macros in its small core), and
-  `pna_emit` at the small build and the other seven blocks of `pna_sid_lpm` have not been laid out with
+  instances) do not route on a machine of 24 GB. `pna_ctx` passed at the small build, and the `alloc` and `root` blocks of
+  `pna_sid_lpm` passed. Its `release` block failed macro placement (no tiling for five macros in its small core), and
+  `pna_emit` at the small build and the other six blocks of `pna_sid_lpm` have not been laid out with
   these settings.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
