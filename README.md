@@ -211,7 +211,7 @@ H8). The other runs did not pass or did not finish:
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. It was not run at the full size with the `make pnr` settings, because its detailed route would not fit in memory; the small build passed instead (table above). |
 | `pna_emit` | small | 1 | Before the `make pnr` settings: setup WNS -63.5 ps after global routing, on a path cut in the RTL since (design review G4). Not laid out with the `make pnr` settings. |
 | `pna_accum` | small | 1 | Stopped at clock tree synthesis. It has 46,066 instances at the small build, because its lane ALU does not scale with the size parameters, so its detailed route would need about 25 GB. |
-| `pna_sid_lpm` | blocks | 1 each | `alloc` and `root` passed (table above). `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so the core sizing needs more room for a block of a few macros and almost no cells. The other six blocks were not run. |
+| `pna_sid_lpm` | blocks | 1 for three blocks | `alloc` and `root` passed (table above). `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so the core sizing needs more room for a block of a few macros and almost no cells. The other six blocks were not run. |
 
 ## Release status
 
