@@ -2,6 +2,9 @@
 # The core is sized from the cells and from the macros with their halos, because the halos of many small
 # macros need more room than a fixed utilization leaves (42 register files in pna_csr did not fit in the
 # macro placer at 40 %). The cells get the placement density and a quarter more for the macro channels.
+# A block of a few macros and almost no cells gets at least three times its macros with their halos: the
+# macro placer tiles whole macros beside the cells, and five macros of pna_sid_lpm_release found no tiling
+# in a core sized by area alone (13.8 %).
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set halo_x [lindex $::env(MACRO_PLACE_HALO) 0]
@@ -9,11 +12,13 @@ set halo_y [lindex $::env(MACRO_PLACE_HALO) 1]
 set macro_area 0.0
 set halo_area 0.0
 set cell_area 0.0
+set macro_count 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set width [expr { double([$master getWidth]) / $dbu }]
   set height [expr { double([$master getHeight]) / $dbu }]
   if { [$master isBlock] } {
+    incr macro_count
     set macro_area [expr { $macro_area + $width * $height }]
     set halo_area [expr { $halo_area + ($width + 2 * $halo_x) * ($height + 2 * $halo_y) }]
   } else {
@@ -21,6 +26,9 @@ foreach inst [$block getInsts] {
   }
 }
 set core_area [expr { 1.25 * ($halo_area + $cell_area / $::env(PLACE_DENSITY)) }]
+if { $macro_count > 0 && $macro_count <= 8 && $core_area < 3.0 * $halo_area } {
+  set core_area [expr { 3.0 * $halo_area }]
+}
 set utilization [expr { 100.0 * ($macro_area + $cell_area) / $core_area }]
 if { $utilization < $::env(CORE_UTILIZATION) } {
   set ::env(CORE_UTILIZATION) [format %.1f $utilization]
