@@ -888,6 +888,69 @@ module tb_sid_lpm;
     drain_lookups();
   endtask
 
+  // One node with seventeen words in its child block (class 5, 32 words) in a 64-word bank, then one
+  // insert below it in the next batch, which copies the whole block. The plans stay under the 58
+  // prefixes that any plan holds, so every insert must be accepted.
+  //   wide_level10: a level-10 node with 16 level-11 children (three /64 each) and a /56 internal
+  //                 prefix, 49 prefixes, then a /64 into the first child (bank 11)
+  //   wide_level1:  a level-1 node with 17 level-2 children (three /40 each), 51 prefixes, then a /40
+  //                 into the first child (bank 2)
+  task automatic test_wide_node();
+    string plan;
+    logic [63:0] base;
+    logic [63:0] key[$];
+    int len[$];
+    logic [63:0] last_key;
+    int last_len;
+    bit full;
+
+    if (!$value$plusargs("plan=%s", plan)) plan = "wide_level10";
+    lk_enable = 1'b1;
+    unique case (plan)
+      "wide_level10": begin
+        base = {24'hfc00_a1, 16'($urandom), 14'($urandom), 10'd0};
+        for (int c = 0; c < 16; c++) begin
+          for (int j = 0; j < 3; j++) begin
+            key.push_back(base | (64'(c) << 5) | 64'(j));
+            len.push_back(64);
+          end
+        end
+        key.push_back(base);
+        len.push_back(56);
+        last_key = base | 64'd3;
+        last_len = 64;
+      end
+      "wide_level1": begin
+        base = {9'($urandom), 55'd0};
+        for (int c = 0; c < 17; c++) begin
+          for (int j = 0; j < 3; j++) begin
+            key.push_back(base | (64'(c) << 50) | (64'(j) << 45));
+            len.push_back(40);
+          end
+        end
+        last_key = base | (64'd3 << 45);
+        last_len = 40;
+      end
+      default: fail($sformatf("unknown plan %s", plan));
+    endcase
+    foreach (key[i]) begin
+      try_add(key[i], len[i], full);
+      if (full) fail($sformatf("TABLE_FULL at insert %0d of the first batch", i + 1));
+    end
+    do_commit();
+    for (int b = 1; b <= LeafBank; b++) begin
+      $display("WIDE bank %0d depth %0d used %0d free %0d", b, bank_depth(b), used_words[b],
+               dut.u_trie.u_alloc.free_q[b]);
+    end
+    try_add(last_key, last_len, full);
+    if (full) begin
+      fail($sformatf("plan %s: TABLE_FULL at insert %0d, below the %0d prefixes that any plan holds",
+                     plan, ref_pend.size() + 1, GuaranteedPrefixes));
+    end
+    do_commit();
+    drain_lookups();
+  endtask
+
   // Prefixes spread over the whole key space run the small upper banks and the release list out of blocks.
   task automatic test_exhaust();
     logic [63:0] key;
@@ -997,6 +1060,7 @@ module tb_sid_lpm;
       "capacity":   test_capacity();
       "reset":      test_reset();
       "exhaust":    test_exhaust();
+      "wide_node":  test_wide_node();
       default:      fail($sformatf("unknown test %s", test_name));
     endcase
     if (conservation_checks == 0) fail("no conservation check ran");
