@@ -98,7 +98,8 @@ module tb_sid_lpm;
   expect_t        expq          [$];
   int             inflight      [2];
   bit             lk_enable;
-  bit             lk_gap;
+  int             lk_gap;  // idle cycles before the next lookup
+  bit             lk_jitter;  // random gaps of one to three cycles instead of one
   bit             commit_req;
   bit             flip_pending;
   int             lookups_done;
@@ -140,7 +141,7 @@ module tb_sid_lpm;
         commit_req   = 1'b0;
         flip_pending = 1'b1;
       end
-      if ((lk_enable || lk_forced) && !lk_gap) begin
+      if ((lk_enable || lk_forced) && lk_gap == 0) begin
         e.key    = lk_forced ? lk_forced_key : pick_key();
         lk_forced = 1'b0;
         e.hit    = ref_live.lookup(e.key, e.behav);
@@ -153,9 +154,9 @@ module tb_sid_lpm;
         lkup.sa_pfx <= {$urandom, $urandom};
         lkup.tag    <= 16'($urandom);
         lkup.ver    <= live_ver;
-        lk_gap = 1'b1;
-      end else begin
-        lk_gap = 1'b0;
+        lk_gap = lk_jitter ? $urandom_range(3, 1) : 1;
+      end else if (lk_gap > 0) begin
+        lk_gap--;
       end
     end
   end
@@ -1043,6 +1044,7 @@ module tb_sid_lpm;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    lk_jitter = $test$plusargs("jitter");
     if (!$value$plusargs("timeout=%d", watchdog)) watchdog = 20_000_000;
     void'($urandom(seed));
     cycle = 0;
