@@ -91,8 +91,9 @@ Unit testbenches
 ----------------
 
 Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
-knobs. In the last CI run all 127 lines of the unit test lists passed, and no unit test is a listed known
-failure.
+knobs. In the last CI run all 127 lines of the unit test lists passed, and no unit test was a listed known
+failure. The ``pna_sid_lpm`` lines ``wide_level10`` and ``wide_level1`` came later and are listed known
+failures.
 
 pna_parse
 ~~~~~~~~~
@@ -179,8 +180,8 @@ pna_sid_lpm
 ~~~~~~~~~~~
 
 The reference (``sid_lpm_ref``) keeps a plain list of prefixes per version and finds the longest match by
-trying every length from the longest down. Lookups go out every other cycle while enabled, and each result
-is checked against the version that was live at its issue and against the 15-cycle limit. Command statuses
+trying every length from the longest down. Lookups go out every other cycle while enabled (with
+``+jitter``, after one to three idle cycles at random), and each result is checked against the version that was live at its issue and against the 15-cycle limit. Command statuses
 are checked against the reference. After every reclaim a conservation check walks the live trie in copies
 of the banks and follows every free list. Every block must be either reachable or free, never both, used
 plus free words must equal the depth of every bank, the allocator's counters must match the lists, the
@@ -229,6 +230,22 @@ pending root table must equal the live one, and the prefix count must match the 
      - reset in the middle of an update and of lookups, then a command and a lookup in the first cycle after
        the walk
      - reference
+   * - random_jitter, dense_jitter
+     - random and dense with lookups at random gaps, so that the predicted bank use of every stage meets
+       the update engine at every phase
+     - reference, conservation check
+   * - wide_node
+     - one node whose child block holds 17 words (a 32-word block) in a 64-word bank, committed, then one
+       insert below it that copies the block. ``wide_level10`` builds a level-10 node with 16 level-11
+       children of three /64 each and a /56 (49 prefixes, bank 11), ``wide_level1`` a level-1 node with 17
+       level-2 children of three /40 each (51 prefixes, bank 2). Every insert must be accepted, because
+       the plans stay below the 58 prefixes that the specification guarantees
+     - guaranteed count
+
+Both ``wide_node`` lines fail and are listed as known failures. The insert that copies the 32-word block
+is refused with TABLE_FULL (the 50th prefix in ``wide_level10``, the 52nd in ``wide_level1``), because the
+bank then has 32 free words and the allocator keeps 8 of them for deletes. The specification derives its
+bound from the bank of level-11 internal words only.
 
 The trie engine serves the SID table only, because the ACL no longer has a source trie. The test ``short``,
 which ran a second instance in the ACL geometry (prefixes from /0, stride 6, nine data bits), was removed
