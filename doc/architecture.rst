@@ -647,7 +647,8 @@ short:
 Banks 2 to 4 have 64 words, not the 32 that the benchmark needs. Every bank is a row of macros in the ASAP7
 build (see Memories), so the depth is set by capacity, not by timing. A single-child node takes a child block
 of two words, and with the 4-word reserve a 32-word bank 2 refuses an insert after 30 prefixes in the worst
-plan, below the 58-prefix guarantee. At 64 words the bound is 62.
+plan. At 64 words that plan holds 62, and the bound of 49 prefixes comes from a node whose 17-word child
+block takes a 32-word block that a later insert copies (interface specification, Tables and versions).
 
 The latency is exactly 15 cycles (assertion ``result_latency``). A lookup uses each bank at most once in
 two cycles, which leaves every bank a free cycle in two. The update engine takes a bank only in a cycle in

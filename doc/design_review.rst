@@ -593,6 +593,39 @@ H8.
        reads them. Four assertions that could never fire or repeated another were made real or removed.
      - ``unit:acl/reclaim_cmd``, ``unit:credit``
 
+Review of the SID table capacity and the units behind the decision
+--------------------------------------------------------------------
+
+A third code review read ``pna_sid_lpm`` with ``pna_tblmgr``, ``pna_ctx``, ``pna_credit``, ``pna_accum``,
+``pna_repl`` and ``pna_acl``, and turned each suspected fault into a failing test before it was reported.
+The layouts of the remaining blocks found J2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - The specification guaranteed 58 prefixes of any plan, derived from the bank of level-11 internal
+       words alone. A level-10 node with 16 children of three /64 each and a /56 has a 17-word child block,
+       which takes a 32-word block in the 64-word bank 11. An insert below it in the next batch copies the
+       block and needs 32 more words above the 8-word reserve, so the 50th prefix is refused. Banks 2 to 4
+       behave the same (the 52nd prefix of a level-1 node with 17 children).
+     - minor
+     - The specification now guarantees 49 prefixes and gives the reason. Deeper banks would pass the
+       160-bit storage limit (96 words for banks 2 to 4 and 11 come to about 160.2 bits per prefix).
+     - ``unit:sid_lpm/wide_level10``, ``unit:sid_lpm/wide_level1``
+   * - J2
+     - The ``release`` block of ``pna_sid_lpm`` (471 cells, five macros) found no macro tiling in a core
+       sized at 13.8 % from its area alone.
+     - minor
+     - A block of at most eight macros gets a core of at least three times its macros with their halos.
+     - ``make pnr``
+
 SID trie strides and storage
 ----------------------------
 

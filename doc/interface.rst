@@ -654,20 +654,24 @@ its result is posted, so at most two versions are live.
 Queue commands are not versioned: they take effect in command order.
 
 The SID table holds at most 4,096 prefixes. Each level of its trie has a node bank of fixed depth, so a SID
-plan can meet TABLE_FULL with fewer prefixes present. Any set of up to 58 prefixes from /40 to /64 is held
+plan can meet TABLE_FULL with fewer prefixes present. Any set of up to 49 prefixes from /40 to /64 is held
 when it is built by inserts into an empty table, whatever its locators, the order of the inserts and the
-size of the batches. The bound is set by the bank of level-11 internal words:
+size of the batches. The bound is set by the 64-word node banks of levels 2, 3, 4 and 11:
 
-- the bank has 32 words, and inserts leave 4 of them for deletes;
-- a word is needed only by a level-11 node that holds a prefix of /59 to /63, and such a node exists only
-  where one level-10 branch (key bits 63:5) holds three prefixes, because a branch keeps up to two prefixes
-  as leaves;
-- an insert that changes the internal word of a node built in an earlier batch takes one more word until
-  the commit has drained the old version.
+- the children of a node sit in one block whose size is a power of two, and inserts leave 8 words of a
+  64-word bank for deletes;
+- a child node exists only where one branch of its parent holds three prefixes, because a branch keeps up
+  to two prefixes as leaves, so a child block of 17 words (16 children and the parent's internal word)
+  takes 49 prefixes and occupies a 32-word block;
+- an insert below that node in a later batch copies the block, which takes 32 more words until the commit
+  has drained the old version, and only 24 remain above the reserve.
 
-The fewest inserts that need 29 words are therefore 15 new nodes (45 prefixes) followed, in the next batch,
-by one insert into each of 14 of them, so the 59th insert can be refused. We measured these plans under 256
-random /40 locators in one /24 block, committed every 64 commands:
+The 50th insert can therefore be refused. The bank of level-11 internal words gives the next bound. It has
+32 words, inserts leave 4 of them for deletes, and a word is needed only by a level-11 node that holds a
+prefix of /59 to /63. An insert that changes the internal word of a node built in an earlier batch takes one
+more word until the commit has drained the old version, so 15 new nodes (45 prefixes) followed, in the next
+batch, by one insert into each of 14 of them can have the 59th insert refused. We measured these plans under
+256 random /40 locators in one /24 block, committed every 64 commands:
 
 .. list-table::
    :header-rows: 1
@@ -690,6 +694,12 @@ random /40 locators in one /24 block, committed every 64 commands:
    * - 15 such nodes, then one /61 into each of them in the next batch
      - 58
      - level-11 internal words
+   * - a level-10 node with 16 children of three /64 each and a /56, then one /64 below it in the next batch
+     - 49
+     - level-11 nodes
+   * - a level-1 node with 17 children of three /40 each, then one /40 below it in the next batch
+     - 51
+     - level-2 nodes
 
 Close, replay and open
 ----------------------

@@ -91,9 +91,8 @@ Unit testbenches
 ----------------
 
 Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
-knobs. In the last CI run all 127 lines of the unit test lists passed, and no unit test was a listed known
-failure. The ``pna_sid_lpm`` lines ``wide_level10`` and ``wide_level1`` came later and are listed known
-failures.
+knobs. In the last CI run all 127 lines of the unit test lists passed, and no unit test is a listed known
+failure.
 
 pna_parse
 ~~~~~~~~~
@@ -238,14 +237,14 @@ pending root table must equal the live one, and the prefix count must match the 
      - one node whose child block holds 17 words (a 32-word block) in a 64-word bank, committed, then one
        insert below it that copies the block. ``wide_level10`` builds a level-10 node with 16 level-11
        children of three /64 each and a /56 (49 prefixes, bank 11), ``wide_level1`` a level-1 node with 17
-       level-2 children of three /40 each (51 prefixes, bank 2). Every insert must be accepted, because
-       the plans stay below the 58 prefixes that the specification guarantees
+       level-2 children of three /40 each (51 prefixes, bank 2). No insert may be refused while fewer
+       prefixes than the specification's guaranteed count are present
      - guaranteed count
 
-Both ``wide_node`` lines fail and are listed as known failures. The insert that copies the 32-word block
-is refused with TABLE_FULL (the 50th prefix in ``wide_level10``, the 52nd in ``wide_level1``), because the
-bank then has 32 free words and the allocator keeps 8 of them for deletes. The specification derives its
-bound from the bank of level-11 internal words only.
+The ``wide_node`` plans refuse the insert that copies the 32-word block (the 50th prefix in
+``wide_level10``, the 52nd in ``wide_level1``), because the bank then has 32 free words and the allocator
+keeps 8 of them for deletes. They failed against the earlier guarantee of 58 prefixes, which was derived
+from the bank of level-11 internal words only, and the specification now gives 49 (design review J1).
 
 The trie engine serves the SID table only, because the ACL no longer has a source trie. The test ``short``,
 which ran a second instance in the ACL geometry (prefixes from /0, stride 6, nine data bits), was removed

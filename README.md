@@ -245,7 +245,7 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
 - `pna_credit` keeps its 256 parent-credit counters and a copy of G and the slot counts for the decision's
   read in flop arrays. A take and a parent-credit add of two queues can meet in one cycle, which no
   single-port or 1R1W memory can serve.
-- The SID table guarantees 58 prefixes of any plan from /40 to /64. Measured before TABLE_FULL: all 4,096 of
+- The SID table guarantees 49 prefixes of any plan from /40 to /64. Measured before TABLE_FULL: all 4,096 of
   the benchmark, 3,644 of 4,096 random /64 prefixes, and 1,913 /40 prefixes spread over the /24 block
   (`make unit UNIT=sid_lpm`, test `capacity`).
 - Input ports of two units still reach RAM enables through combinational logic, because every way to
