@@ -1395,6 +1395,46 @@ module tb_repl;
     finish_test();
   endtask
 
+  // Local aggregates of an empty group fill the record FIFO behind a frame with 64 children, and
+  // Replicate frames that fail their length check wait behind them. When the output resumes, the empty
+  // frames retire one a cycle while the discards retire beside them. Every frame taken in must retire
+  // exactly once.
+  int retire_backlog_max;
+
+  always @(posedge clk) begin
+    int backlog;
+    backlog = (inflight[0] + inflight[1]) - (rpl_q.size() + exp_rpl.size() + exp_lagg.size());
+    if (rst_n && backlog > retire_backlog_max) retire_backlog_max = backlog;
+  end
+
+  task automatic test_retire_burst();
+    int empty_gid;
+    setup_groups(2, 1'b1);
+    empty_gid = FirstLocalGid + NumLocalGids - 1;
+    if (m.live[empty_gid].count != 0) fail("local group without children not set up");
+    group_set(0, free_half(0), 64);
+    commit_and_drain();
+
+    out_ready_pct = 0;
+    queue_rpl(make_rpl(0, 4 * 64));
+    while (rpl_q.size() != 0) @(posedge clk);
+    for (int i = 0; i < 32; i++) begin
+      lagg_q.push_back(make_lagg(empty_gid, 2 * 64 - $urandom_range(40), 0, 1'b0, 0));
+      while (lagg_q.size() != 0 || lagg_busy) @(posedge clk);
+    end
+    for (int i = 0; i < 24; i++) begin
+      int bytes;
+      bytes = $urandom_range(128, 90);
+      queue_rpl(make_rpl(pick_gid(), bytes, bytes - $urandom_range(20, 1), 1'b1));
+    end
+    wait_cycles(50);
+    if (rpl_started[0] + rpl_started[1] != 1) fail("a Replicate frame started with the record FIFO full");
+    out_ready_pct = 100;
+    wait_drained();
+    $display("frames taken in and not yet retired peaked at %0d", retire_backlog_max);
+    finish_test();
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1422,6 +1462,7 @@ module tb_repl;
     ctx_reads_near_lagg = 0;
     last_take_cyc = -10;
     last_ctx_cyc = -10;
+    retire_backlog_max = 0;
     grp_rd_valid = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "copies";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = MaxCyclesDefault;
@@ -1449,6 +1490,7 @@ module tb_repl;
       "grp_share": test_grp_share();
       "lagg_version": test_lagg_version();
       "lagg_turn": test_lagg_turn();
+      "retire_burst": test_retire_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
