@@ -91,8 +91,8 @@ Unit testbenches
 ----------------
 
 Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
-knobs. In the last CI run all 127 lines of the unit test lists passed, and no unit test is a listed known
-failure.
+knobs. In the last CI run all 127 lines of the unit test lists passed. The line ``retire_burst`` of
+``pna_repl`` was added after that run. It fails and is a listed known failure (see ``pna_repl``).
 
 pna_parse
 ~~~~~~~~~
@@ -335,6 +335,9 @@ table of source prefixes that can fill up, and the specification states that any
 feature they tested is gone and the unit has no parameter left to make a small instance. The one refusal
 that remains for ``acl_add``, INDEX_BUSY, is covered by busy and churn, and every_shape checks that no
 command is refused for room.
+
+Besides the listed seeds, we ran random, random_dense, churn and commit_mid on seeds 101 to 104 by hand,
+all passing. CI does not repeat them.
 
 pna_ctx
 ~~~~~~~
@@ -647,6 +650,21 @@ commit) and computes every copy of a frame.
        of its version, the take pulse carries the live version, and a commit drains only after the last copy
        of every aggregate taken before it
      - model per version
+   * - retire_burst
+     - 32 local aggregates of an empty group fill the record FIFO behind a frame of 64 children while the
+       output is stopped, and 24 two-beat Replicate frames that fail their length check wait behind them.
+       When the output resumes, the empty frames retire one a cycle beside the discards. Every frame taken
+       in must retire exactly once
+     - model
+
+``retire_burst`` fails on this revision and is listed in ``dv/unit/known_failures.txt``. The burst raises
+the retirement count of one version to eight, which the three-bit count of ``pna_repl`` cannot hold, so
+the assertion ``retire_no_overflow`` fires. Run with the assertion failure allowed to continue
+(``+verilator+error+limit+100``), the test ends with 49 frames of version 0 retired against 57 taken in,
+so eight retirements are lost and a ``commit`` waiting for them would never drain. With the count widened
+to six bits in a copy of the RTL, outside the suite, all 16 lines of the unit pass. The line takes under a
+second of simulation. We also ran ``random``, ``lagg``, ``lagg_version`` and ``grp_share`` on seeds 301
+to 306 by hand, all passing, and CI does not repeat them.
 
 pna_tblmgr
 ~~~~~~~~~~
