@@ -1300,6 +1300,13 @@ one parent credit per aggregate after a random delay.
        credit, must send exactly one aggregate of two complete slots until the parent returns a credit,
        and then the second. Four rounds per line, with records of 5 to 8 credits
      - specification, model, counters
+   * - commit_replica
+     - small
+     - a two-beat Replicate frame to a group of one child, looked up while ``m_axis`` is stopped, then a
+       ``group_set`` that gives the group a new child and a ``commit``. No commit result may be read
+       while the replica waits for the output, and none before its last beat has been taken once the
+       output is released. Four rounds
+     - specification
 
 In an early run of the suite at every build, with Scapy and tshark, all 69 lines of that time passed. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
@@ -1404,6 +1411,16 @@ with ``late_window`` set to 1, outside the suite, and all three ``latch_bound`` 
 1. At the ports we cannot see where a held frame is, so the held lines rely on the output buffer and
 output stage holding at most 36 beats (Input backpressure, Counters). The input took every beat at once
 in these lines, so every distance from 1 to 30 was reached with the output stopped.
+
+``commit_replica`` checks the rule of Tables and versions in the interface specification that a commit
+waits until the last replica of every frame looked up under the old version has been sent, in the same way
+as ``commit_passthrough`` does for pass-through frames. It fails in all four rounds and is a listed known
+failure. In each round the commit result was read 1,500 to 1,700 cycles after the commit was written,
+while the replica still waited for ``m_axis``, and the replica then left with the child of the old
+version. The replica buffer counts the frame as gone when its last beat is handed to the emitter, whose
+two-beat output stage then holds the whole replica. The line takes about a second of simulation. We ran
+``commit_passthrough``, ``sr_group_commit`` and ``repl_two_level`` at the small build beside it, all
+passing, and not the rest of the suite, because the change adds only a test.
 
 The cases for the known failures, from the ports:
 

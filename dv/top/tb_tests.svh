@@ -3047,6 +3047,81 @@ class tb_tests;
     e.finish();
   endtask
 
+  // A commit waits for every Replicate frame looked up under the old version until its last replica
+  // has been taken on m_axis. Per round, a two-beat Replicate frame to a group of one child is sent
+  // while m_axis_tready is held low, so that its replica waits for the output, and the batch gives the
+  // group a new child. The commit issued meanwhile must post no result until that replica has left.
+  static task automatic commit_replica(tb_env e);
+    int rounds = 4;
+    int gid = 6;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    group(e, gid, 1, 128'hfc00_000d_0006_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    for (int r = 0; r < rounds; r++) begin
+      tb_srv6 s = new;
+      bit [127:0] d = e.repl_sid;
+      int base;
+      longint unsigned stop;
+      longint unsigned left_cycle = 0;
+      tb_cmd c;
+      bit got = 0;
+
+      // Replica held in the output
+      d[63:56] = 8'(gid);
+      d[31:0]  = 32'(3000 + r);
+      s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+      s.segs.push_back(d);
+      s.segments_left = 1;
+      for (int i = 0; i < e.rng.range(1, 30); i++) s.payload.push_back(e.rng.next8());
+      e.egr.ready_pct = 0;
+      base = e.egr.frames;
+      e.send(s.build());
+      wait_sent(e);
+      e.tick(e.rng.range(40, 80));
+
+      // New child in the batch, then no commit result while the output is stopped
+      group(e, gid, 1, 128'hfc00_000d_0006_0000_0000_0000_0000_0000 + (128'(r + 1) << 80));
+      e.sync();
+      e.cmd("commit", c);
+      stop = e.cycle + e.rng.range(2000, 3000);
+      while (e.cycle < stop && !got) begin
+        e.poll_result(got);
+        if (got)
+          e.error($sformatf(
+                  "round %0d: commit result posted at cycle %0d while the replica of the old version waits for m_axis",
+                  r,
+                  e.cycle
+                  ));
+        e.tick(e.rng.range(10, 80));
+      end
+      if (e.egr.frames != base) e.error("a frame left on m_axis while tready was low");
+
+      // Output released: the result only after the replica's tlast handshake
+      e.egr.ready_pct = 100;
+      stop = e.cycle + 20000;
+      while (!got && e.cycle < stop) begin
+        longint unsigned asked = e.cycle;
+        if (left_cycle == 0 && e.egr.frames == base + 1) left_cycle = e.egr.last_beat_cycle;
+        e.poll_result(got);
+        if (got && (left_cycle == 0 || asked <= left_cycle))
+          e.error($sformatf(
+                  "round %0d: commit result read by a request at cycle %0d, the replica left at cycle %0d",
+                  r,
+                  asked,
+                  left_cycle
+                  ));
+      end
+      if (!got) e.finish_fail($sformatf("round %0d: no commit result", r));
+      while (e.egr.frames != base + 1 && e.cycle < stop) e.tick();
+      if (e.egr.frames != base + 1) e.finish_fail($sformatf("round %0d: the replica never left", r));
+      e.note($sformatf("round %0d: replica left at cycle %0d, result read from cycle %0d", r,
+                       e.egr.last_beat_cycle, e.cycle));
+    end
+    e.finish();
+  endtask
+
   // OUTPUT STALLS
   static longint unsigned counter_seen[NumCnt];
 
@@ -5806,6 +5881,7 @@ class tb_tests;
       "local_empty": local_empty(e);
       "intake_wide": intake_wide(e);
       "commit_passthrough": commit_passthrough(e);
+      "commit_replica": commit_replica(e);
       "stall_out": stall_out(e);
       "stall_hold": stall_hold(e);
       "reset_stalled": reset_stalled(e);
