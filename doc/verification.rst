@@ -1420,7 +1420,10 @@ while the replica still waited for ``m_axis``, and the replica then left with th
 version. The replica buffer counts the frame as gone when its last beat is handed to the emitter, whose
 two-beat output stage then holds the whole replica. The line takes about a second of simulation. We ran
 ``commit_passthrough``, ``sr_group_commit`` and ``repl_two_level`` at the small build beside it, all
-passing, and not the rest of the suite, because the change adds only a test.
+passing, and not the rest of the suite, because the change adds only a test. In a copy of the RTL, outside
+the suite, we carried the retirement of a last replica through the emitter's output stage as for a
+pass-through frame, and ``commit_replica`` then passed with 16 other lines of the small build that carry
+replicas, commits or output stalls.
 
 The cases for the known failures, from the ports:
 
