@@ -91,8 +91,8 @@ Unit testbenches
 ----------------
 
 Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
-knobs. In the last CI run all 127 lines of the unit test lists passed, and no unit test is a listed known
-failure.
+knobs. In the last CI run all 127 lines of the unit test lists passed. The line ``retire_burst`` of
+``pna_repl`` was added after that run. It fails and is a listed known failure (see ``pna_repl``).
 
 pna_parse
 ~~~~~~~~~
@@ -351,6 +351,9 @@ table of source prefixes that can fill up, and the specification states that any
 feature they tested is gone and the unit has no parameter left to make a small instance. The one refusal
 that remains for ``acl_add``, INDEX_BUSY, is covered by busy and churn, and every_shape checks that no
 command is refused for room.
+
+Besides the listed seeds, we ran random, random_dense, churn and commit_mid on seeds 101 to 104 by hand,
+all passing. CI does not repeat them.
 
 pna_ctx
 ~~~~~~~
@@ -663,6 +666,21 @@ commit) and computes every copy of a frame.
        of its version, the take pulse carries the live version, and a commit drains only after the last copy
        of every aggregate taken before it
      - model per version
+   * - retire_burst
+     - 32 local aggregates of an empty group fill the record FIFO behind a frame of 64 children while the
+       output is stopped, and 24 two-beat Replicate frames that fail their length check wait behind them.
+       When the output resumes, the empty frames retire one a cycle beside the discards. Every frame taken
+       in must retire exactly once
+     - model
+
+``retire_burst`` fails on this revision and is listed in ``dv/unit/known_failures.txt``. The burst raises
+the retirement count of one version to eight, which the three-bit count of ``pna_repl`` cannot hold, so
+the assertion ``retire_no_overflow`` fires. Run with the assertion failure allowed to continue
+(``+verilator+error+limit+100``), the test ends with 49 frames of version 0 retired against 57 taken in,
+so eight retirements are lost and a ``commit`` waiting for them would never drain. With the count widened
+to six bits in a copy of the RTL, outside the suite, all 16 lines of the unit pass. The line takes under a
+second of simulation. We also ran ``random``, ``lagg``, ``lagg_version`` and ``grp_share`` on seeds 301
+to 306 by hand, all passing, and CI does not repeat them.
 
 pna_tblmgr
 ~~~~~~~~~~
@@ -1298,6 +1316,13 @@ one parent credit per aggregate after a random delay.
        credit, must send exactly one aggregate of two complete slots until the parent returns a credit,
        and then the second. Four rounds per line, with records of 5 to 8 credits
      - specification, model, counters
+   * - commit_replica
+     - small
+     - a two-beat Replicate frame to a group of one child, looked up while ``m_axis`` is stopped, then a
+       ``group_set`` that gives the group a new child and a ``commit``. No commit result may be read
+       while the replica waits for the output, and none before its last beat has been taken once the
+       output is released. Four rounds
+     - specification
 
 In an early run of the suite at every build, with Scapy and tshark, all 69 lines of that time passed. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
@@ -1402,6 +1427,19 @@ with ``late_window`` set to 1, outside the suite, and all three ``latch_bound`` 
 1. At the ports we cannot see where a held frame is, so the held lines rely on the output buffer and
 output stage holding at most 36 beats (Input backpressure, Counters). The input took every beat at once
 in these lines, so every distance from 1 to 30 was reached with the output stopped.
+
+``commit_replica`` checks the rule of Tables and versions in the interface specification that a commit
+waits until the last replica of every frame looked up under the old version has been sent, in the same way
+as ``commit_passthrough`` does for pass-through frames. It fails in all four rounds and is a listed known
+failure. In each round the commit result was read 1,500 to 1,700 cycles after the commit was written,
+while the replica still waited for ``m_axis``, and the replica then left with the child of the old
+version. The replica buffer counts the frame as gone when its last beat is handed to the emitter, whose
+two-beat output stage then holds the whole replica. The line takes about a second of simulation. We ran
+``commit_passthrough``, ``sr_group_commit`` and ``repl_two_level`` at the small build beside it, all
+passing, and not the rest of the suite, because the change adds only a test. In a copy of the RTL, outside
+the suite, we carried the retirement of a last replica through the emitter's output stage as for a
+pass-through frame, and ``commit_replica`` then passed with 16 other lines of the small build that carry
+replicas, commits or output stalls.
 
 The cases for the known failures, from the ports:
 
