@@ -460,8 +460,8 @@ at a time, and a frame behind a waiting head waits too:
 - A pass-through frame at the head waits for the output arbiter, which starts it only when no credit
   packet, aggregate or replica is due (see Output ordering) and sends it as ``m_axis_tready_i`` allows.
 - A Replicate frame at the head waits for the replica buffer, which takes it once it has room for the whole
-  frame, has one of its 32 frame records free, and is not writing a ``local`` aggregate (an aggregate that
-  was offered first is written first). Its first beat is taken one cycle after it is offered, or later
+  frame, has one of its 32 frame records free, and is not writing a ``local`` aggregate. When a frame and an
+  aggregate both wait, they take turns. Its first beat is taken one cycle after it is offered, or later
   while a copy reads the bank that the beat goes to, and its other beats at one per cycle, each delayed by
   one cycle when a copy is read from the same bank of the replica buffer in that cycle.
 
