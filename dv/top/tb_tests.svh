@@ -5827,9 +5827,66 @@ class tb_tests;
     e.finish();
   endtask
 
+  // Parent credit records of one queue in back-to-back two-beat CREDIT frames at the full input rate,
+  // while two other queues are closed and opened again one after another. Each round first holds the
+  // output behind transit frames, so that the records wait in the ingress FIFO, and then leaves 0 to 3
+  // idle input cycles, each of which moves the releases one cycle against the arrivals. Every record
+  // must be counted in CreditIn.
+  static task automatic credit_flood(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1, 700);
+    tb_qcfg b = qcfg(2, 2, 2, 64, OpSum, TypeS32, 0, DestUp, 1, 10);
+    tb_qcfg c = qcfg(3, 2, 2, 64, OpSum, TypeS32, 0, DestUp, 1, 20);
+    int frames = 1200;
+    int epoch[4];
+    int mark = 0;
+    void'($value$plusargs("frames=%d", frames));
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.open_queue_(b, 0);
+    e.open_queue_(c, 0);
+    e.parent_on = 0;
+    epoch[2] = 10;
+    epoch[3] = 20;
+    for (int v = 0; v < 4; v++) begin
+      e.egr.ready_pct = 0;
+      for (int i = 0; i < 12; i++) e.send(transit_fill(e, mark++));
+      for (int i = 0; i < frames; i++) e.send(e.credit_frame(1, 700, 1, a.up_prefix));
+      e.tick(300);
+      e.egr.ready_pct = 100;
+      // idle input cycles while the FIFO holds a backlog move the releases against the arrivals
+      e.tick(100);
+      for (int i = 0; i < v; i++) begin
+        e.ing.idle_pct = 100;
+        e.tick(1);
+        e.ing.idle_pct = 0;
+        e.tick(7);
+      end
+      // A replay or a close reads the descriptor in a cycle free of lookups, which ties its
+      // configuration write to the lookup cadence, so the writes come from reopens. The random
+      // cycle before each open varies the write against the records.
+      for (int r = 0; e.tx_q.size() > 8; r++) begin
+        tb_cmd cmd;
+        tb_qcfg q = (r % 2) ? c : b;
+        e.cmd($sformatf("queue_close qid=%0d", q.qid), cmd);
+        e.sync();
+        epoch[q.qid]++;
+        q.epoch = epoch[q.qid];
+        e.tick(e.rng.range(0, 1));
+        e.open_queue_(q, 0);
+        void'(e.queues_used.pop_back());
+      end
+      e.drain(300);
+      e.note($sformatf("credit_flood: round %0d", v));
+      e.check_counters(e.queues_used);
+      if (e.model.errors > 0) e.finish_fail("errors");
+    end
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
+      "credit_flood": credit_flood(e);
       "regs": regs(e);
       "reduce_basic": reduce_basic(e);
       "rand_mix": rand_mix(e);

@@ -700,6 +700,28 @@ module tb_credit;
     drain(30000);
   endtask
 
+  // Records every other cycle, as back-to-back two-beat CREDIT frames give them, while opens of other
+  // queues write the configuration memory at a spacing of nine cycles. No record may be lost.
+  task automatic test_intake_qev();
+    pna_qcfg_t   c;
+    int unsigned sent;
+    c = random_cfg(900);
+    c.up_credits = 10;
+    open_queue(30, c);
+    cycles(2);
+    sent = 0;
+    for (int unsigned i = 0; i < 120; i++) begin
+      set_cin(30, 30, 900, 1, 1'b0);
+      sent++;
+      if (i % 9 == 4) set_qev(QevOpen, 100 + i / 9, random_cfg(i));
+      cycle();
+      if (i % 9 == 8) set_qev(QevOpen, 140 + i / 9, random_cfg(i));
+      cycle();
+    end
+    drain(400);
+    if (stat_checks != sent) fail($sformatf("%0d records checked, %0d sent", stat_checks, sent));
+  endtask
+
   // Back-to-back frees of one queue, and records of one queue every other cycle under takes in every
   // cycle, so that every forwarding path of the grant and parent-credit pipelines is used.
   task automatic test_burst();
@@ -865,6 +887,7 @@ module tb_credit;
       "random":     test_random();
       "burst":      test_burst();
       "forward":    test_forward();
+      "intake_qev": test_intake_qev();
       default:      fail("unknown test");
     endcase
 
