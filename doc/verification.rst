@@ -598,6 +598,11 @@ credits with saturation, the record checks, and queue events that initialize, cl
        and add, open, replay and close), alone and alternating with a neighbour queue, with a free in the
        cycle of a replay and in the cycle after any queue event, 120 rounds
      - model
+   * - intake_qev
+     - parent credit records of one queue in every other cycle, as back-to-back two-beat CREDIT frames
+       bring them, for 240 cycles, with an open of another queue every nine cycles, so that the queue
+       events meet the record reads in both cycle phases. No record may be lost. Listed known failure
+     - model
 
 pna_repl
 ~~~~~~~~
@@ -1323,6 +1328,14 @@ one parent credit per aggregate after a random delay.
        while the replica waits for the output, and none before its last beat has been taken once the
        output is released. Four rounds
      - specification
+   * - credit_flood
+     - small
+     - parent credit records of queue 1 in 1,200 back-to-back two-beat CREDIT frames per round, while
+       queues 2 and 3 are closed and opened again in turn, with a random cycle before each open. Each round
+       first stops the output behind twelve transit frames and then leaves 0 to 3 idle input cycles, so
+       that the records leave the ingress FIFO at a different distance behind their arrival. Four rounds,
+       CreditIn and every error counter compared after each. Listed known failure
+     - model, counters
 
 In an early run of the suite at every build, with Scapy and tshark, all 69 lines of that time passed. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
@@ -1440,6 +1453,21 @@ passing, and not the rest of the suite, because the change adds only a test. In 
 the suite, we carried the retirement of a last replica through the emitter's output stage as for a
 pass-through frame, and ``commit_replica`` then passed with 16 other lines of the small build that carry
 replicas, commits or output stalls.
+
+``credit_flood`` and the unit test ``intake_qev`` of ``pna_credit`` check that no parent credit record is
+lost when two-beat CREDIT frames arrive back to back, which Input backpressure allows without a stall.
+Both fail and are listed known failures. The record check of ``pna_credit`` reads the queue's
+configuration at most every other cycle, which is exactly the rate of such frames, and the configuration
+write of an open or a replay takes the read port first. Every write that meets a read therefore leaves one
+more record waiting for the rest of the run, and the four-entry intake FIFO overflows at the seventh. In
+our top-level runs the writes of replays and of reopens came in a fixed phase against the records, and
+after the first write that met a read the later ones missed it. The test therefore reopens queues and
+delays each open by a random cycle. In ``credit_flood`` seed 126 the seventh write that met a read came in
+the first round, about 1,250 cycles after the first, and the assertion ``fifo_has_room`` of the intake
+stopped the run. With the assertion stop lifted (``+verilator+error+limit``) the round ended with CreditIn
+of queue 1 at 1,198 against 1,200 records sent and accepted by the model. ``intake_qev`` stops at the same
+assertion within its first 80 cycles. The two lines take about 2 seconds of simulation on one core. The
+rest of the suite was not run for this change, which adds only tests.
 
 The cases for the known failures, from the ports:
 
