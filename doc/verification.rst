@@ -1467,7 +1467,11 @@ the first round, about 1,250 cycles after the first, and the assertion ``fifo_ha
 stopped the run. With the assertion stop lifted (``+verilator+error+limit``) the round ended with CreditIn
 of queue 1 at 1,198 against 1,200 records sent and accepted by the model. ``intake_qev`` stops at the same
 assertion within its first 80 cycles. The two lines take about 2 seconds of simulation on one core. The
-rest of the suite was not run for this change, which adds only tests.
+rest of the suite was not run for this change, which adds only tests. In a copy of the RTL, outside the
+suite, we gave the record read priority over the configuration write, held the write for the next cycle
+and passed a held write's epoch to a read of its queue. Both lines then passed, with every other unit test
+of ``pna_credit`` and the top-level lines ``credit_pair``, ``credit_decided``, ``late_latch_credit``,
+``credit_big`` and ``corner_stress``.
 
 The cases for the known failures, from the ports:
 
