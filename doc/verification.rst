@@ -1412,8 +1412,8 @@ and CMD_OVERFLOW against its clear (the event is itself a write, and the master 
 Every AXI4-Lite response in every test is now also checked not to be DECERR.
 
 ``corner_stress``, ``credit_pair`` and ``late_latch_credit`` were added after that run. Their seven
-lines take about 35 seconds on one core. The two ``corner_stress`` lines of the small build fail and are
-listed known failures (cases below), and the other five pass. The model gained a check and two
+lines take about 35 seconds on one core. The two ``corner_stress`` lines of the small build failed at
+first (cases below) and pass since the fixes of design review H6, and the other five passed. The model gained a check and two
 alternatives for these tests (see Reference model and Scoreboard invariants), so we ran every other line of
 the three builds again on this revision. All of them passed, but Scapy was not installed for that run,
 so the four lines with a capture (``model_check`` and ``pcap_case``) passed their simulation and their
@@ -1473,7 +1473,7 @@ and passed a held write's epoch to a read of its queue. Both lines then passed, 
 of ``pna_credit`` and the top-level lines ``credit_pair``, ``credit_decided``, ``late_latch_credit``,
 ``credit_big`` and ``corner_stress``.
 
-The cases for the known failures, from the ports:
+The two ``corner_stress`` cases, fixed since (design review H6), were, from the ports:
 
 - Case 1, ``corner_stress`` small seed 102 (also 106). Stimulus: queue 1 (fan-in 2, four slots, ``up``,
   one parent credit at open) gets parent credit records from the testbench's parent, every one with the
