@@ -515,12 +515,13 @@ class tb_producer;
   endfunction
 
   bit vary_hdr = 0;  // random segment count, SL position and TLV padding
+  int long_hdr_pct = 0;  // with vary_hdr, chance of eight segments (a 190-byte header)
 
   function bytes_t make(tb_rng rng);
     tb_srv6 s = new;
     s.sa = sa;
     if (vary_hdr) begin
-      int nsegs = rng.range(2, 8);
+      int nsegs = (long_hdr_pct > 0 && rng.chance(long_hdr_pct)) ? 8 : rng.range(2, 8);
       int sl = rng.range(1, nsegs - 1);
       int room = HdrMaxBytes - 62 - 16 * nsegs;
       for (int i = 0; i < nsegs; i++)

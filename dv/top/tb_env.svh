@@ -76,6 +76,7 @@ class tb_env;
   string out_kind[int];  // class of each output frame by number, from the scoreboard
   int out_src[int];  // input frame that each pass-through frame or replica came from
   bit out_first[int];  // the first copy of a Replicate frame from the input
+  bit [127:0] out_da[int];  // destination address of each output frame by number
 
   // parent reducer model
   tb_parent_job parent_jobs[$];
@@ -384,6 +385,7 @@ class tb_env;
       out_kind[egr.frames - 1] = kind;
       out_src[egr.frames - 1] = model.last_src;
       out_first[egr.frames - 1] = model.last_first;
+      out_da[egr.frames - 1] = (f.size() >= 54) ? get128(f, 38) : '0;
     end
     if (kind == "credit") begin
       tb_hdr h = new(f);

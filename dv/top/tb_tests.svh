@@ -5827,6 +5827,339 @@ class tb_tests;
     e.finish();
   endtask
 
+  // OUTPUT PRIORITY, PARENT CREDIT LIMITS, LARGEST FRAMES
+  // Replicate frame with two segments, SL 1, to one group
+  static function bytes_t repl_to(tb_env e, int gid, int pay_bytes, int mark);
+    tb_srv6 s = new;
+    bit [127:0] d = e.repl_sid;
+    d[63:56] = 8'(gid);
+    d[31:0]  = 32'(mark);
+    s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    for (int i = 0; i < pay_bytes; i++) s.payload.push_back(e.rng.next8());
+    return s.build();
+  endfunction
+
+  // place of an output class in the arbiter's order
+  static function int class_rank(string kind);
+    case (kind)
+      "credit": return 0;
+      "aggregate": return 1;
+      "replica": return 2;
+      "pass": return 3;
+      default: return 4;
+    endcase
+  endfunction
+
+  // A replica is stopped on m_axis after its first beat. Behind it wait the credit packets of up to 16
+  // slots of one local queue (one job per slot) and of another with a credit batch of 2, a sink aggregate and its credit packet, the copies of a
+  // Replicate frame and of the local aggregates, and pass-through frames. Once the output is released
+  // they must leave by class: credit packets, aggregates, replicas, pass-through frames. A round is
+  // judged only when LocalAgg shows that every local aggregate was in the replica buffer before the
+  // release, so that its credit job was due. The sink slot's credit packet is left out of the order,
+  // because the ports do not show when that slot is freed.
+  static task automatic out_priority(tb_env e);
+    int fanin = (e.model.max_fanin < 2) ? e.model.max_fanin : 2;
+    tb_qcfg a = qcfg(1, 1, 4, 64, OpSum, TypeU32, 0, DestSink, 1);
+    tb_qcfg b = qcfg(2, fanin, 16, 64, OpOr, TypeU32, 0, DestLocal, 1);
+    tb_qcfg c = qcfg(3, fanin, 8, 128, OpXor, TypeS16, 0, DestLocal, 2);
+    int carry = 0;  // freed slots of q3 below its credit batch
+    bit [127:0] plug_child = 128'hfc00_000d_0005_0000_0000_0000_0000_0000;
+    int rounds = 10;
+    int judged = 0;
+    int most_jobs = 0;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    group(e, 3, 1, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
+    group(e, 4, 2, 128'hfc00_000d_0004_0000_0000_0000_0000_0000);
+    group(e, 5, 1, plug_child);
+    e.cmd_("commit");
+    e.sync();
+    b.local_gid = 3;
+    c.local_gid = 3;
+    // the test sends every contribution itself
+    e.open_queue_(a, -1);
+    e.open_queue_(b, -1);
+    e.open_queue_(c, -1);
+    e.record_kinds = 1;
+    for (int round = 0; round < rounds; round++) begin
+      tb_producer p = e.producer(1, 0);
+      int k = (round == 0) ? b.slots : e.rng.range(0, 8);
+      int k3 = e.rng.range(0, 5);
+      int jobs3;
+      bit agg = e.rng.chance(70);
+      bit repl = e.rng.chance(70);
+      int npass = e.rng.range(0, 3);
+      int base;
+      int want[4];
+      int got[4];
+      int last_rank = 0;
+      int bad = -1;
+      string order = "";
+      longint unsigned local_before;
+      longint unsigned local_after;
+      longint unsigned local3_before;
+      longint unsigned local3_after;
+      foreach (e.producers[i]) begin
+        if (e.producers[i].qid == 2 && e.producers[i].credits - e.producers[i].used < k)
+          k = e.producers[i].credits - e.producers[i].used;
+        if (e.producers[i].qid == 3 && e.producers[i].credits - e.producers[i].used < k3)
+          k3 = e.producers[i].credits - e.producers[i].used;
+      end
+      jobs3 = (carry + k3) / c.cbatch;
+      carry = (carry + k3) % c.cbatch;
+      if (!p.can_send()) agg = 0;
+
+      // the plug
+      e.stall_da = plug_child;
+      e.stall_da_on = 1;
+      e.send(repl_to(e, 5, 300, round));
+      wait_stall(e, "the plug replica");
+      base = e.egr.frames;
+      read_counter(e, 2, CntLocalAgg, local_before);
+      read_counter(e, 3, CntLocalAgg, local3_before);
+
+      // Replicate before pass-through, so that it is not held behind them at the output buffer's head
+      if (repl) e.send(repl_to(e, 4, e.rng.range(1, 200), 1000 + round));
+      for (int i = 0; i < npass; i++)
+        e.send(plain_frame(e.rng, e.rng.range(60, 128), 16'h0800, 32'h5000_0000 + 8 * round + i));
+      for (int j = 0; j < k; j++)
+        foreach (e.producers[i]) if (e.producers[i].qid == 2) e.send(e.producers[i].make(e.rng));
+      for (int j = 0; j < k3; j++)
+        foreach (e.producers[i]) if (e.producers[i].qid == 3) e.send(e.producers[i].make(e.rng));
+      wait_sent(e);
+      e.tick(400);
+      if (agg) e.send(p.make(e.rng));
+      wait_sent(e);
+      e.tick(1000);
+      read_counter(e, 2, CntLocalAgg, local_after);
+      read_counter(e, 3, CntLocalAgg, local3_after);
+      if (e.egr.frames != base) e.error("TB: a frame left while the output was stopped");
+
+      e.egr.ready_pct = 100;
+      e.drain(600);
+      want = '{(k + jobs3) * fanin + (agg ? 1 : 0), agg ? 1 : 0, k + k3 + (repl ? 2 : 0), npass};
+      got = '{0, 0, 0, 0};
+      if (!e.out_kind.exists(base) || e.out_kind[base] != "replica")
+        e.error($sformatf("round %0d: the plug did not leave as a replica", round));
+      for (int f = base + 1; f < e.egr.frames; f++) begin
+        int r = class_rank(e.out_kind[f]);
+        bit sink_credit = r == 0 && e.out_da[f] == p.ret_sid;
+        order = {order, " ", (e.out_kind[f] == "") ? "?" : e.out_kind[f], sink_credit ? "(q1)" : ""};
+        if (r > 3) continue;
+        got[r]++;
+        if (sink_credit) continue;
+        if (r < last_rank && bad < 0) bad = f - base;
+        if (r > last_rank) last_rank = r;
+      end
+      for (int r = 0; r < 4; r++)
+      if (got[r] != want[r])
+        e.error($sformatf(
+                "round %0d: %0d credit, %0d aggregate, %0d replica and %0d pass-through frames after the plug, expected %0d, %0d, %0d and %0d",
+                round, got[0], got[1], got[2], got[3], want[0], want[1], want[2], want[3]));
+      if (local_after - local_before != longint'(k) || local3_after - local3_before != longint'(k3)) begin
+        $display("NOTE round %0d not judged: LocalAgg of q2 and q3 grew by %0d and %0d of %0d and %0d before the release",
+                 round, local_after - local_before, local3_after - local3_before, k, k3);
+      end else begin
+        judged++;
+        if (k + jobs3 > most_jobs) most_jobs = k + jobs3;
+        if (bad >= 0)
+          e.error($sformatf(
+                  "round %0d: output frame %0d after the plug breaks the class order (credit, aggregate, replica, pass-through):%s",
+                  round, bad, order));
+      end
+      e.note($sformatf("round %0d order:%s", round, order));
+    end
+    $display("PRIORITY rounds=%0d judged=%0d most_jobs_held=%0d", rounds, judged, most_jobs);
+    if (judged == 0) e.error("out_priority: no round had every local aggregate in the replica buffer");
+    e.finish();
+  endtask
+
+  // Parent credit counts at the limit of 65,535: a record that carries the count past the limit, record
+  // counts of 2^16 and above, and at open and at replay exactly up_credits aggregates before a record
+  static task automatic parent_sat(tb_env e);
+    int start[5] = '{65535, 0, 0, 0, 3};
+    int unsigned records[4][$] = '{'{1, 32'hffff_ffff}, '{32'h0001_0000}, '{32'h0001_0003}, '{65535, 1}};
+    int sent = 8;
+    e.setup_engine();
+    e.parent_on = 0;
+    for (int q = 1; q <= 5; q++) begin
+      tb_qcfg c = qcfg(q, 1, (q == 5) ? 8 : 4, 64, OpSum, TypeS32, 0, DestUp, 1);
+      c.up_credits = start[q-1];
+      e.open_queue_(c, 0);
+    end
+    for (int q = 1; q <= 4; q++)
+      foreach (records[q-1][i])
+        e.send(e.credit_frame(q, 1, int'(records[q-1][i]), e.model.queues[q].cfg.up_prefix));
+    wait_sent(e);
+    e.tick(200);
+    for (int q = 1; q <= 5; q++) set_limit(e, q, sent);
+    e.traffic_on = 1;
+    for (int round = 0; round < 2; round++) begin
+      int base = e.model.queues[5].agg_seen;
+      wait_producers_done(e, 5);
+      e.tick(2000);
+      if (e.model.queues[5].agg_seen - base != 3)
+        e.error($sformatf("round %0d: q5 sent %0d aggregates on up_credits 3, expected exactly 3", round,
+                          e.model.queues[5].agg_seen - base));
+      e.send(e.credit_frame(5, e.model.queues[5].epoch, 2, e.model.queues[5].cfg.up_prefix));
+      e.tick(2000);
+      if (e.model.queues[5].agg_seen - base != 5)
+        e.error($sformatf("round %0d: q5 sent %0d aggregates after a record of 2, expected exactly 5",
+                          round, e.model.queues[5].agg_seen - base));
+      // leave credits over, which the replay must not keep
+      e.send(e.credit_frame(5, e.model.queues[5].epoch, 10, e.model.queues[5].cfg.up_prefix));
+      e.tick(2000);
+      if (e.model.queues[5].agg_seen - base != sent)
+        e.error($sformatf("round %0d: q5 sent %0d of its %0d aggregates", round,
+                          e.model.queues[5].agg_seen - base, sent));
+      if (round == 0) begin
+        e.replay(5, 2);
+        set_limit(e, 5, sent);
+      end
+    end
+    e.finish();
+  endtask
+
+  // Replicate frames at the size of the replica buffer: 32,768 bytes with headers of 94 and 190 bytes,
+  // two of them back to back, 32,767 bytes, and 32,769 bytes (a length mismatch), each followed by a
+  // pass-through frame. Between them a local queue's aggregates compete for the buffer's space. The
+  // output is always ready in the first half and stalled in the second.
+  static task automatic repl_max(tb_env e);
+    int sizes[$] = '{32768, 32767, 32769, 32768, 32768, 20000, 32768, 32768};
+    int nsegs[$] = '{2, 2, 2, 8, 2, 8, 8, 2};
+    int fanin = (e.model.max_fanin < 2) ? e.model.max_fanin : 2;
+    tb_qcfg c = qcfg(1, fanin, 4, 256, OpSum, TypeU32, 0, DestLocal, 1);
+    longint unsigned start;
+    e.setup_engine();
+    group(e, 3, 2, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
+    group(e, 4, 3, 128'hfc00_000d_0004_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    c.local_gid = 4;
+    e.open_queue_(c, 16);
+    e.traffic_on = 1;
+    foreach (sizes[i]) begin
+      tb_srv6 s = new;
+      bit [127:0] d = e.repl_sid;
+      d[63:56] = 8'd3;
+      d[31:0]  = 32'(i);
+      for (int k = 0; k < nsegs[i]; k++) s.segs.push_back({64'hfc00_000f_0000_0000 | 64'(k), 64'(i)});
+      s.segments_left = nsegs[i] - 1;
+      s.segs[s.segments_left] = d;
+      while (s.header_bytes() + s.payload.size() < sizes[i]) s.payload.push_back(e.rng.next8());
+      if (i == sizes.size() / 2) e.egr.stall_mode = StallMixed;
+      e.send(s.build());
+      // frame 4 follows frame 3 with nothing between them
+      if (i != 3) begin
+        e.send(plain_frame(e.rng, e.rng.range(60, 400), 16'h0800, 32'h6000_0000 + i));
+        wait_sent(e, 200000);
+        e.tick(e.rng.range(0, 2000));
+      end
+    end
+    start = e.cycle;
+    while ((!e.sources_idle() || e.model.mandatory_pending() > 0) && e.cycle - start < 150000) e.tick(64);
+    if (e.model.mandatory_pending() > 0)
+      e.finish_fail($sformatf(
+                    "repl_max: %0d expected frames still pending 150,000 cycles after the last Replicate frame was taken",
+                    e.model.mandatory_pending()));
+    e.egr.stall_mode = StallRandom;
+    e.egr.ready_pct = 100;
+    e.finish();
+  endtask
+
+  // AggDropped against what the ports show. A sink queue at fan-in 1 and a credit batch of 1 completes
+  // one to three slots, in most rounds behind a pass-through frame stopped on m_axis, and then latches
+  // on a sequence gap. A slot whose credit packet leaves without its aggregate was freed into the emit
+  // buffer and dropped there, so the growth of AggDropped must be at least the slots freed and not sent,
+  // and at most the complete slots not sent. The queue is replayed between rounds.
+  static task automatic agg_dropped(tb_env e);
+    tb_qcfg a = qcfg(1, 1, 4, 64, OpSum, TypeU32, 0, DestSink, 1);
+    int rounds = 8;
+    int epoch = 1;
+    int exact = 0;
+    longint unsigned total = 0;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    e.open_queue_(a, -1);
+    for (int round = 0; round < rounds; round++) begin
+      tb_producer p = e.producer(1, 0);
+      tb_queue q = e.model.queues[1];
+      int n = e.rng.range(1, 3);
+      bit stopped = (round % 4) != 3;
+      int credits_before = q.credit_seen[0];
+      int sent_before = q.agg_seen;
+      int done_before = q.completed;
+      int low;
+      int high;
+      longint unsigned dropped_old;
+      longint unsigned dropped_new;
+      read_counter(e, 1, CntAggDropped, dropped_old);
+      if (stopped) begin
+        bytes_t plug = plain_frame(e.rng, 300, 16'h0800, 32'h7000_0000 + round);
+        e.stall_da = get128(plug, 38);
+        e.stall_da_on = 1;
+        e.send(plug);
+        wait_stall(e, "the plug");
+      end
+      for (int i = 0; i < n; i++) e.send(p.make(e.rng));
+      wait_sent(e);
+      e.tick(e.rng.chance(50) ? 1000 : e.rng.range(0, 30));
+      e.send(craft(e, p, p.seq + 1, p.epoch, a.bytes));
+      wait_sent(e);
+      e.tick(1000);
+      e.egr.ready_pct = 100;
+      e.drain(600);
+      low = (q.credit_seen[0] - credits_before) - (q.agg_seen - sent_before);
+      high = (q.completed - done_before) - (q.agg_seen - sent_before);
+      read_counter(e, 1, CntAggDropped, dropped_new);
+      e.note($sformatf("round %0d: AggDropped grew by %0d, bounds %0d..%0d", round, dropped_new - dropped_old, low, high));
+      if (!q.latched) e.error($sformatf("TB: round %0d did not latch q1 in the model", round));
+      if (dropped_new - dropped_old < longint'(low) || dropped_new - dropped_old > longint'(high))
+        e.error($sformatf(
+                "round %0d: AggDropped of q1 grew by %0d, expected %0d to %0d (%0d complete, %0d credit packets, %0d aggregates sent)",
+                round, dropped_new - dropped_old, low, high, q.completed - done_before,
+                q.credit_seen[0] - credits_before, q.agg_seen - sent_before));
+      if (low == high) exact++;
+      total += dropped_new - dropped_old;
+      epoch++;
+      e.replay(1, epoch);
+    end
+    $display("DROPPED rounds=%0d exact=%0d aggregates_dropped=%0d", rounds, exact, total);
+    e.finish();
+  endtask
+
+  // 2,048-byte contributions whose headers differ between the producers of a slot, from 94 to 190
+  // bytes, so that an aggregate (the completing contribution's header and 32 data lines) reaches 35
+  // beats, to a parent, a local group and a sink, under mixed output stalls
+  static task automatic agg_big_hdr(tb_env e);
+    int fanin = (e.model.max_fanin < 2) ? e.model.max_fanin : 2;
+    tb_qcfg a = qcfg(1, fanin, 2, 2048, OpSum, TypeS32, 1, DestUp, 1);
+    tb_qcfg b = qcfg(2, fanin, 2, 2048, OpMax, TypeU16, 0, DestLocal, 1);
+    tb_qcfg c = qcfg(3, fanin, 2, 2048, OpXor, TypeU32, 0, DestSink, 1);
+    int contribs = 10;
+    void'($value$plusargs("contribs=%d", contribs));
+    e.setup_engine();
+    group(e, 7, 2, 128'hfc00_000d_0007_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    b.local_gid = 7;
+    e.open_queue_(a, contribs);
+    e.open_queue_(b, contribs);
+    e.open_queue_(c, contribs);
+    vary_headers(e, 1);
+    foreach (e.producers[i]) e.producers[i].long_hdr_pct = 50;
+    value_mode(e, 1, 1);
+    e.egr.stall_mode = StallMixed;
+    e.ing.gap_pct = 5;
+    e.burst_len = 2;
+    e.run_traffic(300000);
+    e.egr.stall_mode = StallRandom;
+    e.egr.ready_pct = 100;
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -5903,6 +6236,11 @@ class tb_tests;
       "late_latch_credit": late_latch_credit(e);
       "latch_bound": latch_bound(e);
       "credit_decided": credit_decided(e);
+      "out_priority": out_priority(e);
+      "parent_sat": parent_sat(e);
+      "repl_max": repl_max(e);
+      "agg_big_hdr": agg_big_hdr(e);
+      "agg_dropped": agg_dropped(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
