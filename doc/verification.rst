@@ -1323,6 +1323,44 @@ one parent credit per aggregate after a random delay.
        while the replica waits for the output, and none before its last beat has been taken once the
        output is released. Four rounds
      - specification
+   * - out_priority
+     - small, medium
+     - ten rounds in which the copy of a Replicate frame stops on ``m_axis`` after its first beat. Behind it
+       wait the credit packets of two ``local`` queues (credit batches 1 and 2, up to 17 jobs held, all
+       16 slots of one queue in the first round), a sink aggregate, the copies of the local aggregates and
+       of a Replicate frame, and up to three pass-through frames, in random mixes. After 1,400 cycles the
+       output is released, and the frames must leave by class (credit packets, aggregates, replicas,
+       pass-through) in the numbers the model gives. A round is judged only when LocalAgg, read before
+       the release, shows every local aggregate in the replica buffer. Prints ``PRIORITY``
+     - specification, model
+   * - parent_sat
+     - small
+     - parent credit records at the 65,535 limit: a record of 1 and of 2\ :sup:`32` - 1 to a queue opened
+       with 65,535, records of 65,536 and of 65,539 to queues opened with none, and 65,535 then 1. Each
+       queue must then send all eight aggregates. A queue opened with 3 must send exactly 3, then exactly
+       5 after a record of 2, and exactly 3 again after a replay that finds 10 credits left
+     - model
+   * - repl_max
+     - small
+     - Replicate frames of 32,768 bytes (headers of 94 and 190 bytes, two back to back), 32,767 and 20,000
+       bytes copied to two children, and one of 32,769 bytes dropped as a length mismatch, with
+       pass-through frames between them and a ``local`` queue's aggregates competing for the replica
+       buffer. Mixed output stalls in the second half. Fails if a frame is still due 150,000 cycles later
+     - model
+   * - agg_big_hdr
+     - small
+     - 2,048-byte contributions to a parent, a ``local`` group and a sink at fan-in 2, with headers of 94 to
+       190 bytes (half of them 190) that differ between the producers of a slot, and random traffic
+       class, hop limit, SRH flags and TLV bytes, so that most aggregates have 35 beats and every kept
+       header byte must come from the completing contribution. Mixed output stalls
+     - model
+   * - agg_dropped
+     - small
+     - a sink queue at fan-in 1 completes one to three slots, in six of eight rounds behind a pass-through
+       frame stopped on ``m_axis``, and latches on a sequence gap. The growth of its AggDropped must be at
+       least the slots whose credit packet left without their aggregate, and at most the complete slots
+       that were not sent. Replay between rounds. Prints ``DROPPED``
+     - model, counters
 
 In an early run of the suite at every build, with Scapy and tshark, all 69 lines of that time passed. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
@@ -1470,6 +1508,77 @@ short on seeds 41 to 43. At the top level they were rand_mix (30 small, 20 mediu
 err_latch (15), backpressure (25), err_nonlatch (10), latch_staged (10), replay_inflight (10),
 close_reopen (10), chaos (34 over the three builds), the earlier hitless test on a table of about 330 prefixes with four batches (twice), and rand_mix at 5 %
 and 8 % output readiness. CI does not repeat them.
+
+Reduction, credits, replication and output order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We walked the Reduction, Credits, Replication and Output ordering sections of the interface specification
+rule by rule against the lines above and the model. Most of their rules are checked on every output frame
+by the model and at the end of every test. The table lists only the rules that no line checked, or checked
+weakly, and the lines that check them now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Rule (section)
+     - Before
+     - Now
+   * - The output arbitrates at frame boundaries in the order credit packets, aggregates, replicas,
+       pass-through frames (Output ordering)
+     - not checked. The model matches each class on its own and allows any order across classes
+     - ``out_priority``
+   * - A freed slot's grant is never lost, whatever the output backlog (Credits)
+     - at most a few credit jobs were held at once (``refill_waiting``, ``corner_stress``)
+     - ``out_priority``, with up to 18 jobs of two queues held while the output is stopped
+   * - A parent credit record adds its count, saturating at 65,535 (Credits)
+     - ``credit_big`` sends records of 0, 65,536 and 2\ :sup:`32` - 1 and then 20 aggregates, which an
+       engine that keeps the low 16 bits of a record also passes, and no queue started near the limit
+     - ``parent_sat``
+   * - Parent credits start at up_credits at open and at replay, and each ``up`` aggregate takes one
+       (Credits)
+     - the model bounds the aggregates from above. Exact counts were checked only with one credit
+       (``credit_decided``, ``corner_stress``)
+     - ``parent_sat``, exact at 3 credits, after a record of 2, and after a replay that finds credits
+       left
+   * - A Replicate frame stating up to 32,768 bytes is copied, and one stating more is a length mismatch
+       (REPLICATE checks in Checks and errors, Replication)
+     - the largest Replicate frame sent had about 3,100 bytes. Only statements of more than 40,000 bytes
+       were sent
+     - ``repl_max``
+   * - The aggregate is the completing contribution's frame with SL and DA changed, and every other header
+       byte unchanged (Reduction)
+     - the producers' headers differed in SA, flow label, segments and TLV length, but TLV bytes, SRH
+       flags, traffic class and hop limit were the same in every frame. No 2,048-byte contribution had
+       a header above 94 bytes, so no aggregate had 35 beats
+     - ``agg_big_hdr``
+   * - A staged aggregate that is dropped because its queue latches is counted in AggDropped (Counters,
+       Close, replay and open)
+     - compared only as at least 0, and above 0 once in ``latch_staged``
+     - ``agg_dropped``, bounded by the credit packets and aggregates seen
+
+The model needed no new rule for these tests. The testbench gained three knobs: a producer can send a
+190-byte header in a chosen share of its frames and randomize its traffic class, hop limit, SRH flags and
+TLV bytes, and the port record keeps each output frame's DA, so that a test can tell credit packets apart
+by producer. All three are off in the other tests, which therefore send the same frames as before.
+
+The six new lines (``out_priority`` at the small and medium builds, and ``parent_sat``, ``repl_max``,
+``agg_big_hdr`` and ``agg_dropped`` at the small build) pass, and together they take about 6 seconds of
+simulation on one core. After the testbench change we ran every line of the small and medium builds again.
+The full build was not rebuilt or run for this change.
+
+Two things the ports showed, which the specification does not fix:
+
+- In ``out_priority`` the credit packet of the sink slot leaves after its aggregate and after two or three
+  replicas behind it, although the slot had been complete for 1,400 cycles. The slot is therefore freed
+  only when its aggregate is taken for output, and its credit job comes several cycles after that. The
+  specification says neither when a slot is freed nor how soon a credit job counts as due, so this credit
+  packet is left out of the order check. The credit jobs of the local queues, whose aggregates were all in
+  the replica buffer before the release, always left first.
+- In ``agg_dropped`` AggDropped grew by exactly one in every round with the output stopped, and no credit
+  packet left for the dropped aggregate's slot, which stays complete and unsent until the replay. The
+  lower bound was therefore 0 in every round, and only the upper bound, and the exact 0 of the rounds with
+  a free output, constrain the count.
 
 Input stalls
 ~~~~~~~~~~~~

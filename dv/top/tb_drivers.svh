@@ -516,6 +516,7 @@ class tb_producer;
 
   bit vary_hdr = 0;  // random segment count, SL position and TLV padding
   int long_hdr_pct = 0;  // with vary_hdr, chance of eight segments (a 190-byte header)
+  bit hdr_noise = 0;  // random traffic class, hop limit, SRH flags and TLV bytes
 
   function bytes_t make(tb_rng rng);
     tb_srv6 s = new;
@@ -530,6 +531,12 @@ class tb_producer;
       s.segs[sl-1] = next_sid;
       s.segments_left = sl;
       s.tlv_bytes = 8 * rng.range(0, (room < 24 ? room : 24) / 8);
+      if (hdr_noise) begin
+        s.traffic_class = rng.next8();
+        s.hop_limit = rng.next8();
+        s.flags = rng.next8();
+        for (int i = 0; i < s.tlv_bytes; i++) s.tlv_data.push_back(rng.next8());
+      end
     end else begin
       s.segs.push_back(next_sid);
       s.segs.push_back(da());

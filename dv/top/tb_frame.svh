@@ -19,6 +19,7 @@ class tb_srv6;
   bit [15:0] tag = 16'h0;
   bit [127:0] segs[$];  // segs[i] is Segment List[i]
   int tlv_bytes = 0;  // padding after the segment list
+  bytes_t tlv_data;  // its bytes, zero past the end
   bytes_t payload;
   int length_delta = 0;  // stated IPv6 payload length minus the actual one
   bit da_from_list = 1;  // DA = Segment List[SL] when building
@@ -56,7 +57,7 @@ class tb_srv6;
     frame.push_back(flags);
     push_n(frame, tag, 2);
     foreach (segs[i]) push128(frame, segs[i]);
-    for (int i = 0; i < tlv_bytes; i++) frame.push_back(8'h00);
+    for (int i = 0; i < tlv_bytes; i++) frame.push_back((i < tlv_data.size()) ? tlv_data[i] : 8'h00);
     foreach (payload[i]) frame.push_back(payload[i]);
     return frame;
   endfunction

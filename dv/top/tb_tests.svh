@@ -5852,23 +5852,24 @@ class tb_tests;
     endcase
   endfunction
 
-  // A replica is stopped on m_axis after its first beat. Behind it wait the credit packets of up to 16
-  // slots of one local queue (one job per slot) and of another with a credit batch of 2, a sink aggregate and its credit packet, the copies of a
-  // Replicate frame and of the local aggregates, and pass-through frames. Once the output is released
-  // they must leave by class: credit packets, aggregates, replicas, pass-through frames. A round is
-  // judged only when LocalAgg shows that every local aggregate was in the replica buffer before the
-  // release, so that its credit job was due. The sink slot's credit packet is left out of the order,
-  // because the ports do not show when that slot is freed.
+  // A replica is stopped on m_axis after its first beat. Behind it wait the credit packets of the freed
+  // slots of ten local queues (one with 16 slots and a credit batch of 1, one with a credit batch of 2,
+  // eight with two slots), a sink aggregate, the copies of a Replicate frame and of the local aggregates,
+  // and pass-through frames. Once the output is released they must leave by class: credit packets,
+  // aggregates, replicas, pass-through frames. A round is judged only when LocalAgg shows that every
+  // local aggregate was in the replica buffer before the release, so that its credit job was due. The
+  // sink slot's credit packet is left out of the order, because the ports do not show when that slot is
+  // freed.
   static task automatic out_priority(tb_env e);
-    int fanin = (e.model.max_fanin < 2) ? e.model.max_fanin : 2;
+    int fanin = (e.model.max_fanin < 8) ? e.model.max_fanin : 8;
     tb_qcfg a = qcfg(1, 1, 4, 64, OpSum, TypeU32, 0, DestSink, 1);
-    tb_qcfg b = qcfg(2, fanin, 16, 64, OpOr, TypeU32, 0, DestLocal, 1);
-    tb_qcfg c = qcfg(3, fanin, 8, 128, OpXor, TypeS16, 0, DestLocal, 2);
-    int carry = 0;  // freed slots of q3 below its credit batch
+    tb_qcfg locals[$];
+    int carry[$];  // freed slots of each local queue below its credit batch
     bit [127:0] plug_child = 128'hfc00_000d_0005_0000_0000_0000_0000_0000;
     int rounds = 10;
     int judged = 0;
     int most_jobs = 0;
+    int most_queues = 0;
     void'($value$plusargs("rounds=%d", rounds));
     e.setup_engine();
     group(e, 3, 1, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
@@ -5876,19 +5877,24 @@ class tb_tests;
     group(e, 5, 1, plug_child);
     e.cmd_("commit");
     e.sync();
-    b.local_gid = 3;
-    c.local_gid = 3;
+    locals.push_back(qcfg(2, fanin, 16, 64, OpOr, TypeU32, 0, DestLocal, 1));
+    locals.push_back(qcfg(3, fanin, 8, 128, OpXor, TypeS16, 0, DestLocal, 2));
+    for (int q = 4; q < 12; q++) locals.push_back(qcfg(q, fanin, 2, 64, OpAnd, TypeU16, 0, DestLocal, 1));
     // the test sends every contribution itself
     e.open_queue_(a, -1);
-    e.open_queue_(b, -1);
-    e.open_queue_(c, -1);
+    foreach (locals[i]) begin
+      locals[i].local_gid = 3;
+      e.open_queue_(locals[i], -1);
+      carry.push_back(0);
+    end
     e.record_kinds = 1;
     for (int round = 0; round < rounds; round++) begin
       tb_producer p = e.producer(1, 0);
-      int k = (round == 0) ? b.slots : e.rng.range(0, 8);
-      int k3 = e.rng.range(0, 5);
-      int jobs3;
-      bit agg = e.rng.chance(70);
+      int count[$];  // slots completed behind the plug, per local queue
+      int jobs = 0;
+      int slots_done = 0;
+      int queues_with_jobs = 0;
+      bit agg = e.rng.chance(70) && p.can_send();
       bit repl = e.rng.chance(70);
       int npass = e.rng.range(0, 3);
       int base;
@@ -5896,20 +5902,21 @@ class tb_tests;
       int got[4];
       int last_rank = 0;
       int bad = -1;
+      bit all_in = 1;
       string order = "";
-      longint unsigned local_before;
-      longint unsigned local_after;
-      longint unsigned local3_before;
-      longint unsigned local3_after;
-      foreach (e.producers[i]) begin
-        if (e.producers[i].qid == 2 && e.producers[i].credits - e.producers[i].used < k)
-          k = e.producers[i].credits - e.producers[i].used;
-        if (e.producers[i].qid == 3 && e.producers[i].credits - e.producers[i].used < k3)
-          k3 = e.producers[i].credits - e.producers[i].used;
+      longint unsigned local_before[$];
+
+      foreach (locals[i]) begin
+        int k = (round == 0 && i == 0) ? locals[i].slots : e.rng.range(0, (i == 0) ? 8 : 2);
+        foreach (e.producers[j])
+        if (e.producers[j].qid == locals[i].qid && e.producers[j].credits - e.producers[j].used < k)
+          k = e.producers[j].credits - e.producers[j].used;
+        count.push_back(k);
+        slots_done += k;
+        if ((carry[i] + k) / locals[i].cbatch > 0) queues_with_jobs++;
+        jobs += (carry[i] + k) / locals[i].cbatch;
+        carry[i] = (carry[i] + k) % locals[i].cbatch;
       end
-      jobs3 = (carry + k3) / c.cbatch;
-      carry = (carry + k3) % c.cbatch;
-      if (!p.can_send()) agg = 0;
 
       // the plug
       e.stall_da = plug_child;
@@ -5917,29 +5924,39 @@ class tb_tests;
       e.send(repl_to(e, 5, 300, round));
       wait_stall(e, "the plug replica");
       base = e.egr.frames;
-      read_counter(e, 2, CntLocalAgg, local_before);
-      read_counter(e, 3, CntLocalAgg, local3_before);
+      foreach (locals[i]) begin
+        longint unsigned v;
+        read_counter(e, locals[i].qid, CntLocalAgg, v);
+        local_before.push_back(v);
+      end
 
       // Replicate before pass-through, so that it is not held behind them at the output buffer's head
       if (repl) e.send(repl_to(e, 4, e.rng.range(1, 200), 1000 + round));
       for (int i = 0; i < npass; i++)
         e.send(plain_frame(e.rng, e.rng.range(60, 128), 16'h0800, 32'h5000_0000 + 8 * round + i));
-      for (int j = 0; j < k; j++)
-        foreach (e.producers[i]) if (e.producers[i].qid == 2) e.send(e.producers[i].make(e.rng));
-      for (int j = 0; j < k3; j++)
-        foreach (e.producers[i]) if (e.producers[i].qid == 3) e.send(e.producers[i].make(e.rng));
+      foreach (locals[i])
+        for (int j = 0; j < count[i]; j++)
+          foreach (e.producers[k])
+          if (e.producers[k].qid == locals[i].qid) e.send(e.producers[k].make(e.rng));
       wait_sent(e);
       e.tick(400);
       if (agg) e.send(p.make(e.rng));
       wait_sent(e);
       e.tick(1000);
-      read_counter(e, 2, CntLocalAgg, local_after);
-      read_counter(e, 3, CntLocalAgg, local3_after);
+      foreach (locals[i]) begin
+        longint unsigned v;
+        read_counter(e, locals[i].qid, CntLocalAgg, v);
+        if (v - local_before[i] != longint'(count[i])) begin
+          all_in = 0;
+          $display("NOTE round %0d: LocalAgg of q%0d grew by %0d of %0d before the release", round,
+                   locals[i].qid, v - local_before[i], count[i]);
+        end
+      end
       if (e.egr.frames != base) e.error("TB: a frame left while the output was stopped");
 
       e.egr.ready_pct = 100;
       e.drain(600);
-      want = '{(k + jobs3) * fanin + (agg ? 1 : 0), agg ? 1 : 0, k + k3 + (repl ? 2 : 0), npass};
+      want = '{jobs * fanin + (agg ? 1 : 0), agg ? 1 : 0, slots_done + (repl ? 2 : 0), npass};
       got = '{0, 0, 0, 0};
       if (!e.out_kind.exists(base) || e.out_kind[base] != "replica")
         e.error($sformatf("round %0d: the plug did not leave as a replica", round));
@@ -5958,12 +5975,12 @@ class tb_tests;
         e.error($sformatf(
                 "round %0d: %0d credit, %0d aggregate, %0d replica and %0d pass-through frames after the plug, expected %0d, %0d, %0d and %0d",
                 round, got[0], got[1], got[2], got[3], want[0], want[1], want[2], want[3]));
-      if (local_after - local_before != longint'(k) || local3_after - local3_before != longint'(k3)) begin
-        $display("NOTE round %0d not judged: LocalAgg of q2 and q3 grew by %0d and %0d of %0d and %0d before the release",
-                 round, local_after - local_before, local3_after - local3_before, k, k3);
+      if (!all_in) begin
+        $display("NOTE round %0d not judged", round);
       end else begin
         judged++;
-        if (k + jobs3 > most_jobs) most_jobs = k + jobs3;
+        if (jobs > most_jobs) most_jobs = jobs;
+        if (queues_with_jobs > most_queues) most_queues = queues_with_jobs;
         if (bad >= 0)
           e.error($sformatf(
                   "round %0d: output frame %0d after the plug breaks the class order (credit, aggregate, replica, pass-through):%s",
@@ -5971,7 +5988,8 @@ class tb_tests;
       end
       e.note($sformatf("round %0d order:%s", round, order));
     end
-    $display("PRIORITY rounds=%0d judged=%0d most_jobs_held=%0d", rounds, judged, most_jobs);
+    $display("PRIORITY rounds=%0d judged=%0d most_jobs_held=%0d most_queues_with_jobs=%0d", rounds, judged,
+             most_jobs, most_queues);
     if (judged == 0) e.error("out_priority: no round had every local aggregate in the replica buffer");
     e.finish();
   endtask
@@ -6132,7 +6150,9 @@ class tb_tests;
 
   // 2,048-byte contributions whose headers differ between the producers of a slot, from 94 to 190
   // bytes, so that an aggregate (the completing contribution's header and 32 data lines) reaches 35
-  // beats, to a parent, a local group and a sink, under mixed output stalls
+  // beats, to a parent, a local group and a sink, under mixed output stalls. Traffic class, hop limit,
+  // SRH flags and TLV bytes are random, so every header byte that the aggregate keeps differs between
+  // the producers.
   static task automatic agg_big_hdr(tb_env e);
     int fanin = (e.model.max_fanin < 2) ? e.model.max_fanin : 2;
     tb_qcfg a = qcfg(1, fanin, 2, 2048, OpSum, TypeS32, 1, DestUp, 1);
@@ -6149,7 +6169,10 @@ class tb_tests;
     e.open_queue_(b, contribs);
     e.open_queue_(c, contribs);
     vary_headers(e, 1);
-    foreach (e.producers[i]) e.producers[i].long_hdr_pct = 50;
+    foreach (e.producers[i]) begin
+      e.producers[i].long_hdr_pct = 50;
+      e.producers[i].hdr_noise = 1;
+    end
     value_mode(e, 1, 1);
     e.egr.stall_mode = StallMixed;
     e.ing.gap_pct = 5;
