@@ -1326,12 +1326,13 @@ one parent credit per aggregate after a random delay.
    * - out_priority
      - small, medium
      - ten rounds in which the copy of a Replicate frame stops on ``m_axis`` after its first beat. Behind it
-       wait the credit packets of two ``local`` queues (credit batches 1 and 2, up to 17 jobs held, all
-       16 slots of one queue in the first round), a sink aggregate, the copies of the local aggregates and
-       of a Replicate frame, and up to three pass-through frames, in random mixes. After 1,400 cycles the
-       output is released, and the frames must leave by class (credit packets, aggregates, replicas,
-       pass-through) in the numbers the model gives. A round is judged only when LocalAgg, read before
-       the release, shows every local aggregate in the replica buffer. Prints ``PRIORITY``
+       wait the credit packets of ten ``local`` queues at fan-in 2 (small) or 8 (medium), one with 16
+       slots (all of them freed in the first round), one with a credit batch of 2 and eight with two
+       slots, together with a sink aggregate, the copies of the local aggregates and of a Replicate frame,
+       and up to three pass-through frames, in random mixes. After 1,400 cycles the output is released,
+       and the frames must leave by class (credit packets, aggregates, replicas, pass-through) in the
+       numbers the model gives. A round is judged only when LocalAgg, read before the release, shows every
+       local aggregate in the replica buffer. Prints ``PRIORITY``
      - specification, model
    * - parent_sat
      - small
@@ -1530,7 +1531,8 @@ weakly, and the lines that check them now.
      - ``out_priority``
    * - A freed slot's grant is never lost, whatever the output backlog (Credits)
      - at most a few credit jobs were held at once (``refill_waiting``, ``corner_stress``)
-     - ``out_priority``, with up to 18 jobs of two queues held while the output is stopped
+     - ``out_priority``, with up to 21 jobs of nine queues (small) and 26 jobs of eight queues (medium)
+       held while the output is stopped
    * - A parent credit record adds its count, saturating at 65,535 (Credits)
      - ``credit_big`` sends records of 0, 65,536 and 2\ :sup:`32` - 1 and then 20 aggregates, which an
        engine that keeps the low 16 bits of a record also passes, and no queue started near the limit
@@ -1543,8 +1545,8 @@ weakly, and the lines that check them now.
        left
    * - A Replicate frame stating up to 32,768 bytes is copied, and one stating more is a length mismatch
        (REPLICATE checks in Checks and errors, Replication)
-     - the largest Replicate frame sent had about 3,100 bytes. Only statements of more than 40,000 bytes
-       were sent
+     - the largest Replicate frame sent had 4,200 bytes (``stall_out``), and the only statements above
+       32,768 bytes were above 40,000
      - ``repl_max``
    * - The aggregate is the completing contribution's frame with SL and DA changed, and every other header
        byte unchanged (Reduction)
@@ -1560,18 +1562,21 @@ weakly, and the lines that check them now.
 The model needed no new rule for these tests. The testbench gained three knobs: a producer can send a
 190-byte header in a chosen share of its frames and randomize its traffic class, hop limit, SRH flags and
 TLV bytes, and the port record keeps each output frame's DA, so that a test can tell credit packets apart
-by producer. All three are off in the other tests, which therefore send the same frames as before.
+by producer. The producer knobs are off in the other tests, which therefore send the same frames as
+before.
 
 The six new lines (``out_priority`` at the small and medium builds, and ``parent_sat``, ``repl_max``,
 ``agg_big_hdr`` and ``agg_dropped`` at the small build) pass, and together they take about 6 seconds of
-simulation on one core. After the testbench change we ran every line of the small and medium builds again.
-The full build was not rebuilt or run for this change.
+simulation on one core. They also passed on seeds 201 to 206 at the small build and 201 to 203 at the
+medium build, run by hand. After the testbench change we ran every line of the small and medium builds
+again, and all 109 passed. The full build was not rebuilt or run for this change, and Scapy's capture
+check did not run on these reruns.
 
 Two things the ports showed, which the specification does not fix:
 
 - In ``out_priority`` the credit packet of the sink slot leaves after its aggregate and after two or three
-  replicas behind it, although the slot had been complete for 1,400 cycles. The slot is therefore freed
-  only when its aggregate is taken for output, and its credit job comes several cycles after that. The
+  replicas behind it, although the slot had been complete for 1,400 cycles. The slot thus appears to be
+  freed only when its aggregate is taken for output, and its credit job to come several cycles later. The
   specification says neither when a slot is freed nor how soon a credit job counts as due, so this credit
   packet is left out of the order check. The credit jobs of the local queues, whose aggregates were all in
   the replica buffer before the release, always left first.
