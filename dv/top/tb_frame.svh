@@ -57,7 +57,7 @@ class tb_srv6;
     frame.push_back(flags);
     push_n(frame, tag, 2);
     foreach (segs[i]) push128(frame, segs[i]);
-    for (int i = 0; i < tlv_bytes; i++) frame.push_back((i < tlv_data.size()) ? tlv_data[i] : 8'h00);
+    for (int i = 0; i < tlv_bytes; i++) frame.push_back((i < tlv_data.size()) ? tlv_data[i] : 0);
     foreach (payload[i]) frame.push_back(payload[i]);
     return frame;
   endfunction
