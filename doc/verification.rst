@@ -1531,7 +1531,7 @@ weakly, and the lines that check them now.
      - ``out_priority``
    * - A freed slot's grant is never lost, whatever the output backlog (Credits)
      - at most a few credit jobs were held at once (``refill_waiting``, ``corner_stress``)
-     - ``out_priority``, with up to 21 jobs of nine queues (small) and 26 jobs of eight queues (medium)
+     - ``out_priority``, with up to 25 jobs of ten queues (small) and 20 jobs of nine queues (medium)
        held while the output is stopped
    * - A parent credit record adds its count, saturating at 65,535 (Credits)
      - ``credit_big`` sends records of 0, 65,536 and 2\ :sup:`32` - 1 and then 20 aggregates, which an
@@ -1566,10 +1566,10 @@ by producer. The producer knobs are off in the other tests, which therefore send
 before.
 
 The six new lines (``out_priority`` at the small and medium builds, and ``parent_sat``, ``repl_max``,
-``agg_big_hdr`` and ``agg_dropped`` at the small build) pass, and together they take about 6 seconds of
+``agg_big_hdr`` and ``agg_dropped`` at the small build) pass, and together they take about 7 seconds of
 simulation on one core. They also passed on seeds 201 to 206 at the small build and 201 to 203 at the
 medium build, run by hand. After the testbench change we ran every line of the small and medium builds
-again, and all 109 passed. The full build was not rebuilt or run for this change, and Scapy's capture
+again. All 110 passed except ``commit_replica``, a listed known failure. The full build was not rebuilt or run for this change, and Scapy's capture
 check did not run on these reruns.
 
 Two things the ports showed, which the specification does not fix:
