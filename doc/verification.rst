@@ -1327,12 +1327,14 @@ one parent credit per aggregate after a random delay.
      - small, medium
      - ten rounds in which the copy of a Replicate frame stops on ``m_axis`` after its first beat. Behind it
        wait the credit packets of ten ``local`` queues at fan-in 2 (small) or 8 (medium), one with 16
-       slots (all of them freed in the first round), one with a credit batch of 2 and eight with two
-       slots, together with a sink aggregate, the copies of the local aggregates and of a Replicate frame,
-       and up to three pass-through frames, in random mixes. After 1,400 cycles the output is released,
-       and the frames must leave by class (credit packets, aggregates, replicas, pass-through) in the
-       numbers the model gives. A round is judged only when LocalAgg, read before the release, shows every
-       local aggregate in the replica buffer. Prints ``PRIORITY``
+       slots, one with a credit batch of 2 and eight with two slots, together with a sink aggregate, the
+       copies of the local aggregates and of a Replicate frame, and up to three pass-through frames, in
+       random mixes. After 1,400 cycles the output is released, and the frames must leave by class
+       (credit packets, aggregates, replicas, pass-through) in the numbers the model gives. A round is
+       judged only when LocalAgg, read before the release, shows every local aggregate in the replica
+       buffer. In the first round every slot of every local queue completes (40 aggregates, more than
+       the replica buffer's 32 frame records), so only the counts are checked there. Prints
+       ``PRIORITY``
      - specification, model
    * - parent_sat
      - small
@@ -1531,7 +1533,7 @@ weakly, and the lines that check them now.
      - ``out_priority``
    * - A freed slot's grant is never lost, whatever the output backlog (Credits)
      - at most a few credit jobs were held at once (``refill_waiting``, ``corner_stress``)
-     - ``out_priority``, with up to 25 jobs of ten queues (small) and 20 jobs of nine queues (medium)
+     - ``out_priority``, with up to 18 jobs of eight queues (small) and 18 jobs of nine queues (medium)
        held while the output is stopped
    * - A parent credit record adds its count, saturating at 65,535 (Credits)
      - ``credit_big`` sends records of 0, 65,536 and 2\ :sup:`32` - 1 and then 20 aggregates, which an
@@ -1569,7 +1571,8 @@ The six new lines (``out_priority`` at the small and medium builds, and ``parent
 ``agg_big_hdr`` and ``agg_dropped`` at the small build) pass, and together they take about 7 seconds of
 simulation on one core. They also passed on seeds 201 to 206 at the small build and 201 to 203 at the
 medium build, run by hand. After the testbench change we ran every line of the small and medium builds
-again. All 110 passed except ``commit_replica``, a listed known failure. The full build was not rebuilt or run for this change, and Scapy's capture
+again. Of the 110 lines, all passed except ``commit_replica``, a listed known failure. ``out_priority``
+was changed after that run, and only its own lines and seeds were run again. The full build was not rebuilt or run for this change, and Scapy's capture
 check did not run on these reruns.
 
 Two things the ports showed, which the specification does not fix:

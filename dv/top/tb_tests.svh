@@ -5859,7 +5859,8 @@ class tb_tests;
   // aggregates, replicas, pass-through frames. A round is judged only when LocalAgg shows that every
   // local aggregate was in the replica buffer before the release, so that its credit job was due. The
   // sink slot's credit packet is left out of the order, because the ports do not show when that slot is
-  // freed.
+  // freed. In the first round every slot of every local queue completes, 40 aggregates, more than the
+  // replica buffer's 32 frame records, so that round checks only that every frame leaves.
   static task automatic out_priority(tb_env e);
     int fanin = (e.model.max_fanin < 8) ? e.model.max_fanin : 8;
     tb_qcfg a = qcfg(1, 1, 4, 64, OpSum, TypeU32, 0, DestSink, 1);
@@ -5907,7 +5908,7 @@ class tb_tests;
       longint unsigned local_before[$];
 
       foreach (locals[i]) begin
-        int k = (round == 0 && i == 0) ? locals[i].slots : e.rng.range(0, (i == 0) ? 8 : 2);
+        int k = (round == 0) ? locals[i].slots : e.rng.range(0, (i == 0) ? 8 : 2);
         foreach (e.producers[j])
         if (e.producers[j].qid == locals[i].qid && e.producers[j].credits - e.producers[j].used < k)
           k = e.producers[j].credits - e.producers[j].used;
