@@ -1572,8 +1572,8 @@ The six new lines (``out_priority`` at the small and medium builds, and ``parent
 simulation on one core. They also passed on seeds 201 to 206 at the small build and 201 to 203 at the
 medium build, run by hand. After the testbench change we ran every line of the small and medium builds
 again. Of the 110 lines, all passed except ``commit_replica``, a listed known failure. ``out_priority``
-was changed after that run, and only its own lines and seeds were run again. The full build was not rebuilt or run for this change, and Scapy's capture
-check did not run on these reruns.
+was changed after that run, and only its own lines and seeds were run again. The full build was not
+rebuilt or run for this change, and Scapy's capture check did not run on these reruns.
 
 Two things the ports showed, which the specification does not fix:
 
