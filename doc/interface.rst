@@ -339,6 +339,12 @@ credits granted to each producer, ``slots`` at open) and a pending count (0 at o
   SID held in child table entry ``ret_base + p``.
 - No credit packet is sent at open or replay.
 
+A slot is freed once its aggregate has started, on ``m_axis`` or into the replica buffer, and every line of
+the aggregate is in the emit buffer, so a slot's credit packet never leaves before its aggregate starts. An
+aggregate that is dropped before it starts, because its queue latched, closed or replayed, never frees its
+slot and grants no credit. A latch cancels no credit packet: packets that are already due are sent, and a
+replay or close cancels those still waiting.
+
 A contribution is accepted only if G minus its seq is above zero (modulo 2\ :sup:`16`). For every producer,
 credits granted minus credits used equals the free slots ahead of it.
 
