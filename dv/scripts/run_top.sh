@@ -18,6 +18,10 @@ cd "$root" || exit 1
 mkdir -p "$out"
 
 tests=$(grep -v '^\s*#' dv/top/tests.txt | grep -v '^\s*$' | grep -E -- "^[^ ]*($pattern)")
+if [ -z "$tests" ]; then
+  echo "FAIL no test line matches '$pattern'"
+  exit 1
+fi
 builds=$(echo "$tests" | awk '{print $2}' | sort -u)
 [ "$step" != run ] || builds=
 
