@@ -5752,6 +5752,562 @@ class tb_tests;
     e.finish();
   endtask
 
+  // HEADER MATRIX
+  // Frame of one behavior (0 REDUCE, 1 REPLICATE, 2 CREDIT, 3 LOCATOR, 4 transit) with one header or
+  // length fault. Kinds 0 to 7 break the SRH, 8 and 9 are well formed at the edges, 10 has no payload,
+  // 11 is longer and 12 shorter than its IPv6 length states.
+  static function bytes_t hm_frame(tb_env e, int behav, int kind, bit [127:0] da, bit [127:0] next,
+                                   bit [127:0] sa, int tag, bytes_t pay);
+    tb_srv6 s = new;
+    bytes_t f;
+    int extra = e.rng.range(1, 64);
+    s.sa  = sa;
+    s.tag = 16'(tag);
+    s.payload = pay;
+    if (behav != 2) s.segs.push_back(next);
+    s.segs.push_back(da);
+    s.segments_left = s.segs.size() - 1;
+    case (kind)
+      0: s.last_entry = 8;
+      1: begin
+        s.segments_left = s.segs.size();
+        s.da_from_list = 0;
+        s.da = da;
+      end
+      2: s.hdr_ext_len = 2 * s.segs.size() - 2;
+      3, 8: begin
+        while (s.segs.size() < 8) s.segs.push_front({64'hfc00_000f_0000_0000, e.rng.next32(), 32'h0});
+        s.segs[7] = da;
+        if (behav != 2) s.segs[6] = next;
+        s.segments_left = 7;
+        if (kind == 3) s.tlv_bytes = 8;
+      end
+      4: s.length_delta = -(s.payload.size() + 8);
+      6: begin
+        s.da_from_list = 0;
+        s.da = da;
+        s.segs[s.segs.size()-1] = da ^ 128'h1;
+      end
+      7: begin
+        if (behav == 2) s.segs.push_front({64'hfc00_000f_0000_0001, 64'h0});
+        else begin
+          s.segs[0] = da;
+          s.segs[1] = next;
+        end
+        s.segments_left = (behav == 2) ? 1 : 0;
+      end
+      9: s.tlv_bytes = 16;
+      10: s.payload.delete();
+      11: begin
+        for (int i = 0; i < extra; i++) s.payload.push_back(e.rng.next8());
+        s.length_delta = -extra;
+      end
+      12: s.length_delta = extra;
+      default: ;
+    endcase
+    f = s.build();
+    if (kind == 5) begin
+      int h = s.header_bytes();
+      while (f.size() >= h) void'(f.pop_back());
+    end
+    return f;
+  endfunction
+
+  // A frame that is never looked up although its DA is a local SID
+  static function bytes_t hm_unlooked(tb_env e, int kind, bit [127:0] da, bit [127:0] next);
+    tb_srv6 s = new;
+    bytes_t f;
+    s.segs.push_back(next);
+    s.segs.push_back(da);
+    s.segments_left = 1;
+    for (int i = 0; i < e.rng.range(64, 200); i++) s.payload.push_back(e.rng.next8());
+    case (kind)
+      0: begin
+        // a VLAN tag ahead of the IPv6 EtherType
+        f = s.build();
+        f.insert(12, 8'h81);
+        f.insert(13, 8'h00);
+        f.insert(14, 8'h00);
+        f.insert(15, 8'(e.rng.range(1, 255)));
+        return f;
+      end
+      1: begin
+        s.ip_next = 8'd17;
+        s.length_delta = e.rng.chance(50) ? 64 : -40;
+      end
+      2: s.ip_version = 4'd4;
+      3: begin
+        f = s.build();
+        while (f.size() > 64) void'(f.pop_back());
+        return f;
+      end
+      4: s.ip_next = 8'd0;
+      default: s.routing_type = 8'd3;
+    endcase
+    return s.build();
+  endfunction
+
+  // Every SRH and length fault on every behavior, on transit frames and on frames that are not looked up,
+  // between contributions and under output backpressure. The ACL permits only the producers, so it would
+  // drop the CREDIT and REPLICATE frames if it classified them. Replicate frames of exactly 32,768 bytes
+  // must be copied.
+  static task automatic hdr_matrix(tb_env e);
+    tb_producer p;
+    tb_producer r;
+    bit [127:0] up2;
+    bit [127:0] repl_da = e.repl_sid;
+    bit [127:0] loc_da = 128'hfc00_000a_0001_0077_0000_0000_0000_0000;
+    bit [127:0] next = 128'hfc00_000a_0009_0001_0000_0000_0000_0000;
+    bytes_t rec;
+    int rounds = 3;
+    void'($value$plusargs("rounds=%d", rounds));
+    repl_da[63:56] = 8'd3;
+    e.setup_engine(0);
+    group(e, 3, 2, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    e.open_queue_(qcfg(1, 2, 4, 64), 0);
+    e.open_queue_(qcfg(2, 2, 4, 128, OpMin, TypeS16, 0, DestUp, 2), 0);
+    p = e.producer(1, 0);
+    r = e.producer(2, 1);
+    up2 = e.model.queues[2].cfg.up_prefix | 128'h1;
+    push_n(rec, 2, 2);
+    push_n(rec, e.model.queues[2].epoch, 2);
+    push_n(rec, 1, 4);
+    push_n(rec, 0, 8);
+
+    // no rule at all: contributions are denied, CREDIT and REPLICATE frames are not classified
+    for (int i = 0; i < 12; i++) begin
+      bytes_t pay;
+      for (int k = 0; k < e.rng.range(0, 200); k++) pay.push_back(e.rng.next8());
+      case (i % 3)
+        0: e.send(craft(e, p, p.seq, p.epoch, 64));
+        1: e.send(hm_frame(e, 1, 9, repl_da | 128'(i), next, {e.rng.next32(), 96'h1}, 0, pay));
+        default: e.send(hm_frame(e, 2, 8, e.credit_sid | (128'd2 << 56), next, up2, e.model.queues[2].epoch, rec));
+      endcase
+      e.tick(e.rng.range(0, 20));
+    end
+    e.drain(600);
+    e.check_counters(e.queues_used);
+
+    // the producers permitted, every other source denied
+    e.cmd_("acl_add prio=0 src=2001:db8:0:40::/64 qid=1-2 pid=0-1 permit");
+    e.cmd_("acl_add prio=1 src=::/0 qid=0-255 pid=0-63 deny");
+    e.cmd_("commit");
+    e.sync();
+    vary_headers(e, 1);
+    for (int round = 0; round < rounds; round++) begin
+      bytes_t frames[$];
+      e.note($sformatf("hdr_matrix: round %0d", round));
+      case (round % 3)
+        0: begin
+          stall_pattern(e, "random");
+          e.ing.gap_pct = 0;
+        end
+        1: begin
+          stall_pattern(e, "boundary");
+          e.ing.gap_pct = 30;
+        end
+        default: begin
+          stall_pattern(e, "alternate");
+          e.ing.gap_pct = 0;
+        end
+      endcase
+      for (int behav = 0; behav < 5; behav++)
+        for (int kind = 0; kind < 13; kind++) begin
+          bytes_t pay;
+          bit [127:0] da;
+          bit [127:0] sa = {e.rng.next32(), e.rng.next32(), 64'h1};
+          int tag = e.rng.range(0, 65535);
+          // a REDUCE length fault latches its queue, which the latching tests cover
+          if (behav == 0 && kind >= 8) continue;
+          for (int k = 0; k < e.rng.range(0, 300); k++) pay.push_back(e.rng.next8());
+          case (behav)
+            0: begin
+              tb_producer x = (kind % 2) ? r : p;
+              da = x.da();
+              sa = x.sa;
+              tag = x.epoch;
+              pay.delete();
+              for (int k = 0; k < x.cfg.bytes; k++) pay.push_back(e.rng.next8());
+              frames.push_back(hm_frame(e, behav, kind, da, x.next_sid, sa, tag, pay));
+              continue;
+            end
+            1: da = repl_da | 128'(e.rng.next32());
+            2: begin
+              da = e.credit_sid | (128'd2 << 56) | 128'(e.rng.next32());
+              sa = up2;
+              tag = e.model.queues[2].epoch;
+              pay = rec;
+            end
+            3: da = loc_da | {64'h0, e.rng.next32(), e.rng.next32()};
+            default: da = {64'h2001_0db8_00ee_0000 | 64'(e.rng.range(0, 65535)), e.rng.next32(), 32'h0};
+          endcase
+          frames.push_back(hm_frame(e, behav, kind, da, next, sa, tag, pay));
+        end
+      for (int kind = 0; kind < 6; kind++) frames.push_back(hm_unlooked(e, kind, p.da(), p.next_sid));
+      // two beats, one byte into the second: looked up, and the SRH is cut
+      frames.push_back(truncated(contribution(e, p.sa, p.next_sid, 1, 0, p.seq, p.epoch, 64), 65));
+      frames.shuffle();
+      set_limit(e, 1, 6);
+      set_limit(e, 2, 6);
+      e.traffic_on = 1;
+      foreach (frames[i]) begin
+        e.send(frames[i]);
+        if (e.rng.chance(60)) e.tick(e.rng.range(1, 40));
+      end
+      e.run_traffic(100000);
+      e.drain(1000);
+      e.check_counters(e.queues_used);
+    end
+
+    // Replicate frames of exactly the replica buffer, with short and long headers, and one byte more
+    stall_pattern(e, "bubble");
+    e.ing.gap_pct = 0;
+    for (int i = 0; i < 6; i++) begin
+      bytes_t pay;
+      int h = (i % 2) ? 190 : 94;
+      for (int k = 0; k < 32768 - h; k++) pay.push_back(e.rng.next8());
+      if (i >= 4) pay.push_back(8'h5a);
+      e.send(hm_frame(e, 1, (i % 2) ? 8 : -1, repl_da | 128'(i), next, {e.rng.next32(), 96'h7}, 0, pay));
+    end
+    // a transit frame longer than the replica buffer that states more than it holds
+    begin
+      bytes_t pay;
+      for (int k = 0; k < 33000; k++) pay.push_back(e.rng.next8());
+      e.send(hm_frame(e, 4, 12, {64'h2001_0db8_00ee_ffff, 64'h0}, next, 128'h1, 0, pay));
+    end
+    e.drain(2000);
+    e.finish();
+  endtask
+
+  // HELD BELOW THE LIMIT
+  // Beats a Replicate frame takes in the output buffer: its header beats as received, then the payload
+  // realigned to a beat boundary
+  static function int hb_repl_beats(const ref bytes_t f);
+    tb_hdr h = new(f);
+    return (h.hdr_bytes + BeatBytes - 1) / BeatBytes + (f.size() - h.hdr_bytes + BeatBytes - 1) / BeatBytes;
+  endfunction
+
+  // One frame that must never wait at the input: a contribution with a credit, a CREDIT frame, or a frame
+  // that one of the checks drops
+  static function bytes_t hb_free_frame(tb_env e, tb_producer prods[$], bit [127:0] up2, int mark);
+    tb_srv6 s = new;
+    bytes_t f;
+    tb_producer p = prods[e.rng.range(0, prods.size() - 1)];
+    int pick = e.rng.range(0, 13);
+    if (pick < 3 && p.can_send()) return p.make(e.rng);
+    case (pick)
+      0, 1, 2, 3: f = e.credit_frame(2, e.model.queues[2].epoch, 1, up2);
+      4: f = malformed(e, p, e.rng.range(0, 7));
+      5: f = craft(e, p, p.seq, p.epoch + 1, p.cfg.bytes);
+      6: begin
+        f = craft(e, p, p.seq, p.epoch, p.cfg.bytes);
+        put128(f, 22, {64'h2001_0db8_0bad_0000, 64'(mark)});
+      end
+      7: begin
+        tb_producer x = new;
+        x.qid = 3;
+        x.pid = 0;
+        x.sid = e.reduce_sid;
+        x.next_sid = p.next_sid;
+        x.sa = p.sa;
+        f = craft(e, x, 0, 1, 64);
+      end
+      8: begin
+        tb_producer x = new;
+        x.qid = p.qid;
+        x.pid = p.cfg.fanin;
+        x.sid = e.reduce_sid;
+        x.next_sid = p.next_sid;
+        x.sa = p.sa;
+        f = craft(e, x, 0, p.epoch, p.cfg.bytes);
+      end
+      9: begin
+        s.segs.push_back({64'hfc00_000a_0001_0055, 32'(mark), 32'h0});
+        s.segments_left = 0;
+        for (int i = 0; i < e.rng.range(8, 60); i++) s.payload.push_back(e.rng.next8());
+        f = s.build();
+      end
+      10, 11: begin
+        // Replicate to an empty group, or stating more than the replica buffer holds
+        bit [127:0] d = e.repl_sid;
+        d[63:56] = (pick == 10) ? 8'd77 : 8'd3;
+        d[31:0]  = 32'(mark);
+        s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+        s.segs.push_back(d);
+        s.segments_left = 1;
+        for (int i = 0; i < e.rng.range(0, 30); i++) s.payload.push_back(e.rng.next8());
+        if (pick == 11) s.length_delta = 40000;
+        f = s.build();
+      end
+      12: f = e.credit_frame(2, e.model.queues[2].epoch + 1, 1, up2);
+      default: f = e.credit_frame(3, 1, 1, up2);
+    endcase
+    return f;
+  endfunction
+
+  // The output stops, and pass-through and Replicate frames of 31 beats in all wait for it, spread through
+  // a run at the full input rate of frames that never wait: contributions while their credits last, CREDIT
+  // frames and frames dropped by every non-latching check. The input must take every beat (Input
+  // backpressure). One round also runs a table batch, whose commit waits for the output.
+  static task automatic hold_below(tb_env e);
+    tb_producer prods[$];
+    bit [127:0] up2;
+    int from[$];
+    int to[$];
+    string names[$];
+    int rounds = 4;
+    int run = 1500;
+    int budget = 31;
+    string release_by[4] = '{"none", "alternate", "bubble", "boundary"};
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("run=%d", run));
+    e.setup_engine();
+    group(e, 3, 2, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
+    e.cmd_("acl_add prio=10 src=2001:db8:bad::/48 qid=0-255 pid=0-63 deny");
+    e.cmd_("commit");
+    e.sync();
+    e.open_queue_(qcfg(1, 2, 8, 64, OpSum, TypeU32), 0);
+    begin
+      tb_qcfg c = qcfg(2, 2, 4, 128, OpMax, TypeS32, 0, DestUp, 2);
+      c.up_credits = 1;
+      e.open_queue_(c, 0);
+    end
+    e.open_queue_(qcfg(3, 2, 2, 64), 0);
+    e.cmd_("queue_close qid=3");
+    e.sync();
+    enable_queue(e, 3, 0);
+    e.queues_used = '{1, 2, 3};
+    foreach (e.producers[i]) if (e.producers[i].qid != 3) prods.push_back(e.producers[i]);
+    set_limit(e, 1, -1);
+    set_limit(e, 2, -1);
+    e.repl_gids = '{3};
+    up2 = e.model.queues[2].cfg.up_prefix;
+    vary_headers(e, 1);
+    e.ing.gap_pct = 0;
+    e.ing.idle_pct = 0;
+    e.record_kinds = 1;
+    e.clear_port_log();
+    e.port_log_on = 1;
+    for (int round = 0; round < rounds; round++) begin
+      bytes_t frames[$];
+      int held_beats = 0;
+      int held_frames = 0;
+      int out_before;
+      int mark = 1000 * round;
+      // nothing of the traffic is left in the engine when the output stops
+      stall_pattern(e, "none");
+      e.drain(600);
+      e.egr.ready_pct = 0;
+      e.tick(20);
+      out_before = e.egr.frames;
+      // frames that never wait, in the order their producers made them
+      while (frames.size() < run / 2) frames.push_back(hb_free_frame(e, prods, up2, mark++));
+      // pass-through and Replicate frames of 31 beats spread through them
+      while (held_beats < budget) begin
+        bytes_t f;
+        int beats;
+        if (round % 2 == 1 && e.rng.chance(50)) begin
+          f = e.repl_frame();
+          while (f.size() > 2 * BeatBytes + 40) void'(f.pop_back());
+          put16(f, 18, f.size() - 54);
+          beats = hb_repl_beats(f);
+        end else begin
+          f = plain_frame(e.rng, e.rng.range(14, 4 * BeatBytes), e.rng.chance(50) ? 16'h0800 : 16'h86dd,
+                          mark++);
+          beats = (f.size() + BeatBytes - 1) / BeatBytes;
+        end
+        if (held_beats + beats > budget) continue;
+        held_beats += beats;
+        held_frames++;
+        frames.insert(e.rng.range(0, frames.size()), f);
+      end
+      from.push_back(e.log_stall.size());
+      names.push_back($sformatf("round%0d", round));
+      foreach (frames[i]) e.send(frames[i]);
+      if (round == 2) begin
+        e.cmd_($sformatf("sid_add fc00:e:%0x::/64 behav=LOCATOR arg=none", round));
+        e.cmd_("acl_add prio=100 src=3fff:1::/64 qid=0-255 pid=0-63 deny");
+        e.cmd_("commit");
+      end
+      while (e.tx_q.size() > 0 || !e.ing.idle()) e.tick();
+      to.push_back(e.log_stall.size());
+      e.tick(200);
+      if (e.egr.frames != out_before) e.error("TB: hold_below: a frame left while the output was stopped");
+      $display("HOLD_BELOW round=%0d held_frames=%0d held_beats=%0d frames=%0d cycles=%0d", round,
+               held_frames, held_beats, frames.size(), to[round] - from[round]);
+      stall_pattern(e, release_by[round%4]);
+      e.drain(1000);
+      e.sync();
+    end
+    stall_pattern(e, "none");
+    e.drain(1000);
+    e.port_log_on = 0;
+    foreach (names[k]) stall_figures(e, names[k], from[k], to[k]);
+    stall_figures(e, "all", 0, e.log_stall.size(), 0);
+    e.finish();
+  endtask
+
+  // RESET AND ACCESS TIMING
+  // Issues one request on its channel and checks the edge that takes it: the second after it is presented,
+  // or the fourth after rst_ni rises for one presented in the first cycle after it (Reset and
+  // initialization).
+  static task automatic timed_access(tb_env e, tb_axil_req r, string what);
+    if (r.write) e.axil.wq.push_back(r);
+    else e.axil.rq.push_back(r);
+    while (!r.done) e.tick();
+    timed_check(e, r, what);
+  endtask
+
+  static function void timed_check(tb_env e, tb_axil_req r, string what);
+    longint unsigned due = (r.start_cycle == e.reset_end_cycle) ? r.start_cycle + 3 : r.start_cycle + 2;
+    if (r.aborted) begin
+      e.error($sformatf("TB: %s was cut by a reset", what));
+      return;
+    end
+    if (r.write && r.aw_cycle != r.w_cycle)
+      e.error($sformatf("%s: address taken at +%0d and data at +%0d after it was presented", what,
+                        r.aw_cycle - r.start_cycle, r.w_cycle - r.start_cycle));
+    else if (r.taken() != due)
+      e.error($sformatf("%s: taken %0d edges after it was presented at cycle %0d, expected %0d", what,
+                        r.taken() - r.start_cycle, r.start_cycle, due - r.start_cycle));
+    if (r.resp != 0) e.error($sformatf("%s: response %0d", what, r.resp));
+  endfunction
+
+  static function tb_axil_req axil_req(bit write, bit [11:0] addr, bit [31:0] data = 0);
+    tb_axil_req r = new;
+    r.write = write;
+    r.addr  = addr;
+    r.data  = data;
+    return r;
+  endfunction
+
+  // A command written word by word, each word timed
+  static task automatic timed_cmd(tb_env e, string text);
+    tb_cmd c = new;
+    c.parse(text);
+    e.fill_defaults(c);
+    c.tag = e.cmd_tag;
+    e.cmd_tag = (e.cmd_tag + 1) & 16'hffff;
+    e.model.issue_cmd(c);
+    c.encode();
+    e.outstanding.push_back(c);
+    foreach (c.words[i]) timed_access(e, axil_req(1, RegCmdFifo, c.words[i]), {"CMD_FIFO word of ", text});
+  endtask
+
+  // Reset in mid-traffic, twice. A read and a write presented in the first cycle after it are taken at the
+  // fourth edge, and every later access at the second, during the walk, under traffic and with the
+  // response channels back-pressured. No result is posted while INIT_BUSY reads 1, VERSION reads 0, and
+  // the group table and the queues are empty after the walk: Replicate frames to a group set before the
+  // reset are unmatched, and contributions to a queue opened before it are inactive.
+  static task automatic reset_access(tb_env e);
+    bit [127:0] repl_da = e.repl_sid;
+    repl_da[63:56] = 8'd3;
+    for (int round = 0; round < 2; round++) begin
+      tb_axil_req first_r = axil_req(0, RegStatus);
+      tb_axil_req first_w = axil_req(1, RegScratch, 32'h5a5a_0000 + round);
+      tb_producer p;
+      bit busy = 1;
+      int polls = 0;
+      e.axil.bready_pct = 100;
+      e.axil.rready_pct = 100;
+      // the local SIDs and the rule are set up again after each reset
+      if (round == 0) e.setup_engine();
+      group(e, 3, 2, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
+      e.cmd_("commit");
+      e.sync();
+      e.open_queue_(qcfg(1, 2, 4, 64, OpSum, TypeU32, 0, DestUp, 1), -1);
+      p = e.producer(1, 0);
+      e.repl_gids = '{3};
+      e.w_pass = 30;
+      e.w_repl = 20;
+      e.egr.ready_pct = round ? 40 : 100;
+      e.traffic_on = 1;
+      e.tick(e.rng.range(1000, 2500));
+      @(negedge e.vif.clk);
+      e.vif.rst_n = 1'b0;
+      e.tick(6);
+      e.armed_r.push_back(first_r);
+      e.armed_w.push_back(first_w);
+      @(negedge e.vif.clk);
+      e.vif.rst_n = 1'b1;
+      while (!first_r.done || !first_w.done) e.tick();
+      if (first_r.start_cycle != e.reset_end_cycle || first_w.start_cycle != e.reset_end_cycle)
+        e.error("TB: the first accesses were not presented in the first cycle after reset");
+      timed_check(e, first_r, "STATUS read in the first cycle after reset");
+      timed_check(e, first_w, "SCRATCH write in the first cycle after reset");
+      if (!first_r.rdata[0]) e.error("STATUS.INIT_BUSY reads 0 in the first cycle after reset");
+
+      // during the walk: every access at the second edge, VERSION 0, and a command that waits
+      begin
+        tb_axil_req r = axil_req(0, RegVersion);
+        timed_access(e, r, "VERSION read during the walk");
+        if (r.rdata != 0) e.error($sformatf("VERSION reads %0d after reset", r.rdata));
+        r = axil_req(0, RegScratch);
+        timed_access(e, r, "SCRATCH read during the walk");
+        if (r.rdata != first_w.data) e.error($sformatf("SCRATCH reads 0x%08x after the first write", r.rdata));
+      end
+      timed_cmd(e, "commit");
+      while (busy) begin
+        tb_axil_req r = axil_req(0, RegStatus);
+        timed_access(e, r, "STATUS read during the walk");
+        busy = r.rdata[0];
+        polls++;
+        if (busy && r.rdata[2]) e.error("STATUS.RESULT_VALID reads 1 while INIT_BUSY reads 1");
+        if (e.cycle - e.reset_end_cycle > 20000) begin
+          e.error("the initialization walk does not end");
+          break;
+        end
+      end
+      e.note($sformatf("reset_access: walk ended after %0d STATUS reads", polls));
+      e.sync();
+
+      // tables and queues are empty: set up again without the group and without the queue
+      e.setup_engine();
+      for (int i = 0; i < 6; i++) begin
+        tb_srv6 s = new;
+        s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+        s.segs.push_back(repl_da | 128'(i));
+        s.segments_left = 1;
+        for (int k = 0; k < e.rng.range(1, 200); k++) s.payload.push_back(e.rng.next8());
+        e.send(s.build());
+        e.send(craft(e, p, i, 1, 64));
+      end
+      e.drain(500);
+      e.queues_used = '{1};
+      e.check_counters(e.queues_used);
+
+      // later accesses under traffic, with the responses back-pressured
+      e.open_queue_(qcfg(2, 2, 4, 128, OpXor, TypeU32, 0, DestSink, 2), -1);
+      e.w_pass = 30;
+      e.w_repl = 0;
+      e.egr.ready_pct = 60;
+      e.traffic_on = 1;
+      e.axil.bready_pct = 50;
+      e.axil.rready_pct = 50;
+      for (int i = 0; i < 40; i++) begin
+        bit [11:0] addrs[6] = '{RegId, RegStatus, RegScratch, RegVersion, RegCmdSpace, RegIrqEnable};
+        e.tick(e.rng.range(0, 30));
+        case (e.rng.range(0, 3))
+          0: timed_access(e, axil_req(1, RegScratch, e.rng.next32()), "SCRATCH write");
+          1: timed_cmd(e, "stat_read global=1 id=FramesIn");
+          default: timed_access(e, axil_req(0, addrs[e.rng.range(0, 5)]), "register read");
+        endcase
+      end
+      e.axil.bready_pct = 100;
+      e.axil.rready_pct = 100;
+      e.sync();
+      set_limit(e, 2, 20);
+      set_limit(e, 1, 0);
+      e.w_pass = 0;
+      e.run_traffic(100000);
+      e.drain(1000);
+      e.check_counters(e.queues_used);
+    end
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -5827,6 +6383,9 @@ class tb_tests;
       "late_latch_credit": late_latch_credit(e);
       "latch_bound": latch_bound(e);
       "credit_decided": credit_decided(e);
+      "hdr_matrix": hdr_matrix(e);
+      "hold_below": hold_below(e);
+      "reset_access": reset_access(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
