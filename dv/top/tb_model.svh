@@ -808,6 +808,11 @@ class tb_model;
     // usual but nothing it completes is sure to leave; after, it is dropped as inactive or stale.
     busy = q.busy || (q.busy_end >= 0 && longint'(in.first_cycle) <= q.busy_end);
     if (busy && q.drain_held) begin
+      // the pid check comes ahead of the draining queue
+      if (q.open && pid >= q.cfg.fanin) begin
+        count(CntErrAclDeny, qid);
+        return 0;
+      end
       count_maybe(CntErrInactive, qid);
       count_maybe(CntErrStale, qid);
       return 0;

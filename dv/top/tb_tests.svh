@@ -5760,7 +5760,7 @@ class tb_tests;
                                    bit [127:0] sa, int tag, bytes_t pay);
     tb_srv6 s = new;
     bytes_t f;
-    int extra = e.rng.range(1, 64);
+    int extra = e.rng.chance(40) ? 1 : e.rng.range(2, 130);
     s.sa  = sa;
     s.tag = 16'(tag);
     s.payload = pay;
@@ -5859,9 +5859,11 @@ class tb_tests;
     bit [127:0] loc_da = 128'hfc00_000a_0001_0077_0000_0000_0000_0000;
     bit [127:0] next = 128'hfc00_000a_0009_0001_0000_0000_0000_0000;
     bytes_t rec;
+    int edge_qids[$];
     int rounds = 3;
     void'($value$plusargs("rounds=%d", rounds));
     repl_da[63:56] = 8'd3;
+    edge_qids = '{e.model.num_queues - 1, e.model.num_queues % 256};
     e.setup_engine(0);
     group(e, 3, 2, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
     e.cmd_("commit");
@@ -5892,7 +5894,9 @@ class tb_tests;
 
     // the producers permitted, every other source denied
     e.cmd_("acl_add prio=0 src=2001:db8:0:40::/64 qid=1-2 pid=0-1 permit");
-    e.cmd_("acl_add prio=1 src=::/0 qid=0-255 pid=0-63 deny");
+    e.cmd_($sformatf("acl_add prio=1 src=2001:db8:0:40::/64 qid=%0d-255 pid=0-0 permit", e.model.num_queues - 1));
+    e.cmd_("acl_add prio=2 src=::/0 qid=0-255 pid=0-63 deny");
+    e.queues_used = '{0, 1, 2, e.model.num_queues - 1};
     e.cmd_("commit");
     e.sync();
     vary_headers(e, 1);
@@ -5946,6 +5950,17 @@ class tb_tests;
           frames.push_back(hm_frame(e, behav, kind, da, next, sa, tag, pay));
         end
       for (int kind = 0; kind < 6; kind++) frames.push_back(hm_unlooked(e, kind, p.da(), p.next_sid));
+      // qid at NumQueues, which must not reach queue 0, and the last queue, which is closed
+      foreach (edge_qids[k]) begin
+        tb_producer x = new;
+        x.qid = edge_qids[k];
+        x.pid = 0;
+        x.sid = e.reduce_sid;
+        x.next_sid = p.next_sid;
+        x.sa = p.sa;
+        frames.push_back(craft(e, x, 0, 1, 64));
+        frames.push_back(e.credit_frame(edge_qids[k], 1, 1, up2));
+      end
       // two beats, one byte into the second: looked up, and the SRH is cut
       frames.push_back(truncated(contribution(e, p.sa, p.next_sid, 1, 0, p.seq, p.epoch, 64), 65));
       frames.shuffle();
@@ -6063,6 +6078,7 @@ class tb_tests;
     string release_by[4] = '{"none", "alternate", "bubble", "boundary"};
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("run=%d", run));
+    void'($value$plusargs("budget=%d", budget));
     e.setup_engine();
     group(e, 3, 2, 128'hfc00_000d_0003_0000_0000_0000_0000_0000);
     e.cmd_("acl_add prio=10 src=2001:db8:bad::/48 qid=0-255 pid=0-63 deny");
@@ -6225,13 +6241,16 @@ class tb_tests;
       e.egr.ready_pct = round ? 40 : 100;
       e.traffic_on = 1;
       e.tick(e.rng.range(1000, 2500));
-      @(negedge e.vif.clk);
-      e.vif.rst_n = 1'b0;
-      e.tick(6);
+      // the second reset is low across a single rising edge
       e.armed_r.push_back(first_r);
       e.armed_w.push_back(first_w);
       @(negedge e.vif.clk);
+      e.vif.rst_n = 1'b0;
+      if (round == 0) e.tick(6);
+      @(negedge e.vif.clk);
       e.vif.rst_n = 1'b1;
+      // a frame offered from the first cycle after reset waits for the walk
+      e.send(plain_frame(e.rng, 150, 16'h0800, 32'hfeed_0000 + round));
       while (!first_r.done || !first_w.done) e.tick();
       if (first_r.start_cycle != e.reset_end_cycle || first_w.start_cycle != e.reset_end_cycle)
         e.error("TB: the first accesses were not presented in the first cycle after reset");
@@ -6255,6 +6274,10 @@ class tb_tests;
         busy = r.rdata[0];
         polls++;
         if (busy && r.rdata[2]) e.error("STATUS.RESULT_VALID reads 1 while INIT_BUSY reads 1");
+        if (busy && e.seen_ready && e.first_ready_cycle < r.start_cycle)
+          e.error("s_axis_tready was high while STATUS.INIT_BUSY still reads 1");
+        if (busy && e.seen_out_valid && e.first_out_valid_cycle < r.start_cycle)
+          e.error("m_axis_tvalid was high while STATUS.INIT_BUSY still reads 1");
         if (e.cycle - e.reset_end_cycle > 20000) begin
           e.error("the initialization walk does not end");
           break;
@@ -6263,8 +6286,9 @@ class tb_tests;
       e.note($sformatf("reset_access: walk ended after %0d STATUS reads", polls));
       e.sync();
 
-      // tables and queues are empty: set up again without the group and without the queue
-      e.setup_engine();
+      // tables and queues are empty: set up again without the group and without the queue, and in the
+      // second round without the rule, so the contributions are denied rather than inactive
+      e.setup_engine(round == 0);
       for (int i = 0; i < 6; i++) begin
         tb_srv6 s = new;
         s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
@@ -6277,6 +6301,11 @@ class tb_tests;
       e.drain(500);
       e.queues_used = '{1};
       e.check_counters(e.queues_used);
+      if (round == 1) begin
+        e.cmd_("acl_add prio=255 src=::/0 qid=0-255 pid=0-63 permit");
+        e.cmd_("commit");
+        e.sync();
+      end
 
       // later accesses under traffic, with the responses back-pressured
       e.open_queue_(qcfg(2, 2, 4, 128, OpXor, TypeU32, 0, DestSink, 2), -1);
@@ -6304,6 +6333,120 @@ class tb_tests;
       e.run_traffic(100000);
       e.drain(1000);
       e.check_counters(e.queues_used);
+    end
+    e.finish();
+  endtask
+
+  // CHECK ORDER ON A DRAINING QUEUE
+  // A replay is held by its queue's aggregate, stopped on m_axis after beat 0. Frames decided meanwhile are
+  // counted by the first check they fail (Checks and errors): a pid at or above the fan-in and a denied
+  // source as ACL deny, a malformed SRH as such, and every other contribution and CREDIT frame as inactive,
+  // whatever its tag, seq, length or source. None of them latches the queue.
+  static task automatic drain_order(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 2, 1024, OpSum, TypeS32, 0, DestUp, 1);
+    int ids[$] = '{CntErrAclDeny, CntErrInactive, CntErrStale, CntErrLength, CntErrSeq, CntErrNoCredit,
+                   CntContribOk, CntCreditIn};
+    tb_producer p0;
+    tb_producer p1;
+    int epoch = 1;
+    a.up_credits = 100;
+    e.setup_engine();
+    e.cmd_("acl_add prio=10 src=2001:db8:bad::/48 qid=0-255 pid=0-63 deny");
+    e.cmd_("commit");
+    e.sync();
+    e.parent_on = 0;
+    e.open_queue_(a, 0);
+    e.open_queue_(qcfg(2, 2, 4, 64), 0);
+    p0 = e.producer(1, 0);
+    p1 = e.producer(1, 1);
+    for (int iter = 0; iter < 3; iter++) begin
+      longint unsigned counts0[$];
+      longint unsigned counts1[$];
+      longint unsigned mal0;
+      longint unsigned mal1;
+      int expect_delta[$] = '{3, 10, 0, 0, 0, 0, 2, 0};  // the two contributions of the held aggregate
+      bytes_t f;
+      bit [127:0] up = e.model.queues[1].cfg.up_prefix;
+      bit [31:0] status;
+      foreach (ids[k]) begin
+        longint unsigned v;
+        read_counter(e, 1, ids[k], v);
+        counts0.push_back(v);
+      end
+      begin
+        tb_cmd c;
+        e.cmd("stat_read global=1 id=ErrMalformed", c);
+        e.sync();
+        mal0 = c.got_data;
+      end
+      e.stall_da = p0.next_sid;
+      e.stall_da_on = 1;
+      e.send(p0.make(e.rng));
+      e.send(p1.make(e.rng));
+      wait_stall(e, "the aggregate");
+      epoch++;
+      e.cmd_($sformatf("queue_replay qid=1 epoch=%0d", epoch));
+      e.tick(e.rng.range(100, 300));
+      e.model.queues[1].drain_held = 1;
+      // ACL deny: pid at the fan-in at either epoch, and a denied source
+      begin
+        tb_producer x = new;
+        x.qid = 1;
+        x.pid = a.fanin;
+        x.sid = e.reduce_sid;
+        x.next_sid = p0.next_sid;
+        x.sa = p0.sa;
+        e.send(craft(e, x, 0, epoch - 1, a.bytes));
+        e.send(craft(e, x, 0, epoch, a.bytes));
+      end
+      f = craft(e, p1, p1.seq, epoch - 1, a.bytes);
+      put128(f, 22, {64'h2001_0db8_0bad_0001, 64'h1});
+      e.send(f);
+      e.send(malformed(e, p0, e.rng.range(0, 7)));
+      // inactive: old and new epoch, another tag, a stated length, a gap and a repeat
+      e.send(craft(e, p0, p0.seq, epoch - 1, a.bytes));
+      e.send(craft(e, p1, 0, epoch, a.bytes));
+      e.send(craft(e, p0, p0.seq, epoch + 7, a.bytes));
+      e.send(craft(e, p1, p1.seq, epoch - 1, 64));
+      e.send(craft(e, p0, p0.seq + 3, epoch - 1, a.bytes));
+      e.send(craft(e, p1, p1.seq - 1, epoch - 1, a.bytes));
+      // inactive CREDIT frames: the live tag, the new one, a source outside up, a stated length
+      e.send(e.credit_frame(1, epoch - 1, 2, up));
+      e.send(e.credit_frame(1, epoch, 2, up));
+      e.send(e.credit_frame(1, epoch - 1, 2, 128'h2001_0db8_00aa_0000_0000_0000_0000_0000));
+      f = e.credit_frame(1, epoch - 1, 2, up);
+      for (int i = 0; i < 8; i++) f.push_back(8'h0);
+      put16(f, 18, get16(f, 18) + 8);
+      e.send(f);
+      wait_sent(e);
+      e.tick(100);
+      e.rd(RegStatus, status);
+      if (status[2]) e.error("TB: drain_order: the replay returned while its aggregate was stopped on m_axis");
+      e.model.queues[1].drain_held = 0;
+      e.egr.ready_pct = 100;
+      e.sync();
+      foreach (ids[k]) begin
+        longint unsigned v;
+        read_counter(e, 1, ids[k], v);
+        counts1.push_back(v);
+      end
+      begin
+        tb_cmd c;
+        e.cmd("stat_read global=1 id=ErrMalformed", c);
+        e.sync();
+        mal1 = c.got_data;
+      end
+      foreach (ids[k])
+        if (counts1[k] - counts0[k] != expect_delta[k])
+          e.error($sformatf("drain_order round %0d: %s of q1 grew by %0d, expected %0d", iter,
+                            cnt_name(ids[k]), counts1[k] - counts0[k], expect_delta[k]));
+      if (mal1 - mal0 != 1)
+        e.error($sformatf("drain_order round %0d: ErrMalformed grew by %0d, expected 1", iter, mal1 - mal0));
+      foreach (e.producers[i]) if (e.producers[i].qid == 1) e.producers[i].restart(epoch);
+      set_limit(e, 1, 4);
+      set_limit(e, 2, 4);
+      e.run_traffic(50000);
+      e.drain(500);
     end
     e.finish();
   endtask
@@ -6386,6 +6529,7 @@ class tb_tests;
       "hdr_matrix": hdr_matrix(e);
       "hold_below": hold_below(e);
       "reset_access": reset_access(e);
+      "drain_order": drain_order(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
