@@ -5752,6 +5752,25 @@ class tb_tests;
     e.finish();
   endtask
 
+  // Cycles from the last word of a command until STATUS shows its result, with nothing else outstanding
+  static task automatic timed_result(tb_env e, string text, output int cycles);
+    bit [31:0] status;
+    longint unsigned start;
+    e.sync();
+    e.cmd_(text);
+    start = e.cycle;
+    do e.rd(RegStatus, status); while (!status[2] && e.cycle - start < 20000);
+    cycles = int'(e.cycle - start);
+    e.sync();
+  endtask
+
+  // A Producer ACL figure, with room for the command decode and the register reads that see the result
+  static function void acl_time(tb_env e, string what, int cycles, int figure);
+    $display("ACL_ADD %s cycles=%0d figure=%0d", what, cycles, figure);
+    if (cycles > figure + 64)
+      e.error($sformatf("%s took %0d cycles to its result, the figure is %0d", what, cycles, figure));
+  endfunction
+
   // HEADER MATRIX
   // Frame of one behavior (0 REDUCE, 1 REPLICATE, 2 CREDIT, 3 LOCATOR, 4 transit) with one header or
   // length fault. Kinds 0 to 7 break the SRH, 8 and 9 are well formed at the edges, 10 has no payload,
@@ -5893,9 +5912,20 @@ class tb_tests;
     e.check_counters(e.queues_used);
 
     // the producers permitted, every other source denied
-    e.cmd_("acl_add prio=0 src=2001:db8:0:40::/64 qid=1-2 pid=0-1 permit");
-    e.cmd_($sformatf("acl_add prio=1 src=2001:db8:0:40::/64 qid=%0d-255 pid=0-0 permit", e.model.num_queues - 1));
-    e.cmd_("acl_add prio=2 src=::/0 qid=0-255 pid=0-63 deny");
+    // each add timed with no lookups
+    begin
+      int cycles;
+      timed_result(e, "acl_add prio=0 src=2001:db8:0:40::/64 qid=1-2 pid=0-1 permit", cycles);
+      acl_time(e, "acl_add without lookups", cycles, 514);
+      timed_result(e, $sformatf("acl_add prio=1 src=2001:db8:0:40::/64 qid=%0d-255 pid=0-0 permit",
+                                e.model.num_queues - 1), cycles);
+      acl_time(e, "acl_add without lookups", cycles, 514);
+      timed_result(e, "acl_add prio=2 src=::/0 qid=0-255 pid=0-63 deny", cycles);
+      acl_time(e, "acl_add without lookups", cycles, 514);
+      timed_result(e, "acl_add prio=3 src=3fff::/16 qid=0-255 pid=0-63 deny", cycles);
+      timed_result(e, "acl_del prio=3", cycles);
+      acl_time(e, "acl_del", cycles, 2);
+    end
     e.queues_used = '{0, 1, 2, e.model.num_queues - 1};
     e.cmd_("commit");
     e.sync();
@@ -6006,12 +6036,15 @@ class tb_tests;
 
   // One frame that must never wait at the input: a contribution with a credit, a CREDIT frame, or a frame
   // that one of the checks drops
-  static function bytes_t hb_free_frame(tb_env e, tb_producer prods[$], bit [127:0] up2, int mark);
+  static function bytes_t hb_free_frame(tb_env e, tb_producer prods[$], bit [127:0] up2, int mark,
+                                       bit two_beats = 0);
     tb_srv6 s = new;
     bytes_t f;
     tb_producer p = prods[e.rng.range(0, prods.size() - 1)];
     int pick = e.rng.range(0, 13);
-    if (pick < 3 && p.can_send()) return p.make(e.rng);
+    // two-beat frames only: a lookup every two cycles
+    if (two_beats && pick >= 4 && pick <= 8) pick = 9 + pick % 5;
+    if (pick < 3 && p.can_send() && !two_beats) return p.make(e.rng);
     case (pick)
       0, 1, 2, 3: f = e.credit_frame(2, e.model.queues[2].epoch, 1, up2);
       4: f = malformed(e, p, e.rng.range(0, 7));
@@ -6041,7 +6074,7 @@ class tb_tests;
       9: begin
         s.segs.push_back({64'hfc00_000a_0001_0055, 32'(mark), 32'h0});
         s.segments_left = 0;
-        for (int i = 0; i < e.rng.range(8, 60); i++) s.payload.push_back(e.rng.next8());
+        for (int i = 0; i < e.rng.range(8, 50); i++) s.payload.push_back(e.rng.next8());
         f = s.build();
       end
       10, 11: begin
@@ -6119,7 +6152,7 @@ class tb_tests;
       e.tick(20);
       out_before = e.egr.frames;
       // frames that never wait, in the order their producers made them
-      while (frames.size() < run / 2) frames.push_back(hb_free_frame(e, prods, up2, mark++));
+      while (frames.size() < run / 2) frames.push_back(hb_free_frame(e, prods, up2, mark++, round == 2));
       // pass-through and Replicate frames of 31 beats spread through them
       while (held_beats < budget) begin
         bytes_t f;
@@ -6143,8 +6176,11 @@ class tb_tests;
       names.push_back($sformatf("round%0d", round));
       foreach (frames[i]) e.send(frames[i]);
       if (round == 2) begin
+        int cycles;
+        e.tick(40);
+        timed_result(e, "acl_add prio=100 src=3fff:1::/64 qid=0-255 pid=0-63 deny", cycles);
+        acl_time(e, "acl_add with lookups", cycles, 1026);
         e.cmd_($sformatf("sid_add fc00:e:%0x::/64 behav=LOCATOR arg=none", round));
-        e.cmd_("acl_add prio=100 src=3fff:1::/64 qid=0-255 pid=0-63 deny");
         e.cmd_("commit");
       end
       while (e.tx_q.size() > 0 || !e.ing.idle()) e.tick();
