@@ -6201,6 +6201,62 @@ class tb_tests;
     e.finish();
   endtask
 
+  // Replicate frames that wait in the output buffer because the replica buffer is full: a frame of 32 KB
+  // or a line or two less has sent the first beat of its first copy when the output stops. Fifteen two-beat Replicate
+  // frames follow, 30 beats held at the ports, so the input must take them all (Input backpressure).
+  static task automatic hold_repl(tb_env e);
+    bit [127:0] child0 = 128'hfc00_000d_0005_0000_0000_0000_0000_0000;
+    bit [127:0] repl_da = e.repl_sid;
+    int from[$];
+    int to[$];
+    int followers = 15;
+    void'($value$plusargs("followers=%d", followers));
+    repl_da[63:56] = 8'd5;
+    e.setup_engine();
+    group(e, 5, 2, child0);
+    e.cmd_("commit");
+    e.sync();
+    e.ing.gap_pct = 0;
+    e.record_kinds = 1;
+    e.clear_port_log();
+    e.port_log_on = 1;
+    for (int round = 0; round < 3; round++) begin
+      tb_srv6 s = new;
+      longint unsigned start;
+      stall_pattern(e, "none");
+      e.drain(300);
+      s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+      s.segs.push_back(repl_da | 128'(round));
+      s.segments_left = 1;
+      // 32,768 bytes, less 0, 64 or 128, so the buffer keeps almost nothing free
+      for (int k = 0; k < 32768 - 94 - 64 * round; k++) s.payload.push_back(e.rng.next8());
+      e.stall_da = child0;
+      e.stall_da_on = 1;
+      e.send(s.build());
+      wait_stall(e, "the first copy");
+      e.tick(50);
+      from.push_back(e.log_stall.size());
+      for (int i = 0; i < followers; i++) begin
+        tb_srv6 t = new;
+        t.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+        t.segs.push_back(repl_da | 128'(1000 * round + i + 16));
+        t.segments_left = 1;
+        for (int k = 0; k < e.rng.range(1, 34); k++) t.payload.push_back(e.rng.next8());
+        e.send(t.build());
+      end
+      start = e.cycle;
+      while ((e.tx_q.size() > 0 || !e.ing.idle()) && e.cycle - start < 3000) e.tick();
+      to.push_back(e.log_stall.size());
+      $display("HOLD_REPL round=%0d taken=%0d of %0d stall_run=%0d", round,
+               followers - e.tx_q.size() - (e.ing.idle() ? 0 : 1), followers, e.ing.stall_run);
+      stall_pattern(e, "none");
+      e.drain(1000);
+    end
+    e.port_log_on = 0;
+    foreach (from[k]) stall_figures(e, $sformatf("round%0d", k), from[k], to[k], 0);
+    e.finish();
+  endtask
+
   // RESET AND ACCESS TIMING
   // Issues one request on its channel and checks the edge that takes it: the second after it is presented,
   // or the fourth after rst_ni rises for one presented in the first cycle after it (Reset and
@@ -6566,6 +6622,7 @@ class tb_tests;
       "hold_below": hold_below(e);
       "reset_access": reset_access(e);
       "drain_order": drain_order(e);
+      "hold_repl": hold_repl(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
