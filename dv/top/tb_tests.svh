@@ -5773,8 +5773,8 @@ class tb_tests;
 
   // HEADER MATRIX
   // Frame of one behavior (0 REDUCE, 1 REPLICATE, 2 CREDIT, 3 LOCATOR, 4 transit) with one header or
-  // length fault. Kinds 0 to 7 break the SRH, 8 and 9 are well formed at the edges, 10 has no payload,
-  // 11 is longer and 12 shorter than its IPv6 length states.
+  // length fault. Kinds 0 to 7 and 13 break the SRH, 8 and 9 are well formed at the edges, 10 has no
+  // payload, 11 is longer and 12 shorter than its IPv6 length states.
   static function bytes_t hm_frame(tb_env e, int behav, int kind, bit [127:0] da, bit [127:0] next,
                                    bit [127:0] sa, int tag, bytes_t pay);
     tb_srv6 s = new;
@@ -5787,9 +5787,15 @@ class tb_tests;
     s.segs.push_back(da);
     s.segments_left = s.segs.size() - 1;
     case (kind)
-      0: s.last_entry = 8;
+      // values whose low bits look valid, to catch a field cut short
+      0: begin
+        int le[4] = '{8, 9, 15, 255};
+        s.last_entry = le[e.rng.range(0, 3)];
+      end
       1: begin
-        s.segments_left = s.segs.size();
+        int sl[4] = '{0, 9, 16, 255};
+        s.segments_left = sl[e.rng.range(0, 3)];
+        if (s.segments_left == 0) s.segments_left = s.segs.size();
         s.da_from_list = 0;
         s.da = da;
       end
@@ -5822,6 +5828,11 @@ class tb_tests;
         s.length_delta = -extra;
       end
       12: s.length_delta = extra;
+      13: begin
+        // an SRH of more than 192 bytes whose length in eight bits would look valid
+        int hel[6] = '{24, 31, 47, 63, 127, 255};
+        s.tlv_bytes = 8 * (hel[e.rng.range(0, 5)] + 1) - 8 - 16 * s.segs.size();
+      end
       default: ;
     endcase
     f = s.build();
@@ -5948,13 +5959,13 @@ class tb_tests;
         end
       endcase
       for (int behav = 0; behav < 5; behav++)
-        for (int kind = 0; kind < 13; kind++) begin
+        for (int kind = 0; kind < 14; kind++) begin
           bytes_t pay;
           bit [127:0] da;
           bit [127:0] sa = {e.rng.next32(), e.rng.next32(), 64'h1};
           int tag = e.rng.range(0, 65535);
           // a REDUCE length fault latches its queue, which the latching tests cover
-          if (behav == 0 && kind >= 8) continue;
+          if (behav == 0 && kind >= 8 && kind != 13) continue;
           for (int k = 0; k < e.rng.range(0, 300); k++) pay.push_back(e.rng.next8());
           case (behav)
             0: begin
