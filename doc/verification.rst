@@ -1282,6 +1282,56 @@ one parent credit per aggregate after a random delay.
        credit, must send exactly one aggregate of two complete slots until the parent returns a credit,
        and then the second. Four rounds per line, with records of 5 to 8 credits
      - specification, model, counters
+   * - hdr_matrix
+     - small, medium
+     - every SRH and length fault on REDUCE, REPLICATE, CREDIT, LOCATOR and transit frames: Last Entry
+       above 7 and SL above Last Entry with values whose low bits look valid (9, 15, 16, 255), a short
+       SRH, headers of 198 bytes and of Hdr Ext Len 24 to 255, an IPv6 length below the SRH, a frame that
+       ends before H, a DA other than Segment List[SL], SL 0, no payload, and 1 to 130 bytes more or
+       fewer than stated. Also the well-formed edges (eight segments, TLVs), frames that are not looked up
+       although their DA is local (a VLAN tag, UDP with a wrong length, IPv6 version 4, 64 bytes, a
+       next header 0, routing type 3), a 65-byte contribution, and qid ``NumQueues`` - 1 and
+       ``NumQueues`` in contributions and CREDIT frames. The ACL first has no rule and then permits only
+       the producers, so CREDIT and REPLICATE frames would be lost if it classified them. Replicate frames
+       of exactly 32,768 bytes with 94- and 190-byte headers are copied, and ones of 32,769 bytes are
+       refused. Three rounds under random, boundary and alternating output stalls, back to back or with
+       gaps, between contributions, with every counter read after each. ``acl_add`` and ``acl_del`` timed
+       with no lookups. Prints ``ACL_ADD``
+     - model, counters
+   * - hold_below
+     - small, medium
+     - rounds in which the output stops with nothing in flight, then 31 beats of pass-through frames (and
+       in every other round Replicate frames, counted with their payload realigned) spread through about
+       750 frames at the full input rate that must never wait: contributions while their credits last,
+       CREDIT frames, and frames dropped by each non-latching check. In the third round only two-beat
+       frames come, a lookup every two cycles, under a timed ``acl_add``, a ``sid_add`` and a commit that
+       waits for the output. No stall is allowed (stall rule below). Prints ``HOLD_BELOW``, ``ACL_ADD``
+       and ``INPUT_STALL``
+     - stall rule, model
+   * - hold_repl
+     - small
+     - a Replicate frame of 32 KB, or one or two lines less, has started its first copy when the output
+       stops. Fifteen two-beat Replicate frames follow, 30 beats held, and the input must take them all.
+       Prints ``HOLD_REPL`` and ``INPUT_STALL``
+     - stall rule, model
+   * - reset_access
+     - small
+     - two resets in mid-traffic, the second low across a single rising edge. A STATUS read and a SCRATCH
+       write presented in the first cycle after reset are taken at the fourth rising edge, and every later
+       access at the second, during the walk, under traffic and with the response channels ready half of
+       the time. VERSION reads 0 during the walk, and no result is posted while INIT_BUSY reads 1, although
+       a commit is written. After the walk the group table, the queues and the ACL are empty: Replicate
+       frames to a group set before the reset are unmatched, and contributions to a queue opened before it
+       are inactive, or denied when no rule has been added again
+     - specification, model, counters
+   * - drain_order
+     - small
+     - a replay held by its queue's 1,024-byte aggregate, stopped on ``m_axis`` after beat 0. Frames decided
+       meanwhile count by their first failing check: a pid at the fan-in (at the old and the new epoch)
+       and a denied source as ACL deny, a malformed SRH as such, and contributions with a stale tag, a
+       gap, a repeat or a wrong stated length, and four CREDIT frames with and without faults, as
+       inactive. None latches the queue. The counter changes are compared exactly, in three rounds
+     - specification, counters
 
 In an early run of the suite at every build, with Scapy and tshark, all 69 lines of that time passed. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
@@ -1416,6 +1466,89 @@ short on seeds 41 to 43. At the top level they were rand_mix (30 small, 20 mediu
 err_latch (15), backpressure (25), err_nonlatch (10), latch_staged (10), replay_inflight (10),
 close_reopen (10), chaos (34 over the three builds), the earlier hitless test on a table of about 330 prefixes with four batches (twice), and rand_mix at 5 %
 and 8 % output readiness. CI does not repeat them.
+
+Frame path rules
+~~~~~~~~~~~~~~~~
+
+We walked the sections Ports, Reset and initialization, Frame classification, Checks and errors, Producer
+ACL and Input backpressure of the interface specification rule by rule against the suite. Most rules
+already had a line that checks them at the ports. These had none, or one that tried the rule in one
+place only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Rule (section)
+     - Checked before
+     - Checked now by
+   * - transit frames and frames that are not looked up pass untouched whatever their SRH and lengths
+       (Frame classification)
+     - well-formed transit frames of the stated length only
+     - ``hdr_matrix``
+   * - a frame with a VLAN tag is not looked up (Ports, Frame classification)
+     - never sent
+     - ``hdr_matrix``
+   * - every malformed condition on CREDIT and REPLICATE frames (Checks and errors)
+     - SL above Last Entry, and Last Entry 8 on REPLICATE
+     - ``hdr_matrix``
+   * - Last Entry, SL and H compared in full (Checks and errors)
+     - Last Entry 8 and a 206-byte header
+     - ``hdr_matrix``
+   * - length faults of a few bytes on CREDIT and REPLICATE frames (Checks and errors)
+     - one byte on CREDIT, 64 on REPLICATE
+     - ``hdr_matrix``
+   * - a Replicate frame of exactly 32,768 bytes is copied (Checks and errors)
+     - 40,000 bytes over only
+     - ``hdr_matrix``
+   * - qid ``NumQueues`` is ACL deny with no queue counter (Checks and errors)
+     - ``NumQueues`` + 3 and higher
+     - ``hdr_matrix``
+   * - CREDIT and REPLICATE frames are not classified by the ACL (Producer ACL)
+     - CREDIT frames in ``acl_random`` only, Replicate frames always under a permit rule
+     - ``hdr_matrix``
+   * - ``acl_add`` takes 514 cycles, or 1,026 with a lookup every two cycles, and ``acl_del`` 2 (Producer ACL)
+     - the unit testbench only
+     - ``hdr_matrix``, ``hold_below``
+   * - on a draining queue, the pid check comes first, and draining comes before tag, length, seq and,
+       for CREDIT, destination and source (Checks and errors)
+     - ``replay_early`` checks that contributions are dropped as inactive or stale
+     - ``drain_order``
+   * - the input never stalls with fewer than 32 beats of pass-through and Replicate frames held, also
+       with the output stopped and a table batch running (Input backpressure)
+     - judged only with the output ready always or half of the time
+     - ``hold_below``, ``hold_repl``
+   * - an AXI4-Lite access is taken at the fourth edge after reset, and later at the second (Reset and
+       initialization)
+     - the first accesses start in the first cycle, their timing unchecked
+     - ``reset_access``
+   * - commands do not execute during the walk (Reset and initialization)
+     - through the state that results (``init_cmds``)
+     - ``reset_access``
+   * - reset clears the group table and the ACL (Reset and initialization)
+     - SID table, ACL indices, queues and counters only
+     - ``reset_access``
+
+The model counted a contribution with a pid at or above the fan-in to a queue whose drain a test holds
+as inactive or stale. Checks and errors puts the pid check ahead of a draining queue, so the model now
+counts it as an ACL deny. Only ``replay_early`` holds a drain besides ``drain_order``, and it sends no
+such pid.
+
+The seven lines pass on this revision. The five small lines take about 5 seconds of simulation on one core
+together and the two medium lines about 5.5 seconds. By hand, the five tests passed on seeds 201 to 208 at
+the small build, ``hdr_matrix`` and ``hold_below`` on seeds 211 to 213 at the medium build, and
+``hdr_matrix`` with 20 rounds and ``hold_below`` with 8 rounds of 3,000 frames on two more seeds. The rest
+of the suite was not run in full for this change, which adds tests and changes the model only for held
+drains. The small lines were run once, and ``replay_early``, the other test that holds a drain, passes. ``acl_add`` took 524 cycles from its last word to
+the result with no lookups and 1,016 under two-beat frames, and ``acl_del`` 12, both with the
+decode and the STATUS reads that see the result. ``hdr_matrix`` allows 64 cycles over the
+specification's figures for these. To see that ``hold_below`` stops the output as intended, we ran it once
+with 80 beats held instead of 31: the input was then held in the first round until the watchdog.
+``hold_repl`` with 40 two-beat frames instead of 15 held the input after 33 or 34 of them, so the engine
+takes more than the rule asks while the replica buffer is full.
+
+Not checked: a reset pulse that does not span a rising edge, and the edge at which a write is taken when
+its address and data are presented in different cycles, because the specification states neither.
 
 Input stalls
 ~~~~~~~~~~~~
@@ -2680,6 +2813,8 @@ The rest is the Python environment for Scapy. Of the proofs ``ctx_slot`` with fa
 had to leave CI to fit in 120 minutes. The five ``latch_bound`` and ``credit_decided`` lines were merged
 after this run. A second run the same way, on the revision with them, passed in 42.9 minutes (2,573
 seconds: coverage 1,153 s, mutants 1,170 s, formal 190 s).
+The seven lines from ``hdr_matrix`` to ``drain_order`` came after both runs. They take about 11 seconds
+on one core on plain builds.
 
 Gate-level test
 ---------------
