@@ -1312,7 +1312,9 @@ one parent credit per aggregate after a random delay.
      - small
      - a Replicate frame of 32 KB, or one or two lines less, has started its first copy when the output
        stops. Fifteen two-beat Replicate frames follow, 30 beats held, and the input must take them all.
-       Prints ``HOLD_REPL`` and ``INPUT_STALL``
+       Then, with the output stopped again, a five-beat pass-through frame and thirty two-beat Replicate
+       frames one byte longer or shorter than stated, which leave at their discard, so the input must take
+       them all too. Prints ``HOLD_REPL`` and ``INPUT_STALL``
      - stall rule, model
    * - reset_access
      - small

@@ -5915,7 +5915,9 @@ class tb_tests;
       case (i % 3)
         0: e.send(craft(e, p, p.seq, p.epoch, 64));
         1: e.send(hm_frame(e, 1, 9, repl_da | 128'(i), next, {e.rng.next32(), 96'h1}, 0, pay));
-        default: e.send(hm_frame(e, 2, 8, e.credit_sid | (128'd2 << 56), next, up2, e.model.queues[2].epoch, rec));
+        default:
+        e.send(hm_frame(e, 2, 8, e.credit_sid | (128'd2 << 56), next, up2, e.model.queues[2].epoch,
+                        rec));
       endcase
       e.tick(e.rng.range(0, 20));
     end
@@ -6213,13 +6215,15 @@ class tb_tests;
   endtask
 
   // Replicate frames that wait in the output buffer because the replica buffer is full: a frame of 32 KB
-  // or a line or two less has sent the first beat of its first copy when the output stops. Fifteen two-beat Replicate
-  // frames follow, 30 beats held at the ports, so the input must take them all (Input backpressure).
+  // or a line or two less has sent the first beat of its first copy when the output stops. Fifteen
+  // two-beat Replicate frames follow, 30 beats held at the ports, so the input must take them all (Input
+  // backpressure).
   static task automatic hold_repl(tb_env e);
     bit [127:0] child0 = 128'hfc00_000d_0005_0000_0000_0000_0000_0000;
     bit [127:0] repl_da = e.repl_sid;
     int from[$];
     int to[$];
+    string names[$];
     int followers = 15;
     void'($value$plusargs("followers=%d", followers));
     repl_da[63:56] = 8'd5;
@@ -6247,6 +6251,7 @@ class tb_tests;
       wait_stall(e, "the first copy");
       e.tick(50);
       from.push_back(e.log_stall.size());
+      names.push_back($sformatf("full%0d", round));
       for (int i = 0; i < followers; i++) begin
         tb_srv6 t = new;
         t.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
@@ -6263,8 +6268,36 @@ class tb_tests;
       stall_pattern(e, "none");
       e.drain(1000);
     end
+
+    // Replicate frames that fail the length check at tlast leave at their discard, so thirty of them
+    // behind a waiting pass-through frame must not hold the input either
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned start;
+      stall_pattern(e, "none");
+      e.drain(300);
+      e.egr.ready_pct = 0;
+      e.tick(20);
+      from.push_back(e.log_stall.size());
+      names.push_back($sformatf("discard%0d", round));
+      e.send(plain_frame(e.rng, e.rng.range(260, 320), 16'h0800, 32'hd15c_0000 + round));
+      for (int i = 0; i < 30; i++) begin
+        tb_srv6 t = new;
+        t.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+        t.segs.push_back(repl_da | 128'(2000 * (round + 1) + i));
+        t.segments_left = 1;
+        for (int k = 0; k < e.rng.range(2, 34); k++) t.payload.push_back(e.rng.next8());
+        t.length_delta = round ? 1 : -1;
+        e.send(t.build());
+      end
+      start = e.cycle;
+      while ((e.tx_q.size() > 0 || !e.ing.idle()) && e.cycle - start < 3000) e.tick();
+      to.push_back(e.log_stall.size());
+      $display("HOLD_REPL discard round=%0d left=%0d stall_run=%0d", round, e.tx_q.size(), e.ing.stall_run);
+      stall_pattern(e, "none");
+      e.drain(1000);
+    end
     e.port_log_on = 0;
-    foreach (from[k]) stall_figures(e, $sformatf("round%0d", k), from[k], to[k], 0);
+    foreach (from[k]) stall_figures(e, names[k], from[k], to[k], 0);
     e.finish();
   endtask
 
@@ -6368,7 +6401,8 @@ class tb_tests;
         if (r.rdata != 0) e.error($sformatf("VERSION reads %0d after reset", r.rdata));
         r = axil_req(0, RegScratch);
         timed_access(e, r, "SCRATCH read during the walk");
-        if (r.rdata != first_w.data) e.error($sformatf("SCRATCH reads 0x%08x after the first write", r.rdata));
+        if (r.rdata != first_w.data)
+          e.error($sformatf("SCRATCH reads 0x%08x after the first write", r.rdata));
       end
       timed_cmd(e, "commit");
       while (busy) begin
@@ -6524,7 +6558,8 @@ class tb_tests;
       wait_sent(e);
       e.tick(100);
       e.rd(RegStatus, status);
-      if (status[2]) e.error("TB: drain_order: the replay returned while its aggregate was stopped on m_axis");
+      if (status[2])
+        e.error("TB: drain_order: the replay returned while its aggregate was stopped on m_axis");
       e.model.queues[1].drain_held = 0;
       e.egr.ready_pct = 100;
       e.sync();
@@ -6544,7 +6579,8 @@ class tb_tests;
           e.error($sformatf("drain_order round %0d: %s of q1 grew by %0d, expected %0d", iter,
                             cnt_name(ids[k]), counts1[k] - counts0[k], expect_delta[k]));
       if (mal1 - mal0 != 1)
-        e.error($sformatf("drain_order round %0d: ErrMalformed grew by %0d, expected 1", iter, mal1 - mal0));
+        e.error($sformatf("drain_order round %0d: ErrMalformed grew by %0d, expected 1", iter,
+                          mal1 - mal0));
       foreach (e.producers[i]) if (e.producers[i].qid == 1) e.producers[i].restart(epoch);
       set_limit(e, 1, 4);
       set_limit(e, 2, 4);
