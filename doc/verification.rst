@@ -1541,13 +1541,15 @@ together and the two medium lines about 5.5 seconds. By hand, the five tests pas
 the small build, ``hdr_matrix`` and ``hold_below`` on seeds 211 to 213 at the medium build, and
 ``hdr_matrix`` with 20 rounds and ``hold_below`` with 8 rounds of 3,000 frames on two more seeds. The rest
 of the suite was not run in full for this change, which adds tests and changes the model only for held
-drains. The small lines were run once, and ``replay_early``, the other test that holds a drain, passes. ``acl_add`` took 524 cycles from its last word to
-the result with no lookups and 1,016 under two-beat frames, and ``acl_del`` 12, both with the
-decode and the STATUS reads that see the result. ``hdr_matrix`` allows 64 cycles over the
-specification's figures for these. To see that ``hold_below`` stops the output as intended, we ran it once
-with 80 beats held instead of 31: the input was then held in the first round until the watchdog.
-``hold_repl`` with 40 two-beat frames instead of 15 held the input after 33 or 34 of them, so the engine
-takes more than the rule asks while the replica buffer is full.
+drains. Every line of the small build was run once and passed, ``replay_early`` (the other test that
+holds a drain) among them.
+
+``acl_add`` took 524 cycles from its last word to the result with no lookups and 1,016 under two-beat
+frames, and ``acl_del`` took 12, each including the decode and the STATUS reads that see the result.
+Both tests allow 64 cycles over the specification's figures. To see that ``hold_below`` stops the output
+as intended, we ran it once with 80 beats held instead of 31, and the input was then held in the first
+round until the watchdog. ``hold_repl`` with 40 two-beat frames instead of 15 held the input after 33 or
+34 of them, so the engine takes more than the rule asks while the replica buffer is full.
 
 Not checked: a reset pulse that does not span a rising edge, and the edge at which a write is taken when
 its address and data are presented in different cycles, because the specification states neither.
