@@ -402,8 +402,9 @@ Any 256 rules fit, whatever their source prefixes, so ``acl_add`` and ``acl_del`
 of room. An ``acl_add`` writes its rule's bit into every entry of the thirteen tables, setting it inside the
 rule's prefix and ranges and clearing it elsewhere, and so does not depend on what an earlier rule at that
 index left behind. The tables are single-port, so each entry is read and written back in cycles that
-lookups leave free. An ``acl_add`` takes 514 cycles without lookups and 1,026 with a lookup every two
-cycles. ``acl_del`` changes only the pending rule-live mask and takes at most 2 cycles.
+lookups leave free. An ``acl_add`` takes 514 cycles of the ACL's update engine without lookups and 1,026
+with a lookup every two cycles. ``acl_del`` changes only the pending rule-live mask and takes at most 2
+cycles there. The command decode and the posting of the result add a few cycles at the ports.
 
 Replication
 -----------
@@ -715,7 +716,9 @@ Close, replay and open
 are dropped as inactive. The engine then waits until every contribution of the queue that was decided before
 that point has left the accumulator, and until no aggregate of the queue is on ``m_axis``. An aggregate is on
 ``m_axis`` from its first beat until its last beat has been taken, and a ``local`` aggregate until the
-replica buffer has taken its last beat. An aggregate that is staged but has not started is dropped. Then:
+replica buffer has taken its last beat. An aggregate that is staged but has not started is dropped. While
+the engine waits, the queue is draining, not closed, so the checks of a REDUCE frame take a pid at or above
+the fan-in as ACL deny (REDUCE checks above). Then:
 
 - ``queue_replay`` discards the queue's complete but unsent slots, cancels its pending credit packets, clears
   its slot counts and producer contexts, sets G to slots, pending to 0, the parent credits to up_credits and

@@ -323,7 +323,8 @@ only for a busy index, and a TABLE_FULL from the unit fails the test.
      - rule lists, statuses
 
 The add-time limit is twice the specification's figure under full lookup load. The test fails only past
-it, because the specification gives the figure as approximate. In the last run add_time measured these
+it, because the specification gives the update engine's cycles and leaves the few cycles of decode and
+posting open. In the last run add_time measured these
 figures:
 
 .. list-table::
