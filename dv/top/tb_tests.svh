@@ -5752,6 +5752,528 @@ class tb_tests;
     e.finish();
   endtask
 
+  // COMMANDS, TABLE VERSIONS AND QUEUE STATE
+  static function bit [127:0] child_sid(int gid, int tag, int i);
+    return {16'hfc00, 16'h000d, 16'(gid), 16'(tag), 16'(i), 48'h0};
+  endfunction
+
+  static function string group_text(int gid, int base, int count, int tag);
+    string text = $sformatf("group_set gid=%0d base=%0d", gid, base);
+    for (int i = 0; i < count; i++) text = {text, " child=", ip6_str(child_sid(gid, tag, i))};
+    return text;
+  endfunction
+
+  // frame to a SID with a gid in its ARG, SL 1
+  static function bytes_t sid_frame(tb_env e, bit [127:0] sid, int gid, int bytes);
+    tb_srv6 s = new;
+    bit [127:0] d = sid;
+    d[63:56] = 8'(gid);
+    d[31:0]  = 32'(e.pass_mark++);
+    s.segs.push_back(128'hfc00_000a_0009_0001_0000_0000_0000_0000);
+    s.segs.push_back(d);
+    s.segments_left = 1;
+    for (int i = 0; i < bytes; i++) s.payload.push_back(e.rng.next8());
+    return s.build();
+  endfunction
+
+  // one RES_HDR read; taken is the cycle in which the engine took it
+  static task automatic read_result(tb_env e, output bit [31:0] hdr, output longint unsigned taken);
+    tb_axil_req r = new;
+    r.write = 0;
+    r.addr  = RegResHdr;
+    e.axil.rq.push_back(r);
+    while (!r.done) e.tick();
+    hdr   = r.rdata;
+    taken = r.ar_cycle;
+  endtask
+
+  // a popped result that must be the one of c; the model applies it
+  static task automatic take_result(tb_env e, tb_cmd c, bit [31:0] hdr);
+    c.got_status = hdr[23:16];
+    if (hdr[27:24] != c.opcode || hdr[15:0] != 16'(c.tag))
+      e.error($sformatf("result 0x%08x is not the one of '%s' (tag %0d)", hdr, c.text, c.tag));
+    else if (c.got_status != c.exp_status)
+      e.error($sformatf("'%s' returned status %0d, expected %0d", c.text, c.got_status, c.exp_status));
+    else e.model.cmd_done(c);
+  endtask
+
+  // a command object written without waiting for its result
+  static task automatic raw_obj(tb_env e, tb_cmd c);
+    bit [1:0] resp;
+    e.fill_defaults(c);
+    c.tag = e.cmd_tag;
+    e.cmd_tag = (e.cmd_tag + 1) & 16'hffff;
+    e.model.issue_cmd(c);
+    c.encode();
+    foreach (c.words[i]) begin
+      e.axil_write(RegCmdFifo, c.words[i], resp);
+      if (resp != 2'b00) e.error($sformatf("CMD_FIFO write of '%s' returned %0d", c.text, resp));
+    end
+  endtask
+
+  static function int replicas_out(tb_env e);
+    return e.out_count.exists("replica") ? e.out_count["replica"] : 0;
+  endfunction
+
+  // A commit waits for the last copy of every Replicate frame and local aggregate of the old version.
+  // Even rounds hold the copies of a Replicate frame, odd rounds those of a local queue's aggregate, on a
+  // stopped output while a group_set moves the group to new child entries and a commit is written. Once
+  // the commit's result has been read, the old entries are written again for another group, which the
+  // fabric manager may do at that point, so a copy made from them after the result has the wrong DA.
+  static task automatic commit_copies(tb_env e);
+    int rounds = 6;
+    int base[2];
+    int count[2];
+    int tag = 1;
+    int area = 0;
+    int flipped_first = 0;
+    tb_qcfg a = qcfg(1, 1, 2, 512, OpSum, TypeU32, 0, DestLocal, 1);
+    tb_producer p;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    for (int k = 0; k < 2; k++) begin
+      base[k]  = 1000 + 16 * area++;
+      count[k] = e.rng.range(3, 8);
+      e.cmd_(group_text(5 + k, base[k], count[k], tag++));
+    end
+    e.cmd_("commit");
+    e.sync();
+    a.local_gid = 6;
+    e.open_queue_(a, 0);
+    p = e.producer(1, 0);
+    for (int r = 0; r < rounds; r++) begin
+      int k = r % 2;
+      int gid = 5 + k;
+      int old_base = base[k];
+      int old_count = count[k];
+      int want;
+      int copies0 = replicas_out(e);
+      bit [31:0] hdr;
+      bit got = 0;
+      bit early = 0;
+      longint unsigned taken;
+      longint unsigned left_cycle = 0;
+      longint unsigned stop;
+      tb_cmd g;
+      tb_cmd commit;
+
+      // the copies wait for a stopped output
+      e.egr.stall_mode = StallRandom;
+      e.egr.ready_pct = 0;
+      if (k == 0) e.send(sid_frame(e, e.repl_sid, gid, e.rng.range(200, 1500)));
+      else begin
+        stop = e.cycle + 20000;
+        while (p.used >= p.credits && e.cycle < stop) e.tick(8);
+        if (p.used >= p.credits) e.finish_fail("TB: the producer of the local queue has no credit");
+        e.send(p.make(e.rng));
+      end
+      wait_sent(e);
+      e.tick(e.rng.range(100, 300));
+
+      // the group moves, and the commit must wait for the old copies
+      base[k]  = 1000 + 16 * area++;
+      count[k] = e.rng.range(1, 8);
+      raw_cmd(e, group_text(gid, base[k], count[k], tag++), g);
+      pop_result(e, g);
+      raw_cmd(e, "commit", commit);
+      for (int i = 0; i < 6 && !got; i++) begin
+        e.tick(e.rng.range(150, 300));
+        read_result(e, hdr, taken);
+        if (hdr[31]) begin
+          got = 1;
+          // a local aggregate not yet in the replica buffer at the flip takes the new group
+          if (k == 0)
+            e.error($sformatf(
+                    "round %0d: commit result posted while %0d copies of a Replicate frame of the old version wait for m_axis",
+                    r,
+                    old_count
+                    ));
+          early = 1;
+          flipped_first++;
+          take_result(e, commit, hdr);
+        end
+      end
+      if (replicas_out(e) != copies0) e.error($sformatf("round %0d: a copy left while m_axis_tready was low", r));
+
+      // released: the result only once the last copy has been taken on m_axis. No other frame follows
+      // the copies, so the last output beat is the last copy's.
+      want = early ? count[k] : old_count;
+      case (e.rng.range(0, 3))
+        0: e.egr.ready_pct = e.rng.range(20, 70);
+        1: e.egr.stall_mode = StallBubble;
+        2: e.egr.stall_mode = StallBeat1;
+        default: e.egr.stall_mode = StallAlternate;
+      endcase
+      if (e.egr.stall_mode != StallRandom) e.egr.ready_pct = 100;
+      stop = e.cycle + 40000;
+      while (!got && e.cycle < stop) begin
+        read_result(e, hdr, taken);
+        if (left_cycle == 0 && replicas_out(e) - copies0 >= want) left_cycle = e.egr.last_beat_cycle;
+        if (hdr[31]) begin
+          got = 1;
+          if (left_cycle == 0 || taken <= left_cycle)
+            e.error($sformatf(
+                    "round %0d: commit result read at cycle %0d, when %0d of the %0d copies of the old version had left (last at cycle %0d)",
+                    r,
+                    taken,
+                    replicas_out(e) - copies0,
+                    want,
+                    left_cycle
+                    ));
+          take_result(e, commit, hdr);
+          e.rd(RegResData0, hdr);
+          if (hdr != e.model.version)
+            e.error($sformatf("round %0d: commit returned version %0d, expected %0d", r, hdr,
+                              e.model.version));
+        end
+      end
+      if (!got) e.finish_fail($sformatf("round %0d: no commit result", r));
+
+      // the old child entries are free now and are written for group 7
+      raw_cmd(e, group_text(7, old_base, old_count, tag++), g);
+      pop_result(e, g);
+      e.cmd_("commit");
+      e.sync();
+      e.note($sformatf("round %0d: %0d copies, commit result read at %0d, last copy at %0d", r, want,
+                       taken, left_cycle));
+      e.egr.stall_mode = StallRandom;
+      e.egr.ready_pct  = 100;
+      e.drain(500);
+    end
+    $display("COMMIT_COPIES rounds=%0d local_after_flip=%0d", rounds, flipped_first);
+    e.finish();
+  endtask
+
+  // Rejected commands change nothing: a delete with a bit below its length, adds that are duplicates,
+  // carry a bit below the length, a wrong layout or one word too many, group_set with a length that
+  // disagrees with its count, acl_add and acl_del one word too long, a queue_open one word too long, and a
+  // commit of two words. Then fields that the BAD_PARAM list does not name are taken: a guard base past
+  // the guard memory for a queue that is not signed saturating, credit_batch of slots/2 rounded down with
+  // odd slots, and an up prefix with bits set below its length.
+  static task automatic cmd_reject(tb_env e);
+    bit [127:0] s30 = 128'hfc00_000a_0030_0000_0000_0000_0000_0000;
+    bit [127:0] s31 = 128'hfc00_000a_0031_0000_0000_0000_0000_0000;
+    bit [127:0] s32 = 128'hfc00_000a_0032_0000_0000_0000_0000_0000;
+    bit [127:0] s33 = 128'hfc00_000a_0033_0000_0000_0000_0000_0000;
+    bit [127:0] deny_sa = 128'h2001_0db8_0000_0093_0000_0000_0000_0001;
+    bit [127:0] transit[3] = '{s31, s32, s33};
+    tb_qcfg a = qcfg(1, 2, 4, 64);
+    tb_qcfg gq = qcfg(4, 2, 4, 128, OpSum, TypeU32, 1, DestSink, 2);
+    tb_qcfg oq = qcfg(5, 2, 5, 64, OpMax, TypeS32, 0, DestSink, 2);
+    tb_qcfg uq = qcfg(6, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1);
+    tb_producer p;
+    tb_producer x = new;
+    e.setup_engine();
+    e.open_queue_(a, 16);
+    e.cmd_(group_text(5, 1200, 2, 1));
+    e.cmd_("sid_add fc00:a:30::/48 behav=REPLICATE arg=gid:8");
+    e.cmd_("acl_add prio=20 src=2001:db8:0:93::/64 qid=0-255 pid=0-63 deny");
+    e.cmd_("commit");
+    e.sync();
+    e.w_pass = 30;
+    e.traffic_on = 1;
+
+    // SID table, groups, ACL and queues
+    e.cmd_("sid_del fc00:a:30:1::/48");
+    e.cmd_("sid_del fc00:a:30::/48 len=5");
+    e.cmd_("sid_add fc00:a:30::/48 behav=LOCATOR arg=none");
+    e.cmd_("sid_add fc00:a:30::/48 behav=CREDIT arg=qid:8");
+    e.cmd_("sid_add fc00:a:31:1::/48 behav=LOCATOR arg=none");
+    e.cmd_("sid_add fc00:a:32::/48 behav=LOCATOR arg=none len=6");
+    e.cmd_("sid_add fc00:a:33::/48 behav=LOCATOR arg=gid:8");
+    e.cmd_({group_text(5, 1200, 3, 2), " len=15"});
+    e.cmd_({group_text(5, 1200, 3, 3), " len=13"});
+    e.cmd_("acl_del prio=20 len=3");
+    e.cmd_("acl_add prio=21 src=2001:db8:0:95::/64 qid=0-255 pid=0-63 deny len=6");
+    e.cmd_("acl_del prio=21");
+    e.cmd_("queue_open qid=3 fanin=2 slots=4 bytes=64 len=11");
+    e.cmd_("commit");
+    e.sync();
+
+    // Replicate frames still go to the old children, the rejected adds left no prefix, the deny rule
+    // is live and queue 3 is closed
+    p = e.producer(1, 0);
+    x.qid = 3;
+    x.pid = 0;
+    x.sid = e.reduce_sid;
+    x.next_sid = 128'hfc00_000c_0000_0003_0000_0000_0000_0000;
+    x.sa = 128'h2001_0db8_0000_0040_0000_0003_0000_0000;
+    for (int i = 0; i < 6; i++) begin
+      bytes_t f = craft(e, p, p.seq, p.epoch, 64);
+      put128(f, 22, deny_sa);
+      e.tick(e.rng.range(20, 200));
+      e.send(sid_frame(e, s30, 5, e.rng.range(0, 300)));
+      e.send(sid_frame(e, transit[i%3], 0, e.rng.range(0, 100)));
+      e.send(f);
+      if (i < 2) e.send(craft(e, x, i, 1, 64));
+    end
+    e.tick(2000);
+
+    // the refused adds now succeed, and a commit of the wrong length makes nothing live
+    e.cmd_("sid_add fc00:a:31::/48 behav=LOCATOR arg=none");
+    e.cmd_("sid_add fc00:a:32::/48 behav=LOCATOR arg=none");
+    e.cmd_("sid_add fc00:a:33::/48 behav=LOCATOR arg=none");
+    e.cmd_("acl_add prio=21 src=2001:db8:0:95::/64 qid=0-255 pid=0-63 deny");
+    e.cmd_("commit len=2");
+    e.sync();
+    e.expect_reg(RegVersion, e.model.version);
+    for (int i = 0; i < 6; i++) begin
+      e.tick(e.rng.range(20, 200));
+      e.send(sid_frame(e, transit[i%3], 0, e.rng.range(0, 100)));
+    end
+    e.tick(1500);
+    e.cmd_("commit");
+    e.sync();
+    for (int i = 0; i < 6; i++) begin
+      e.tick(e.rng.range(20, 200));
+      e.send(sid_frame(e, transit[i%3], 0, e.rng.range(0, 100)));
+      e.send(sid_frame(e, s30, 5, e.rng.range(0, 300)));
+    end
+
+    // fields outside the BAD_PARAM list
+    gq.guard_base = GuardLines - 1;
+    e.open_queue_(gq, 10);
+    e.cmd_("queue_open qid=5 fanin=2 slots=5 bytes=64 credit_batch=3");
+    e.open_queue_(oq, 12);
+    uq.up_prefix = 128'hfc00_000a_0009_0006_0000_0000_0000_0000;
+    uq.up_plen = 48;
+    e.open_queue_(uq, 12);
+    e.open_queue_(qcfg(3, 2, 4, 64, OpXor, TypeU16), 8);
+    e.run_traffic(60000);
+    // parent credit records from inside the /48 but outside its /64, and from outside the /48
+    e.send(e.credit_frame(6, uq.epoch, 2, 128'hfc00_000a_0009_0077_0000_0000_0000_0000));
+    e.send(e.credit_frame(6, uq.epoch, 2, 128'hfc00_000a_0008_0006_0000_0000_0000_0000));
+    e.queues_used = '{1, 3, 4, 5, 6};
+    e.finish();
+  endtask
+
+  // Queue commands are not versioned. Inside an open batch a replay, a close and an open take effect at
+  // their results, before the commit. Behind a commit that waits for the output, a close, a replay and an
+  // open run only after the commit's result, so contributions decided meanwhile meet the old queue state:
+  // those to the open queues are combined and their aggregates leave, a new-epoch one is stale, and one
+  // to the queue being opened is inactive. Each of these counts is read and compared exactly.
+  static task automatic queue_cmd_order(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64);
+    tb_qcfg b = qcfg(2, 2, 4, 128, OpXor, TypeU32, 0, DestSink, 2);
+    tb_qcfg c3 = qcfg(3, 2, 4, 64, OpMax, TypeS16, 0, DestSink, 1, 7);
+    bit [127:0] pfx = 128'hfc00_000a_0040_0000_0000_0000_0000_0000;
+    bit [127:0] transit = 128'hfc00_000a_0041_0000_0000_0000_0000_0000;
+    int rounds = 2;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.open_queue_(b, 0);
+    e.traffic_on = 1;
+    for (int r = 0; r < rounds; r++) begin
+      int epoch_b = 20 + 2 * r;
+      longint unsigned ok1;
+      longint unsigned ok2;
+      longint unsigned sent1;
+      longint unsigned sent2;
+      longint unsigned stale2;
+      longint unsigned inact3;
+      longint unsigned v;
+      tb_cmd g;
+      tb_cmd commit;
+      tb_cmd close1;
+      tb_cmd replay2;
+      tb_cmd open3;
+      tb_producer x = new;
+      tb_producer p;
+
+      // inside a batch: a pending LOCATOR, then queue commands that act at once
+      e.cmd_($sformatf("sid_add %s/64 behav=LOCATOR arg=none", ip6_str(pfx + (128'(r) << 64))));
+      e.sync();
+      e.replay(1, 2 + r);
+      set_limit(e, 1, 8);
+      e.cmd_("queue_close qid=2");
+      e.sync();
+      b.epoch = epoch_b - 1;
+      b.op = (r % 2) ? OpAnd : OpOr;
+      e.open_queue_(b, 8);
+      for (int i = 0; i < 4; i++) begin
+        e.tick(e.rng.range(10, 100));
+        e.send(transit_frame(e, pfx + (128'(r) << 64), 0, 40 * r + i));
+      end
+      wait_producers_done(e, 1);
+      wait_producers_done(e, 2);
+      e.drain(500);
+      e.cmd_("commit");
+      e.sync();
+      for (int i = 0; i < 4; i++) e.send(transit_frame(e, pfx + (128'(r) << 64), 0, 40 * r + 10 + i));
+
+      // queue 3 is opened behind the commit below, so its return SIDs go first
+      if (r > 0) begin
+        e.cmd_("queue_close qid=3");
+        e.sync();
+      end
+      c3.epoch = 7 + r;
+      if (c3.ret_base < 0) begin
+        g = new;
+        c3.ret_base = e.next_child;
+        e.next_child += c3.fanin;
+        g.opcode = OpcGroupSet;
+        g.text = "group_set (return SIDs of q3)";
+        g.gid = 255;
+        g.child_base = c3.ret_base;
+        for (int i = 0; i < c3.fanin; i++) g.children.push_back(e.ret_sid_of(3, i));
+        e.cmd_obj(g);
+      end
+      e.drain(300);
+      read_counter(e, 1, CntContribOk, ok1);
+      read_counter(e, 2, CntContribOk, ok2);
+      read_counter(e, 1, CntAggSent, sent1);
+      read_counter(e, 2, CntAggSent, sent2);
+      read_counter(e, 2, CntErrStale, stale2);
+      read_counter(e, 3, CntErrInactive, inact3);
+
+      // behind a commit held by transit frames on a stopped output
+      e.egr.ready_pct = 0;
+      for (int i = 0; i < 3; i++) e.send(transit_frame(e, transit, 0, 40 * r + 20 + i));
+      wait_sent(e);
+      raw_cmd(e, "commit", commit);
+      raw_cmd(e, "queue_close qid=1", close1);
+      raw_cmd(e, $sformatf("queue_replay qid=2 epoch=%0d", epoch_b), replay2);
+      open3 = new;
+      open3.opcode = OpcQueueOpen;
+      open3.cfg = c3.copy();
+      open3.text = "queue_open qid=3 behind a commit";
+      raw_obj(e, open3);
+      c3 = open3.cfg.copy();
+      for (int pid = 0; pid < 2; pid++) begin
+        p = e.producer(1, pid);
+        e.send(p.make(e.rng));
+        e.send(p.make(e.rng));
+        p = e.producer(2, pid);
+        e.send(p.make(e.rng));
+        e.send(craft(e, p, 0, epoch_b, 128));
+      end
+      x.qid = 3;
+      x.sid = e.reduce_sid;
+      x.next_sid = 128'hfc00_000c_0000_0003_0000_0000_0000_0000;
+      x.sa = 128'h2001_0db8_0000_0040_0000_0003_0000_0000;
+      for (int pid = 0; pid < 2; pid++) begin
+        x.pid = pid;
+        e.send(craft(e, x, 0, c3.epoch, 64));
+      end
+      wait_sent(e);
+      for (int i = 0; i < 4; i++) begin
+        e.tick(e.rng.range(200, 400));
+        e.expect_reg(RegStatus, 32'h2, 32'h2);
+        e.expect_reg(RegResCount, 0);
+      end
+      e.egr.ready_pct = e.rng.range(40, 100);
+      pop_result(e, commit, 20000);
+      pop_result(e, close1, 20000);
+      pop_result(e, replay2, 20000);
+      foreach (e.producers[i])
+      if (e.producers[i].qid == 2) begin
+        e.producers[i].restart(epoch_b);
+        e.producers[i].limit = 0;
+      end
+      pop_result(e, open3, 20000);
+      e.add_producers(c3, 0);
+      e.egr.ready_pct = 100;
+
+      // counts of the frames decided while the commands waited
+      read_counter(e, 1, CntContribOk, v);
+      if (v != ok1 + 4) e.error($sformatf("round %0d: ContribOk of q1 grew by %0d, expected 4", r, v - ok1));
+      read_counter(e, 1, CntAggSent, v);
+      if (v != sent1 + 2) e.error($sformatf("round %0d: AggSent of q1 grew by %0d, expected 2", r, v - sent1));
+      read_counter(e, 2, CntContribOk, v);
+      if (v != ok2 + 2) e.error($sformatf("round %0d: ContribOk of q2 grew by %0d, expected 2", r, v - ok2));
+      read_counter(e, 2, CntAggSent, v);
+      if (v != sent2 + 1) e.error($sformatf("round %0d: AggSent of q2 grew by %0d, expected 1", r, v - sent2));
+      read_counter(e, 2, CntErrStale, v);
+      if (v != stale2 + 2) e.error($sformatf("round %0d: ErrStale of q2 grew by %0d, expected 2", r, v - stale2));
+      read_counter(e, 3, CntErrInactive, v);
+      if (v != inact3 + 2)
+        e.error($sformatf("round %0d: ErrInactive of q3 grew by %0d, expected 2", r, v - inact3));
+
+      set_limit(e, 2, 6);
+      set_limit(e, 3, 6);
+
+      // queue 1 is closed until the next round opens it again
+      p = e.producer(1, 0);
+      e.send(craft(e, p, p.seq, p.epoch, 64));
+      wait_producers_done(e, 2);
+      wait_producers_done(e, 3);
+      e.drain(500);
+      if (r + 1 < rounds) begin
+        a.epoch = 10 + r;
+        e.open_queue_(a, 0);
+      end
+    end
+    e.queues_used = '{1, 2, 3};
+    e.finish();
+  endtask
+
+  // A replay, or a close and an open on the same resources, of a parent queue that holds one sent slot
+  // (one pending grant at credit_batch 2), two complete slots waiting for a parent credit and one slot
+  // that one producer has filled. The new epoch starts from empty slots, no pending grant and the one
+  // parent credit of up_credits: of four new complete slots exactly one leaves before the parent returns
+  // a credit, none of the old slots ever leaves, and no credit packet comes before the second free.
+  static task automatic replay_clear(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 128, OpSum, TypeU32, 0, DestUp, 2);
+    int epoch = 1;
+    int rounds = 4;
+    void'($value$plusargs("rounds=%d", rounds));
+    a.up_credits = 1;
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.open_queue_(qcfg(2, 2, 4, 64, OpSum, TypeS32, 0, DestUp, 1), -1);
+    e.w_pass = 20;
+    e.traffic_on = 1;
+    for (int r = 0; r < rounds; r++) begin
+      tb_producer p0 = e.producer(1, 0);
+      tb_producer p1 = e.producer(1, 1);
+      longint unsigned sent0;
+      longint unsigned v;
+      e.parent_hold[1] = 1;
+      e.egr.ready_pct = e.rng.range(30, 80);
+      for (int i = 0; i < 4; i++) begin
+        e.send(p0.make(e.rng));
+        if (i < 3) e.send(p1.make(e.rng));
+      end
+      wait_sent(e);
+      e.tick(e.rng.range(300, 800));
+
+      epoch++;
+      if (r % 2 == 0) e.replay(1, epoch);
+      else begin
+        e.cmd_("queue_close qid=1");
+        e.sync();
+        a.epoch = epoch;
+        e.open_queue_(a, 0);
+        e.parent_owed[1] = 0;
+      end
+      read_counter(e, 1, CntAggSent, sent0);
+
+      // the new epoch
+      p0 = e.producer(1, 0);
+      p1 = e.producer(1, 1);
+      for (int i = 0; i < 4; i++) begin
+        e.send(p0.make(e.rng));
+        e.send(p1.make(e.rng));
+      end
+      wait_sent(e);
+      e.tick(e.rng.range(400, 800));
+      read_counter(e, 1, CntAggSent, v);
+      if (v != sent0 + 1)
+        e.error($sformatf(
+                "round %0d: %0d aggregates of the new epoch left with one parent credit, expected 1",
+                r,
+                v - sent0
+                ));
+      e.parent_hold[1] = 0;
+      e.parent_release(1);
+      e.egr.ready_pct = 100;
+      wait_queue_quiet(e, 1);
+    end
+    set_limit(e, 2, 0);
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -5827,6 +6349,10 @@ class tb_tests;
       "late_latch_credit": late_latch_credit(e);
       "latch_bound": latch_bound(e);
       "credit_decided": credit_decided(e);
+      "commit_copies": commit_copies(e);
+      "cmd_reject": cmd_reject(e);
+      "queue_cmd_order": queue_cmd_order(e);
+      "replay_clear": replay_clear(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
