@@ -6274,6 +6274,121 @@ class tb_tests;
     e.finish();
   endtask
 
+  static task automatic read_global(tb_env e, int id, output longint unsigned value);
+    tb_cmd c;
+    e.cmd($sformatf("stat_read global=1 id=%0d", id), c);
+    e.sync();
+    value = c.got_data;
+  endtask
+
+  // Commands run one at a time: a queue_replay or queue_close held by its queue's aggregate on a stopped
+  // m_axis holds the sid_add, group_set, commit and stat_read written behind it. While it drains, the
+  // version does not change and COMMIT_BUSY stays 0, so transit frames to the pending prefix pass
+  // through and Replicate frames are copied to the group's old children (two or three, where the new
+  // entry has the other count). A contribution of the draining queue is dropped as inactive, and those of another queue are
+  // combined. Each of these is read and compared exactly once the output has been released.
+  static task automatic cmd_behind_drain(tb_env e);
+    tb_qcfg a = qcfg(1, 1, 4, 64);
+    int epoch = 1;
+    int rounds = 4;
+    int base = 1300;
+    int children = 2;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.open_queue_(qcfg(2, 2, 4, 64, OpMin, TypeU16), 0);
+    e.cmd_(group_text(5, base, 2, 0));
+    e.cmd_("commit");
+    e.sync();
+    for (int r = 0; r < rounds; r++) begin
+      tb_producer p = e.producer(1, 0);
+      bit close = r % 2;
+      bit [127:0] pfx = 128'hfc00_000a_0050_0000_0000_0000_0000_0000 + (128'(r) << 64);
+      int version = e.model.version;
+      int n_transit = e.rng.range(1, 3);
+      int n_repl = e.rng.range(1, 3);
+      longint unsigned inactive1;
+      longint unsigned ok2;
+      longint unsigned pass;
+      longint unsigned unmatched;
+      longint unsigned copies;
+      longint unsigned v;
+      tb_cmd c;
+      tb_cmd b0;
+      tb_cmd b1;
+      tb_cmd b2;
+      tb_cmd b3;
+      string text;
+      bit [31:0] data;
+      e.drain(300);
+      read_counter(e, 1, CntErrInactive, inactive1);
+      read_counter(e, 2, CntContribOk, ok2);
+      read_global(e, CntPassThrough, pass);
+      read_global(e, CntErrUnmatched, unmatched);
+      read_global(e, CntReplicaSent, copies);
+
+      // the aggregate of q1 stops m_axis after its first beat, and the queue command waits for it
+      e.stall_da = p.next_sid;
+      e.stall_da_on = 1;
+      e.send(p.make(e.rng));
+      wait_stall(e, "the aggregate");
+      e.tick(e.rng.range(2, 20));
+      epoch++;
+      text = close ? "queue_close qid=1" : $sformatf("queue_replay qid=1 epoch=%0d", epoch);
+      raw_cmd(e, text, c);
+      raw_cmd(e, $sformatf("sid_add %s/64 behav=LOCATOR arg=none", ip6_str(pfx)), b0);
+      raw_cmd(e, group_text(5, base + 8, 5 - children, r + 1), b1);
+      raw_cmd(e, "commit", b2);
+      raw_cmd(e, "stat_read global=1 id=FramesIn", b3);
+      e.tick(50);
+
+      // frames decided while the command drains
+      e.send(craft(e, p, p.seq, p.epoch, 64));
+      for (int pid = 0; pid < 2; pid++) e.send(e.producer(2, pid).make(e.rng));
+      for (int i = 0; i < n_transit; i++) e.send(transit_frame(e, pfx, 0, 50 * r + i));
+      for (int i = 0; i < n_repl; i++) e.send(sid_frame(e, e.repl_sid, 5, e.rng.range(0, 60)));
+      for (int i = 0; i < 6; i++) begin
+        e.tick(e.rng.range(100, 250));
+        e.rd(RegStatus, data);
+        if (data[1])
+          e.error($sformatf("round %0d: COMMIT_BUSY reads 1 while '%s' drains ahead of the commit", r, text));
+        e.expect_reg(RegResCount, 0);
+        e.expect_reg(RegVersion, version);
+      end
+
+      // released: the results in command order, then the counts
+      e.egr.ready_pct = e.rng.range(50, 100);
+      pop_result(e, c, 20000);
+      pop_result(e, b0, 20000);
+      pop_result(e, b1, 20000);
+      pop_result(e, b2, 20000);
+      pop_result(e, b3, 20000);
+      e.egr.ready_pct = 100;
+      if (close) begin
+        a.epoch = epoch;
+        e.open_queue_(a, 0);
+      end else foreach (e.producers[i]) if (e.producers[i].qid == 1) e.producers[i].restart(epoch);
+      base += 8;
+      e.drain(500);
+      read_counter(e, 1, CntErrInactive, v);
+      if (v != inactive1 + 1)
+        e.error($sformatf("round %0d: ErrInactive of q1 grew by %0d, expected 1", r, v - inactive1));
+      read_counter(e, 2, CntContribOk, v);
+      if (v != ok2 + 2) e.error($sformatf("round %0d: ContribOk of q2 grew by %0d, expected 2", r, v - ok2));
+      read_global(e, CntPassThrough, v);
+      if (v != pass + n_transit)
+        e.error($sformatf("round %0d: PassThrough grew by %0d, expected %0d", r, v - pass, n_transit));
+      read_global(e, CntErrUnmatched, v);
+      if (v != unmatched) e.error($sformatf("round %0d: ErrUnmatched grew by %0d, expected 0", r, v - unmatched));
+      read_global(e, CntReplicaSent, v);
+      if (v != copies + children * n_repl)
+        e.error($sformatf("round %0d: ReplicaSent grew by %0d, expected %0d", r, v - copies,
+                          children * n_repl));
+      children = 5 - children;
+    end
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -6353,6 +6468,7 @@ class tb_tests;
       "cmd_reject": cmd_reject(e);
       "queue_cmd_order": queue_cmd_order(e);
       "replay_clear": replay_clear(e);
+      "cmd_behind_drain": cmd_behind_drain(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
