@@ -6389,6 +6389,187 @@ class tb_tests;
     e.finish();
   endtask
 
+  // cycles from the last word of a stat_read to the first RES_COUNT read that shows its result
+  static task automatic stat_latency(tb_env e, string text, output tb_cmd c, output int cycles,
+                                     output longint unsigned seen);
+    bit [31:0] data;
+    longint unsigned start;
+    raw_cmd(e, text, c);
+    start = e.cycle;
+    do e.rd(RegResCount, data); while (data == 0 && e.cycle - start < 20000);
+    seen = e.cycle;
+    cycles = int'(seen - start);
+    pop_result(e, c);
+    e.rd(RegResData0, data);
+    c.got_data[31:0] = data;
+    e.rd(RegResData1, data);
+    c.got_data[63:32] = data;
+  endtask
+
+  // A global stat_read never waits, also during a run of per-queue ingress events at one per cycle
+  // (truncated two-beat contributions, one per queue and back to back, each counted in ContribOk and
+  // ErrLength of its queue). Its result must be posted within the latency of a quiet read plus
+  // eight cycles, before the run ends, and its count must lie between the counts before and after the
+  // run. A per-queue read in the same place may wait for the run, and its latency is only printed.
+  static task automatic stat_global(tb_env e);
+    int nq = e.model.num_queues;
+    int rounds = 3;
+    int quiet = 0;
+    int global_max = 0;
+    int queue_max = 0;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.wait_init();
+    e.expect_reg(RegParam, e.model.num_queues | ($clog2(e.model.pool_lines) << 9) | (e.model.max_fanin << 13));
+    e.setup_engine();
+    for (int q = 1; q < nq; q++) e.open_queue_(qcfg(q, 2, 2, 64), 0);
+    for (int i = 0; i < 3; i++) begin
+      tb_cmd c;
+      int cycles;
+      longint unsigned seen;
+      stat_latency(e, "stat_read global=1 id=ContribOk", c, cycles, seen);
+      if (cycles > quiet) quiet = cycles;
+    end
+    for (int r = 0; r < rounds; r++) begin
+      longint lo = e.model.cnt_lo[CntContribOk];
+      longint unsigned run_end;
+      int lead = (r == 0) ? 0 : e.rng.range(8, 30);
+      bit per_queue = (r == rounds - 1);
+      tb_cmd c;
+      int cycles;
+      longint unsigned seen;
+      for (int q = 1; q < nq; q++) e.send(short_contrib(e, e.producer(q, e.rng.range(0, 1))));
+      while (e.ing.idle()) e.tick();
+      e.tick(lead);
+      if (per_queue)
+        stat_latency(e, $sformatf("stat_read qid=%0d id=ContribOk", e.rng.range(1, nq - 1)), c, cycles, seen);
+      else stat_latency(e, "stat_read global=1 id=ContribOk", c, cycles, seen);
+      wait_sent(e);
+      run_end = e.cycle;
+      if (per_queue) begin
+        if (cycles > queue_max) queue_max = cycles;
+      end else begin
+        if (cycles > global_max) global_max = cycles;
+        if (cycles > quiet + 8)
+          e.error($sformatf("round %0d: a global stat_read took %0d cycles during the run, %0d when quiet",
+                            r, cycles, quiet));
+        if (seen >= run_end)
+          e.error($sformatf("round %0d: the global stat_read posted its result only after the run", r));
+        if (longint'(c.got_data) < lo || longint'(c.got_data) > e.model.cnt_hi[CntContribOk])
+          e.error($sformatf("round %0d: global ContribOk read %0d during the run, expected %0d..%0d", r,
+                            c.got_data, lo, e.model.cnt_hi[CntContribOk]));
+      end
+      e.drain(200);
+      for (int q = 1; q < nq; q++) e.replay(q, 2 + r);
+    end
+    $display("STAT_GLOBAL quiet=%0d global_in_run=%0d queue_in_run=%0d", quiet, global_max, queue_max);
+    e.finish();
+  endtask
+
+  // A full result FIFO holds the execution of commands, not only their results. Behind 32 unread
+  // results, a queue_close (or queue_replay), a sid_add and a commit take no effect: the version stays,
+  // contributions of the queue are combined and their aggregates leave, and transit frames to the
+  // pending prefix pass through. Once the results are popped the commands run in order. Then a queue
+  // latched by a sequence gap is still open, so queue_open of it is QUEUE_BUSY, and after a close it opens.
+  static task automatic res_full_hold(tb_env e);
+    tb_qcfg a = qcfg(1, 2, 4, 64);
+    tb_qcfg b = qcfg(2, 2, 4, 64, OpSum, TypeS32, 0, DestSink, 1);
+    int epoch = 1;
+    int rounds = 3;
+    void'($value$plusargs("rounds=%d", rounds));
+    e.setup_engine();
+    e.open_queue_(a, 0);
+    e.open_queue_(b, 0);
+    for (int r = 0; r < rounds; r++) begin
+      bit close = r % 2;
+      bit [127:0] pfx = 128'hfc00_000a_0060_0000_0000_0000_0000_0000 + (128'(r) << 64);
+      int version = e.model.version;
+      longint unsigned ok1;
+      longint unsigned inactive1;
+      longint unsigned sent1;
+      longint unsigned pass;
+      longint unsigned unmatched;
+      longint unsigned v;
+      tb_cmd fill[$];
+      tb_cmd c;
+      tb_cmd b0;
+      tb_cmd b1;
+      string text;
+      bit [31:0] data;
+      e.drain(300);
+      read_counter(e, 1, CntContribOk, ok1);
+      read_counter(e, 1, CntErrInactive, inactive1);
+      read_counter(e, 1, CntAggSent, sent1);
+      read_global(e, CntPassThrough, pass);
+      read_global(e, CntErrUnmatched, unmatched);
+
+      // 32 results wait, then the commands
+      for (int i = 0; i < ResFifoEntries; i++) begin
+        raw_cmd(e, "stat_read global=1 id=FramesIn", c);
+        fill.push_back(c);
+      end
+      wait_results(e, ResFifoEntries);
+      epoch++;
+      text = close ? "queue_close qid=1" : $sformatf("queue_replay qid=1 epoch=%0d", epoch);
+      raw_cmd(e, text, c);
+      raw_cmd(e, $sformatf("sid_add %s/64 behav=LOCATOR arg=none", ip6_str(pfx)), b0);
+      raw_cmd(e, "commit", b1);
+      e.tick(100);
+      for (int pid = 0; pid < 2; pid++) begin
+        tb_producer p = e.producer(1, pid);
+        e.send(p.make(e.rng));
+        e.send(p.make(e.rng));
+      end
+      for (int i = 0; i < 2; i++) e.send(transit_frame(e, pfx, 0, 60 * r + i));
+      wait_sent(e);
+      for (int i = 0; i < 4; i++) begin
+        e.tick(e.rng.range(100, 200));
+        e.rd(RegStatus, data);
+        if (data[1]) e.error($sformatf("round %0d: COMMIT_BUSY reads 1 behind a full result FIFO", r));
+        e.expect_reg(RegResCount, ResFifoEntries);
+        e.expect_reg(RegVersion, version);
+      end
+
+      // popped: the held commands run in order
+      foreach (fill[i]) pop_result(e, fill[i]);
+      pop_result(e, c, 20000);
+      pop_result(e, b0, 20000);
+      pop_result(e, b1, 20000);
+      if (close) begin
+        a.epoch = epoch;
+        e.open_queue_(a, 0);
+      end else foreach (e.producers[i]) if (e.producers[i].qid == 1) e.producers[i].restart(epoch);
+      e.drain(500);
+      read_counter(e, 1, CntContribOk, v);
+      if (v != ok1 + 4) e.error($sformatf("round %0d: ContribOk of q1 grew by %0d, expected 4", r, v - ok1));
+      read_counter(e, 1, CntAggSent, v);
+      if (v != sent1 + 2) e.error($sformatf("round %0d: AggSent of q1 grew by %0d, expected 2", r, v - sent1));
+      read_counter(e, 1, CntErrInactive, v);
+      if (v != inactive1)
+        e.error($sformatf("round %0d: ErrInactive of q1 grew by %0d, expected 0", r, v - inactive1));
+      read_global(e, CntPassThrough, v);
+      if (v != pass + 2) e.error($sformatf("round %0d: PassThrough grew by %0d, expected 2", r, v - pass));
+      read_global(e, CntErrUnmatched, v);
+      if (v != unmatched) e.error($sformatf("round %0d: ErrUnmatched grew by %0d, expected 0", r, v - unmatched));
+    end
+
+    // a latched queue is open: QUEUE_BUSY, then a close and an open
+    begin
+      tb_producer p = e.producer(2, 0);
+      e.send(craft(e, p, p.seq + 3, p.epoch, 64));
+      wait_sent(e);
+      e.tick(200);
+      e.cmd_("queue_open qid=2 fanin=1 slots=2 bytes=64 line_base=0 ctx_base=0 ret_base=0");
+      e.cmd_("queue_close qid=2");
+      e.sync();
+      b.epoch = 40;
+      b.op = OpXor;
+      e.open_queue_(b, 6);
+      set_limit(e, 1, 6);
+      e.traffic_on = 1;
+    end
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -6469,6 +6650,8 @@ class tb_tests;
       "queue_cmd_order": queue_cmd_order(e);
       "replay_clear": replay_clear(e);
       "cmd_behind_drain": cmd_behind_drain(e);
+      "stat_global": stat_global(e);
+      "res_full_hold": res_full_hold(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
