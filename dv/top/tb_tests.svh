@@ -6570,6 +6570,220 @@ class tb_tests;
     e.finish();
   endtask
 
+  // length of the commands that cmd_storm writes with a wrong one, by kind
+  static function int right_len(int kind);
+    case (kind)
+      0, 1: return CmdLenSidAdd;
+      2: return CmdLenSidDel;
+      3: return CmdLenAclAdd;
+      5: return CmdLenGroupSetBase + 4;
+      7: return -1;
+      8: return CmdLenCommit;
+      6: return CmdLenStatRead;
+      9: return CmdLenQueueReplay;
+      10: return CmdLenQueueClose;
+      default: return CmdLenAclDel;
+    endcase
+  endfunction
+
+  // Commands of every kind at random, taken and refused, written back to back under mixed traffic and
+  // output stalls: LOCATOR prefixes of /44 to /64 in one block that transit frames aim at, ACL rules for
+  // sources that no producer uses, groups that Replicate frames use, statistics reads, replays, closes
+  // and reopens of queues with traffic, refused queue commands, unknown opcodes and wrong lengths. Every
+  // status comes from the model, and every result must come in command order with its tag.
+  static task automatic cmd_storm(tb_env e);
+    int steps = 160;
+    int nq = e.model.num_queues;
+    bit [63:0] block = 64'hfc00_000a_0070_0000;
+    bit [63:0] known[$];
+    int known_len[$];
+    int tag = 1;
+    tb_qcfg cfgs[$];
+    tb_qcfg c;
+    int kind;
+    int fault;
+    int plen;
+    int k;
+    int len;
+    int slen;
+    int qlo;
+    int qhi;
+    int plo;
+    int phi;
+    int gid;
+    int epoch;
+    int qid;
+    bit global;
+    bit [127:0] pfx;
+    bit [127:0] src;
+    bit [127:0] d;
+    string text;
+    string tail;
+    string arg;
+    string action;
+    string tally = "";
+    tb_cmd cmd;
+    int seen[int];
+    void'($value$plusargs("steps=%d", steps));
+    e.setup_engine();
+    e.cmd_(group_text(5, 1400, 2, 0));
+    e.cmd_(group_text(6, 1408, 3, 0));
+    e.cmd_("commit");
+    e.sync();
+    cfgs.push_back(qcfg(1, 2, 4, 64));
+    cfgs.push_back(qcfg(2, 2, 4, 128, OpMax, TypeU16, 0, DestUp, 2));
+    cfgs.push_back(qcfg(3, 1, 2, 64, OpXor, TypeU32));
+    foreach (cfgs[i]) e.open_queue_(cfgs[i], -1);
+    e.repl_gids = '{5, 6};
+    e.w_reduce = 60;
+    e.w_pass = 20;
+    e.w_repl = 20;
+    e.ing.gap_pct = 10;
+    e.egr.stall_mode = StallMixed;
+    e.traffic_on = 1;
+    for (int s = 0; s < steps; s++) begin
+      kind = e.rng.range(0, 11);
+      fault = e.rng.range(0, 9);
+      plen = e.rng.range(44, 64);
+      text = "";
+      tail = "";
+
+      // frames into the block, some inside the prefixes written so far
+      for (int i = e.rng.range(0, 2); i > 0; i--) begin
+        d = {block | 64'(e.rng.range(0, 32'hf_ffff)), 64'h0};
+        if (known.size() > 0 && e.rng.chance(60)) begin
+          k = e.rng.range(0, known.size() - 1);
+          d[127:64] = known[k] | (64'(e.rng.next32()) & ~(prefix_mask(known_len[k]) >> 64));
+        end
+        e.send(transit_frame(e, d, 0, 1000 + s));
+      end
+
+      // a wrong length or an unknown opcode on some commands
+      if (fault == 0) begin
+        len = e.rng.chance(30) ? 0 : e.rng.range(1, 11);
+        if (len == right_len(kind)) len++;
+        tail = $sformatf(" len=%0d", len);
+      end else if (fault == 1) tail = $sformatf(" opcode=%0d", e.rng.chance(20) ? 0 : e.rng.range(11, 15));
+      pfx = {block | 64'(e.rng.next32() & 32'hf_ffff), 64'h0} & prefix_mask(plen);
+      c = cfgs[e.rng.range(0, cfgs.size() - 1)];
+      epoch = (e.model.cmd_epoch[c.qid] + e.rng.range(1, 5)) & 16'hffff;
+      case (kind)
+        0, 1: begin
+          arg = "none";
+          if (fault == 4) arg = "qid:8";
+          if (known.size() > 0 && e.rng.chance(20)) begin
+            k = e.rng.range(0, known.size() - 1);
+            pfx = {known[k], 64'h0};
+            plen = known_len[k];
+          end
+          if (fault == 2) plen = e.rng.chance(50) ? 15 : 65;
+          if (fault == 3 && plen < 64) pfx[127-plen] = 1'b1;
+          text = $sformatf("sid_add %s/%0d behav=LOCATOR arg=%s%s", ip6_str(pfx), plen, arg, tail);
+          if (fault > 4) begin
+            known.push_back(pfx[127:64]);
+            known_len.push_back(plen);
+          end
+        end
+        2: begin
+          if (known.size() > 0 && e.rng.chance(70)) begin
+            k = e.rng.range(0, known.size() - 1);
+            pfx = {known[k], 64'h0};
+            plen = known_len[k];
+          end
+          if (fault == 3 && plen < 64) pfx[127-plen] = 1'b1;
+          text = $sformatf("sid_del %s/%0d%s", ip6_str(pfx), plen, tail);
+        end
+        3: begin
+          slen = e.rng.range(52, 64);
+          src = {64'h2001_0db8_0000_f000 | 64'(e.rng.range(0, 4095)), 64'h0} & prefix_mask(slen);
+          qlo = e.rng.range(1, 255);
+          qhi = e.rng.range(qlo, 255);
+          plo = e.rng.range(0, 63);
+          phi = e.rng.range(plo, 63);
+          action = "deny";
+          if (e.rng.chance(50)) action = "permit";
+          if (fault == 2) qhi = qlo - 1;
+          if (fault == 3) phi = e.rng.range(64, 255);
+          if (fault == 4 && slen < 64) src[127-slen] = 1'b1;
+          text = $sformatf("acl_add prio=%0d src=%s/%0d qid=%0d-%0d pid=%0d-%0d %s%s", e.rng.range(100, 131),
+                           ip6_str(src), slen, qlo, qhi, plo, phi, action, tail);
+        end
+        4: text = $sformatf("acl_del prio=%0d%s", e.rng.range(100, 131), tail);
+        5: begin
+          gid = e.rng.range(5, 6);
+          tag = tag + 1;
+          if (fault == 2) begin
+            text = group_text(gid, 2046, 3, tag);
+            text = {text, tail};
+          end else if (fault == 3) begin
+            len = 13 + 2 * e.rng.range(0, 1);
+            text = group_text(gid, 1400, 3, tag);
+            text = {text, $sformatf(" len=%0d", len)};
+          end else if (fault < 2) begin
+            k = 1416 + 4 * e.rng.range(0, 100);
+            text = group_text(gid, k, 1, tag);
+            text = {text, tail};
+          end else begin
+            k = e.rng.range(1, 4);
+            text = group_text(gid, e.next_child, k, tag);
+            e.next_child += 4;
+          end
+        end
+        6: begin
+          global = e.rng.chance(40);
+          qid = e.rng.chance(90) ? e.rng.range(0, nq - 1) : e.rng.range(nq, 255);
+          text = $sformatf("stat_read qid=%0d id=%0d global=%0d", qid, e.rng.range(0, 20), global);
+          if (fault < 2) text = {text, tail};
+        end
+        7: text = $sformatf("commit opcode=%0d len=%0d", e.rng.chance(20) ? 0 : e.rng.range(11, 15), e.rng.range(0, 4));
+        8: begin
+          text = "commit";
+          if (fault < 2) text = {text, tail};
+          e.cmd_(text);
+          e.sync();
+          text = "";
+        end
+        9: begin
+          if (fault < 2) text = {$sformatf("queue_replay qid=%0d epoch=%0d", c.qid, epoch), tail};
+          else if (fault == 2) text = $sformatf("queue_replay qid=%0d epoch=%0d", c.qid, e.model.cmd_epoch[c.qid]);
+          else if (fault == 3) text = $sformatf("queue_replay qid=%0d epoch=%0d", e.rng.range(nq, 255), epoch);
+          else e.replay(c.qid, epoch);
+        end
+        10: begin
+          if (fault < 2) text = {$sformatf("queue_close qid=%0d", c.qid), tail};
+          else begin
+            e.cmd_($sformatf("queue_close qid=%0d", c.qid));
+            e.sync();
+            c.epoch = epoch;
+            e.open_queue_(c, -1);
+          end
+        end
+        default: begin
+          case (fault % 4)
+            0: text = $sformatf("queue_open qid=%0d fanin=1 slots=2 bytes=64 line_base=0 ctx_base=0 ret_base=0", c.qid);
+            1: text = $sformatf("queue_close qid=%0d", e.rng.range(8, nq - 1));
+            2: text = $sformatf("queue_replay qid=%0d epoch=3", e.rng.range(8, nq - 1));
+            default: text = $sformatf("queue_close qid=%0d", e.rng.range(nq, 255));
+          endcase
+        end
+      endcase
+      if (text != "") begin
+        e.cmd(text, cmd);
+        if (!seen.exists(cmd.exp_status)) seen[cmd.exp_status] = 0;
+        seen[cmd.exp_status]++;
+      end
+      e.tick(e.rng.range(0, 60));
+    end
+    e.cmd_("commit");
+    e.sync();
+    foreach (seen[st]) tally = {tally, $sformatf(" status%0d=%0d", st, seen[st])};
+    $display("CMD_STORM%s", tally);
+    e.egr.stall_mode = StallRandom;
+    e.egr.ready_pct = 100;
+    foreach (cfgs[i]) set_limit(e, cfgs[i].qid, 6);
+    e.finish();
+  endtask
+
   static task automatic run(tb_env e, string name);
     case (name)
       "smoke_pass": smoke_pass(e);
@@ -6652,6 +6866,7 @@ class tb_tests;
       "cmd_behind_drain": cmd_behind_drain(e);
       "stat_global": stat_global(e);
       "res_full_hold": res_full_hold(e);
+      "cmd_storm": cmd_storm(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
