@@ -1282,6 +1282,80 @@ one parent credit per aggregate after a random delay.
        credit, must send exactly one aggregate of two complete slots until the parent returns a credit,
        and then the second. Four rounds per line, with records of 5 to 8 credits
      - specification, model, counters
+   * - commit_copies
+     - small
+     - six rounds in which the copies of a Replicate frame (even rounds) or of a ``local`` queue's
+       aggregate (odd rounds) wait on a stopped output while a ``group_set`` moves the group to new child
+       entries and a ``commit`` is written. The commit must post no result for about 1,000 cycles, and
+       once the output is released (random, bubble, beat-1 or alternating stalls) the result may be read
+       only by a request taken after the last copy's last beat. The old child entries are then written
+       again for another group, so a copy made from them later would carry a wrong DA. Prints
+       ``COMMIT_COPIES`` with the local aggregates that took the new group
+     - specification, model
+   * - cmd_reject
+     - small
+     - under contributions and pass-through frames, commands that are refused and must change nothing: a
+       ``sid_del`` with a bit below its length, ``sid_add`` of a present prefix with another behavior,
+       with a bit below the length, with a wrong layout and one word too long, ``group_set`` aimed at a
+       live group with a length one word above and below its count, ``acl_del`` of a live deny rule and
+       ``acl_add`` one word too long, ``queue_open`` one word too long and a ``commit`` of two words with
+       adds pending. Replicate frames, transit frames, denied sources and the closed queue then show the
+       old state, and the refused adds succeed afterwards. Fields that the BAD_PARAM list does not name
+       are taken: a guard base past the guard memory on an unsigned saturating queue, credit_batch 2 with
+       five slots (3 is refused), and an ``up`` prefix with bits set below its length of 48, whose parent
+       records from inside the /48 are accepted and from outside denied
+     - model
+   * - queue_cmd_order
+     - small
+     - a ``queue_replay``, ``queue_close`` and ``queue_open`` inside an uncommitted batch take effect at
+       their results. Then a ``queue_close``, a ``queue_replay`` and a ``queue_open`` written behind a
+       ``commit`` that transit frames hold on a stopped output: contributions decided meanwhile are
+       combined (their aggregates leave ahead of the transit frames), a new-epoch one is stale and one to
+       the queue being opened is inactive. ContribOk, AggSent, ErrStale and ErrInactive are compared
+       exactly. Two rounds
+     - specification, model, counters
+   * - replay_clear
+     - small
+     - a parent queue (credit batch 2, one parent credit) with one slot sent, two complete slots waiting
+       for a parent credit and one slot filled by one producer, under 30 % to 80 % output readiness, is
+       replayed (or closed and opened on the same resources). Of four complete slots of the new epoch
+       exactly one leaves before the parent returns a credit (AggSent compared exactly), none of the old
+       slots leaves, no credit packet comes before the second free, and the half-filled slot starts empty.
+       Four rounds
+     - model, counters
+   * - cmd_behind_drain
+     - small
+     - a ``queue_replay`` or ``queue_close`` held by its queue's aggregate on a stopped ``m_axis``, with a
+       ``sid_add``, a ``group_set``, a ``commit`` and a ``stat_read`` behind it. While it drains,
+       COMMIT_BUSY reads 0, no result is posted and VERSION does not change. A contribution of the queue
+       is inactive, contributions of another queue are combined, transit frames to the pending prefix
+       pass through and Replicate frames go to the old children, all compared exactly by counters. Four
+       rounds
+     - specification, counters
+   * - stat_global
+     - medium
+     - PARAM at the medium build, then runs of 63 truncated contributions back to back, which raise
+       per-queue ingress events at one per cycle. A global ``stat_read`` written during a run must post
+       its result before the run ends, within the latency of a quiet read plus 8 cycles, and its count
+       must lie between the counts before and after the run. A per-queue read in the same place may wait.
+       Prints ``STAT_GLOBAL`` with the three latencies
+     - specification, model
+   * - res_full_hold
+     - small
+     - behind 32 unread results, a ``queue_close`` (or ``queue_replay``), a ``sid_add`` and a ``commit``
+       take no effect: VERSION stays, COMMIT_BUSY reads 0, contributions of the queue are combined and
+       sent, and transit frames to the pending prefix pass through, all compared exactly. Then a queue
+       latched by a sequence gap gets QUEUE_BUSY for ``queue_open`` and opens after a close. Three rounds
+     - specification, counters
+   * - cmd_storm
+     - small, medium
+     - 160 commands (200 at the medium build) of every kind at random, taken and refused (fields, layouts, lengths, unknown opcodes,
+       duplicates, missing prefixes and rules, busy indices, busy and closed queues, epochs), written
+       without waiting for results, with replays, closes and reopens of three queues under
+       contributions, pass-through and Replicate traffic and mixed output stalls. LOCATOR prefixes of /44
+       to /64 change under transit frames aimed at them, groups change under Replicate frames, and ACL
+       rules cover only sources that no producer uses. Prints ``CMD_STORM`` with the statuses seen
+     - model
 
 In an early run of the suite at every build, with Scapy and tshark, all 69 lines of that time passed. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
@@ -1416,6 +1490,78 @@ short on seeds 41 to 43. At the top level they were rand_mix (30 small, 20 mediu
 err_latch (15), backpressure (25), err_nonlatch (10), latch_staged (10), replay_inflight (10),
 close_reopen (10), chaos (34 over the three builds), the earlier hitless test on a table of about 330 prefixes with four batches (twice), and rand_mix at 5 %
 and 8 % output readiness. CI does not repeat them.
+
+Commands, versions and queue state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We walked the interface specification's sections Commands, Tables and versions, Close, replay and open,
+Registers, Counters and Requests that meet rule by rule against the tests above. Most rules already had a
+line that checks them at the ports. The table lists the ones that no line checked, or checked only through
+a range of the model, and the line that now checks each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 58 42
+
+   * - Rule
+     - Checked by
+   * - a commit waits for the last copy of every Replicate frame and ``local`` aggregate of the old
+       version, so the old child entries can be written again once its result is read
+     - ``commit_copies``
+   * - a rejected command changes no state: ``sid_del`` with a bit below its length, ``sid_add`` that is a
+       duplicate of another behavior, has a bit below its length or a wrong length, and ``group_set``,
+       ``acl_add``, ``acl_del``, ``queue_open`` and ``commit`` of a wrong length
+     - ``cmd_reject``
+   * - BAD_PARAM covers only the fields listed: the guard base is not checked for a queue that is not
+       signed saturating, credit_batch is checked against slots/2 rounded down, and the ``up`` prefix may
+       have bits set below its length
+     - ``cmd_reject``
+   * - queue commands are not versioned, and they run after a commit that is draining
+     - ``queue_cmd_order``
+   * - commands run one at a time: table commands and a commit behind a draining ``queue_replay`` or
+       ``queue_close`` take no effect, and COMMIT_BUSY stays 0
+     - ``cmd_behind_drain``
+   * - a full result FIFO stops the execution of commands, not only the posting of results
+     - ``res_full_hold``
+   * - a queue becomes inactive at once when a replay or close starts (counted exactly, not as a range)
+     - ``cmd_behind_drain``, ``queue_cmd_order``
+   * - a replay or close clears the slot counts, the pending grants and the complete unsent slots, and
+       sets the parent credits to up_credits (one aggregate of four complete slots, counted exactly)
+     - ``replay_clear``
+   * - ``queue_open`` of a latched queue is QUEUE_BUSY
+     - ``res_full_hold``
+   * - a global ``stat_read`` never waits
+     - ``stat_global``
+   * - PARAM at a build other than the small one
+     - ``stat_global`` (medium)
+   * - one result per command in command order, and every status in the order of the specification, with
+       commands of every kind mixed at random under traffic (earlier lines wrote them in fixed lists)
+     - ``cmd_storm``
+
+The eight tests (nine lines) pass, also by hand on seeds 201 to 204 for the tests at the small build
+(201 to 206 for ``cmd_storm``), and on two more seeds for each medium line. Together the nine lines take
+about 15 seconds of simulation on one core. The change adds only tests and three keys to the measurement
+lines that ``run_top.sh`` prints. Of the rest of the suite we ran only ``regs``, ``reset_regs``,
+``status_order``, ``param_edges`` (both lines), ``commit_hold``, ``drain_on_output`` and ``cnt_burst``,
+which pass. In ``stat_global``, counted from the last command word to the first ``RES_COUNT`` read that
+shows the result, a global read took 16 cycles both in a run and when quiet, and a per-queue read in the
+same place took 120 to 124 cycles. In ``commit_copies`` every ``local`` aggregate was
+in the replica buffer before the flip, so every commit waited for its copies. To confirm that
+``commit_copies`` can fail, we built it once outside the suite with the old child entries written before
+the commit instead of after its result: the copies made after that write carried the new DA and were
+reported as unexpected frames.
+
+These rules of the same sections are still not checked at the ports:
+
+- the wrap of a 48-bit counter and ``stat_read`` data above bit 31 (see ``reg_same_cycle``);
+- TABLE_FULL for a full list of nodes waiting for reclaim, and the retry after a commit. Only the limit of
+  4,096 prefixes is reached (``table_full``), and the guaranteed 58 prefixes are checked in the
+  ``pna_sid_lpm`` unit (``capacity``);
+- the duration of ``acl_add`` (514 and 1,026 cycles), measured in the ``pna_acl`` unit only;
+- ``queue_open`` of a draining queue, which the ports cannot reach, because a close posts its result only
+  after its drain and commands run one at a time;
+- the parent credit count at 65,535 against an aggregate in the same cycle (Requests that meet);
+- PARAM at the full build, and AggDropped as an exact count, which the model keeps as a range.
 
 Input stalls
 ~~~~~~~~~~~~
