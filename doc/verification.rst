@@ -1356,6 +1356,13 @@ one parent credit per aggregate after a random delay.
        to /64 change under transit frames aimed at them, groups change under Replicate frames, and ACL
        rules cover only sources that no producer uses. Prints ``CMD_STORM`` with the statuses seen
      - model
+   * - cmd_long_len
+     - small
+     - commands whose length field is longer than the 512-word command FIFO: an unknown opcode of 700
+       words, a ``sid_add`` of 4,095 words and a ``group_set`` whose count needs 258 of 4,095, each
+       followed by a ``commit``. The words behind each header hold command headers, which must be taken
+       as data. Every word is taken with OKAY, and each command posts one result, in order
+     - specification, model
 
 In an early run of the suite at every build, with Scapy and tshark, all 69 lines of that time passed. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
 each, and every other line 8 seconds or less.
@@ -1537,10 +1544,13 @@ a range of the model, and the line that now checks each.
    * - one result per command in command order, and every status in the order of the specification, with
        commands of every kind mixed at random under traffic (earlier lines wrote them in fixed lists)
      - ``cmd_storm``
+   * - a command takes the words of its length field also when that is longer than the command FIFO
+     - ``cmd_long_len``
 
-The eight tests (nine lines) pass, also by hand on seeds 201 to 204 for the tests at the small build
-(201 to 206 for ``cmd_storm``), and on two more seeds for each medium line. Together the nine lines take
-about 15 seconds of simulation on one core. The change adds only tests and three keys to the measurement
+The nine tests (ten lines) pass, also by hand on seeds 201 to 204 for the tests at the small build
+(201 to 206 for ``cmd_storm``), and on two more seeds for each medium line. We also ran ``cmd_storm`` with
+300 commands on seeds 300 to 329, and every other new small test on seeds 300 to 311, all without a
+failure. Together the ten lines take about 18 seconds of simulation on one core. The change adds only tests and three keys to the measurement
 lines that ``run_top.sh`` prints. Of the rest of the suite we ran only ``regs``, ``reset_regs``,
 ``status_order``, ``param_edges`` (both lines), ``commit_hold``, ``drain_on_output`` and ``cnt_burst``,
 which pass. In ``stat_global``, counted from the last command word to the first ``RES_COUNT`` read that

@@ -6613,7 +6613,7 @@ class tb_tests;
     int gid;
     int epoch;
     int qid;
-    bit global;
+    bit whole;
     bit [127:0] pfx;
     bit [127:0] src;
     bit [127:0] d;
@@ -6730,9 +6730,9 @@ class tb_tests;
           end
         end
         6: begin
-          global = e.rng.chance(40);
+          whole = e.rng.chance(40);
           qid = e.rng.chance(90) ? e.rng.range(0, nq - 1) : e.rng.range(nq, 255);
-          text = $sformatf("stat_read qid=%0d id=%0d global=%0d", qid, e.rng.range(0, 20), global);
+          text = $sformatf("stat_read qid=%0d id=%0d global=%0d", qid, e.rng.range(0, 20), whole);
           if (fault < 2) text = {text, tail};
         end
         7: text = $sformatf("commit opcode=%0d len=%0d", e.rng.chance(20) ? 0 : e.rng.range(11, 15), e.rng.range(0, 4));
@@ -6781,6 +6781,39 @@ class tb_tests;
     e.egr.stall_mode = StallRandom;
     e.egr.ready_pct = 100;
     foreach (cfgs[i]) set_limit(e, cfgs[i].qid, 6);
+    e.finish();
+  endtask
+
+  // A command takes the words of its length field even when that is longer than the command FIFO: an
+  // unknown opcode of 700 words, a sid_add of 4,095 words and a group_set whose count needs 4,095, each
+  // followed by a commit. The words behind each header hold command headers, which must be taken as
+  // data. Every word must be taken with OKAY, and each command posts one result in order.
+  static task automatic cmd_long_len(tb_env e);
+    int lens[3] = '{700, 4095, 4095};
+    int opcodes[3] = '{12, OpcSidAdd, OpcGroupSet};
+    int statuses[3] = '{StatusBadOpcode, StatusBadLength, StatusBadLength};
+    tb_cmd c;
+    e.setup_engine();
+    e.w_pass = 1;
+    e.w_reduce = 0;
+    e.traffic_on = 1;
+    for (int k = 0; k < 3; k++) begin
+      int tag = 16'h7000 + 16 * k;
+      e.wr(RegCmdFifo, cmd_word(opcodes[k], lens[k], tag));
+      if (opcodes[k] == OpcGroupSet) e.wr(RegCmdFifo, 32'h0040_0005);  // gid 5, count 64, base 0
+      for (int i = (opcodes[k] == OpcGroupSet) ? 2 : 1; i < lens[k]; i++)
+        e.wr(RegCmdFifo, cmd_word(OpcCommit, 1, tag + 1 + (i % 8)));
+      c = new;
+      c.parse("commit");
+      e.model.issue_cmd(c);
+      e.wr(RegCmdFifo, cmd_word(OpcCommit, 1, tag + 9));
+      expect_result(e, opcodes[k], statuses[k], tag, 0, RegResHdr, 20000);
+      e.model.cmd_done(c);
+      expect_result(e, OpcCommit, StatusOk, tag + 9, e.model.version, RegResHdr, 20000);
+      e.expect_reg(RegResHdr, 0);
+      e.expect_reg(RegCmdSpace, CmdFifoWords);
+    end
+    e.expect_reg(RegVersion, e.model.version);
     e.finish();
   endtask
 
@@ -6867,6 +6900,7 @@ class tb_tests;
       "stat_global": stat_global(e);
       "res_full_hold": res_full_hold(e);
       "cmd_storm": cmd_storm(e);
+      "cmd_long_len": cmd_long_len(e);
       default: e.finish_fail({"unknown test ", name});
     endcase
   endtask
