@@ -109,6 +109,10 @@ module pna_parse
   // therefore includes the head. The RAM reads whenever the count is not zero, because the take
   // decision depends on the decision input and only picks the address. A read of a word just taken
   // has no effect.
+  if (FifoDepth != 2 ** FifoPtrW) begin : g_fifo_depth_check
+    $error("pna_parse: the FIFO pointers wrap by overflow, so FifoDepth must be a power of two");
+  end
+
   logic            [  FifoPtrW-1:0] wr_ptr_q;
   logic            [  FifoPtrW-1:0] rd_ptr_q;  // next word to fetch
   logic            [FifoCountW-1:0] count_q;  // words written and not taken, head included

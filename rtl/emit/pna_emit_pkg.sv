@@ -8,9 +8,10 @@ package pna_emit_pkg;
   // ---------------------------------------------------------------------------
   // SIZES
   // ---------------------------------------------------------------------------
-  localparam int unsigned BufIdxW = 6;  // emit buffer line index 0 to 34
+  localparam int unsigned BufIdxW = $clog2(AggMaxLines);  // emit buffer line index 0 to 34
   localparam int unsigned BufRamLines = AggMaxLines - 1;  // header line 0 is held in flops
-  localparam int unsigned BufRamAddrW = 6;
+  localparam int unsigned BufRamDepth = BufRamLines + 1;  // one spare row
+  localparam int unsigned BufRamAddrW = $clog2(BufRamDepth);
   localparam int unsigned RelSeqW = 6;  // completing contributions between release and length verdict
   localparam int unsigned SeqMaxPending = 32;
   localparam int unsigned ReadyW = SlotsW;  // complete slots waiting in the pool, 0 to 256

@@ -52,7 +52,7 @@ module pna_emit_store
   assign ram_waddr = ram_line ? BufRamAddrW'(wr_idx_i - 1'b1) : BufRamAddrW'(SpareRow);
 
   pna_ram_1r1w #(
-      .Depth(BufRamLines + 1),
+      .Depth(BufRamDepth),
       .Width(DataW)
   ) u_ram (
       .clk_i  (clk_i),

@@ -29,6 +29,10 @@ module pna_parse_outbuf
   // out_ready_i arrives late from pna_emit and pna_repl and only reaches the output flags.
   // The RAM writes every offered beat into the free word at the write pointer, and in_valid_i only
   // moves the pointer, because the release decision arrives too late for the write enable.
+  if (OutDepth != 2 ** OutPtrW) begin : g_depth_check
+    $error("pna_parse_outbuf: the pointers wrap by overflow, so OutDepth must be a power of two");
+  end
+
   logic           [  OutPtrW-1:0] wr_ptr_q;
   logic           [  OutPtrW-1:0] rd_ptr_q;  // next word to fetch
   logic           [OutCountW-1:0] count_q;  // words written and not taken, head included

@@ -13,13 +13,13 @@ package pna_parse_pkg;
   // release, in the output buffer, because at full input rate the ingress FIFO never drains
   // again once a wait has filled it.
   localparam int unsigned FifoDepth = 32;
-  localparam int unsigned FifoPtrW = 5;
-  localparam int unsigned FifoCountW = 6;
+  localparam int unsigned FifoPtrW = $clog2(FifoDepth);
+  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned OutDepth = 32;  // pass-through and Replicate beats in the output buffer RAM
-  localparam int unsigned OutPtrW = 5;
-  localparam int unsigned OutCountW = 6;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned FrameDepth = 32;  // frames in the frame and decision queues
-  localparam int unsigned FrameCountW = 6;
+  localparam int unsigned FrameCountW = $clog2(FrameDepth + 1);
   localparam int unsigned VerdictDepth = FrameDepth + 2;
   localparam int unsigned BeatIdxW = 11;  // beat index in a frame, saturating
   localparam int unsigned RxLenW = BeatIdxW + BeatBytesW;  // received length minus one
