@@ -20,10 +20,14 @@ module pna_fifo #(
   `include "pna_assert.svh"
 
   logic [Width-1:0] mem_q[Depth];
-  logic [PtrW-1:0] wr_ptr_q, wr_ptr_d;
-  logic [PtrW-1:0] rd_ptr_q, rd_ptr_d;
-  logic [CountW-1:0] count_q, count_d;
-  logic push, pop;
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] wr_ptr_d;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [PtrW-1:0] rd_ptr_d;
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count_d;
+  logic push;
+  logic pop;
 
   assign in_ready_o = (count_q != CountW'(Depth));
   assign out_valid_o = (count_q != '0);

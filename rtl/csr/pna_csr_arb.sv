@@ -40,7 +40,9 @@ module pna_csr_arb #(
   always_comb begin
     low_idx = '0;
     for (int i = Width - 1; i >= 0; i--) begin
-      if (req_i[i]) low_idx = IdxW'(i);
+      if (req_i[i]) begin
+        low_idx = IdxW'(i);
+      end
     end
   end
 

@@ -60,8 +60,12 @@ module pna_csr_cmdq
       ram_count_q <= ram_count_q + CountW'(write_q) - CountW'(ram_read);
       rd_pend_q   <= ram_read;
       write_q     <= push;
-      if (write_q) wr_ptr_q <= wr_ptr_q + 1'b1;
-      if (ram_read) rd_ptr_q <= rd_ptr_q + 1'b1;
+      if (write_q) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (ram_read) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
     end
   end
 

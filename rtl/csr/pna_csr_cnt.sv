@@ -84,7 +84,9 @@ module pna_csr_cnt
       walk_done_q <= 1'b0;
     end else if (!walk_done_q) begin
       walk_q <= walk_q + 1'b1;
-      if (32'(walk_q) == InDepth - 1) walk_done_q <= 1'b1;
+      if (32'(walk_q) == InDepth - 1) begin
+        walk_done_q <= 1'b1;
+      end
     end
   end
 

@@ -27,8 +27,15 @@ module pna_csr_rmw
   // ---------------------------------------------------------------------------
   // PIPELINE CONTROL
   // ---------------------------------------------------------------------------
-  logic s0_valid_q, s1_valid_q, s2_valid_q, s3_valid_q, s4_valid_q;
-  logic s0_read_q, s1_read_q, s2_read_q, s3_read_q;
+  logic s0_valid_q;
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
+  logic s0_read_q;
+  logic s1_read_q;
+  logic s2_read_q;
+  logic s3_read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,12 +64,20 @@ module pna_csr_rmw
   // ---------------------------------------------------------------------------
   // DATAPATH
   // ---------------------------------------------------------------------------
-  logic [AddrW-1:0] s0_addr_q, s1_addr_q, s2_addr_q, s3_addr_q, s4_addr_q;
-  logic [DeltaW-1:0] s0_delta_q, s1_delta_q, s2_delta_q;
-  logic [CntW-1:0] s2_base_q, s3_sum_q, s4_sum_q;
-  logic [CntW-1:0] ram_rdata;
-  logic [CntW-1:0] s1_base;
-  logic [CntW-1:0] s2_sum;
+  logic [ AddrW-1:0] s0_addr_q;
+  logic [ AddrW-1:0] s1_addr_q;
+  logic [ AddrW-1:0] s2_addr_q;
+  logic [ AddrW-1:0] s3_addr_q;
+  logic [ AddrW-1:0] s4_addr_q;
+  logic [DeltaW-1:0] s0_delta_q;
+  logic [DeltaW-1:0] s1_delta_q;
+  logic [DeltaW-1:0] s2_delta_q;
+  logic [  CntW-1:0] s2_base_q;
+  logic [  CntW-1:0] s3_sum_q;
+  logic [  CntW-1:0] s4_sum_q;
+  logic [  CntW-1:0] ram_rdata;
+  logic [  CntW-1:0] s1_base;
+  logic [  CntW-1:0] s2_sum;
 
   assign s2_sum = s2_base_q + CntW'(s2_delta_q);
 
