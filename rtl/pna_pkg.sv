@@ -208,16 +208,16 @@ package pna_pkg;
   // Accumulator beat, released from the ingress FIFO in the internal format
   typedef struct packed {
     logic [DataW-1:0]  data;
-    logic [LineW-1:0]  line;       // pool line this beat writes
-    logic [GuardW-1:0] guard;      // guard entry (signed saturating data beats)
-    logic              hdr;        // raw header beat
-    logic [1:0]        idx_hdr;    // header line index 0 to 2
-    logic [LinesW-1:0] idx_data;   // data line index in the slot
-    logic              wr;         // beat writes its line
-    logic              first;      // first arrival in the slot: write without reading
-    logic              complete;   // contribution completes the slot
-    logic              last;       // last beat of the contribution
-    logic              len_err;    // with last: frame length differs from the stated length
+    logic [LineW-1:0]  line;      // pool line this beat writes
+    logic [GuardW-1:0] guard;     // guard entry (signed saturating data beats)
+    logic              hdr;       // raw header beat
+    logic [1:0]        idx_hdr;   // header line index 0 to 2
+    logic [LinesW-1:0] idx_data;  // data line index in the slot
+    logic              wr;        // beat writes its line
+    logic              first;     // first arrival in the slot: write without reading
+    logic              complete;  // contribution completes the slot
+    logic              last;      // last beat of the contribution
+    logic              len_err;   // with last: frame length differs from the stated length
     pna_op_e           op;
     pna_type_e         typ;
     logic              sat;
@@ -238,7 +238,7 @@ package pna_pkg;
   typedef struct packed {
     logic [QidW-1:0]  qid;
     logic [SlotW-1:0] slot;
-    logic             ok;  // length checks passed, slot may be emitted
+    logic             ok;    // length checks passed, slot may be emitted
   } pna_acc_cmpl_t;
 
   // Release of a completing contribution from the ingress FIFO
@@ -277,11 +277,11 @@ package pna_pkg;
 
   // Header checks, sent once per lookup request when the header is complete
   typedef struct packed {
-    logic                 malformed;   // SRH structure, header over 192 bytes, or frame ends inside it
-    logic                 da_match;    // DA equals Segment List[SL]
-    logic                 sl_zero;
-    logic [HdrBytesW-1:0] hdr_bytes;   // Ethernet, IPv6 and SRH
-    logic [LenW-1:0]      pay_bytes;   // stated IPv6 payload length minus the SRH length
+    logic malformed;  // SRH structure, header over 192 bytes, or frame ends inside it
+    logic da_match;  // DA equals Segment List[SL]
+    logic sl_zero;
+    logic [HdrBytesW-1:0] hdr_bytes;  // Ethernet, IPv6 and SRH
+    logic [LenW-1:0] pay_bytes;  // stated IPv6 payload length minus the SRH length
   } pna_hdr_info_t;
 
   typedef struct packed {
@@ -332,17 +332,17 @@ package pna_pkg;
   } pna_qcfg_t;
 
   typedef struct packed {
-    pna_qcmd_kind_e   kind;
-    logic [QidW-1:0]  qid;
+    pna_qcmd_kind_e    kind;
+    logic [QidW-1:0]   qid;
     logic [EpochW-1:0] epoch;  // replay
-    pna_qcfg_t        cfg;     // open
+    pna_qcfg_t         cfg;    // open
   } pna_qcmd_t;
 
   // Queue state change broadcast by pna_ctx to the units that keep per-queue state
   typedef struct packed {
-    pna_queue_event_kind_e   kind;
-    logic [QidW-1:0] qid;
-    pna_qcfg_t       cfg;
+    pna_queue_event_kind_e kind;
+    logic [QidW-1:0]       qid;
+    pna_qcfg_t             cfg;
   } pna_queue_event_t;
 
   // ---------------------------------------------------------------------------
@@ -357,24 +357,24 @@ package pna_pkg;
 
   // Credit record taken in from a CREDIT frame
   typedef struct packed {
-    logic [QidW-1:0]    qid;       // from the SID argument
-    logic [15:0]        rec_qid;
-    logic [EpochW-1:0]  rec_epoch;
-    logic [31:0]        rec_count;
-    logic               tag_ok;    // record epoch equals the SRH Tag
-    logic               len_err;
+    logic [QidW-1:0]   qid;        // from the SID argument
+    logic [15:0]       rec_qid;
+    logic [EpochW-1:0] rec_epoch;
+    logic [31:0]       rec_count;
+    logic              tag_ok;     // record epoch equals the SRH Tag
+    logic              len_err;
   } pna_credit_intake_t;
 
   // ---------------------------------------------------------------------------
   // REPLICATION
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    pna_beat_t        beat;
-    logic             ver;
-    logic [GidW-1:0]  gid;
-    pna_grp_t         grp;
-    logic [LenW-1:0]  frame_bytes;  // stated frame length
-    logic             len_err;      // with last: frame length differs from the stated length
+    pna_beat_t       beat;
+    logic            ver;
+    logic [GidW-1:0] gid;
+    pna_grp_t        grp;
+    logic [LenW-1:0] frame_bytes;  // stated frame length
+    logic            len_err;      // with last: frame length differs from the stated length
   } pna_rpl_beat_t;
 
   typedef struct packed {
@@ -386,10 +386,10 @@ package pna_pkg;
   // TABLE COMMANDS
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic              del;
+    logic                del;
     logic [LocFuncW-1:0] prefix;
-    logic [PlenW-1:0]  plen;
-    pna_behav_e        behav;
+    logic [PlenW-1:0]    plen;
+    pna_behav_e          behav;
   } pna_sid_cmd_t;
 
   typedef struct packed {
@@ -421,10 +421,10 @@ package pna_pkg;
   } pna_stat_rd_t;
 
   typedef struct packed {
-    pna_opcode_e  opcode;
-    logic [15:0]  tag;
-    pna_status_e  status;
-    logic [63:0]  data;
+    pna_opcode_e opcode;
+    logic [15:0] tag;
+    pna_status_e status;
+    logic [63:0] data;
   } pna_result_t;
 
   // Statistics event

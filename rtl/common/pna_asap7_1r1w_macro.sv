@@ -6,6 +6,7 @@ module pna_asap7_1r1w_macro #(
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             we_i,
     input  logic [AddrW-1:0] waddr_i,
     input  logic [Width-1:0] wdata_i,
@@ -13,6 +14,8 @@ module pna_asap7_1r1w_macro #(
     input  logic [AddrW-1:0] raddr_i,
     output logic [Width-1:0] rdata_o
 );
+
+  `include "pna_assert.svh"
 
   // The write mask follows the write enable instead of a constant. Tied high, each macro needs one tie
   // cell per mask pin along its pin edge, and that many cells there cannot be legalized.
@@ -63,5 +66,12 @@ module pna_asap7_1r1w_macro #(
       );
     end
   endcase
+
+  // ASSERTIONS
+  `PNA_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < Depth))
+  `PNA_ASSERT(raddr_in_range, re_i |-> (32'(raddr_i) < Depth))
+  `PNA_ASSERT_KNOWN(enables_known, {we_i, re_i})
+  `PNA_ASSERT_KNOWN(waddr_known, we_i ? waddr_i : '0)
+  `PNA_ASSERT_KNOWN(raddr_known, re_i ? raddr_i : '0)
 
 endmodule

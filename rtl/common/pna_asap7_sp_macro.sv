@@ -6,12 +6,15 @@ module pna_asap7_sp_macro #(
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             ce_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
     input  logic [Width-1:0] wdata_i,
     output logic [Width-1:0] rdata_o
 );
+
+  `include "pna_assert.svh"
 
   // Kind order matches the table in pna_ram_sp
   case (Kind)
@@ -107,5 +110,11 @@ module pna_asap7_sp_macro #(
       );
     end
   endcase
+
+  // ASSERTIONS
+  `PNA_ASSERT(write_with_enable, we_i |-> ce_i)
+  `PNA_ASSERT(addr_in_range, ce_i |-> (32'(addr_i) < Depth))
+  `PNA_ASSERT_KNOWN(ce_known, ce_i)
+  `PNA_ASSERT_KNOWN(request_known, ce_i ? {we_i, addr_i} : '0)
 
 endmodule

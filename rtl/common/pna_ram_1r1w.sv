@@ -105,6 +105,7 @@ module pna_ram_1r1w #(
             .Width(MacroWidth)
         ) u_macro (
             .clk_i  (clk_i),
+            .rst_ni (rst_ni),
             .we_i   (wen),
             .waddr_i(MacroAddrW'(waddr_i)),
             .wdata_i(wdata_pad[c*MacroWidth+:MacroWidth]),
@@ -178,5 +179,7 @@ module pna_ram_1r1w #(
   `PNA_ASSERT(raddr_in_range, re_i |-> (32'(raddr_i) < Depth))
   `PNA_ASSERT_KNOWN(we_known, we_i)
   `PNA_ASSERT_KNOWN(re_known, re_i)
+  `PNA_ASSERT_KNOWN(waddr_known, we_i ? waddr_i : '0)
+  `PNA_ASSERT_KNOWN(raddr_known, re_i ? raddr_i : '0)
 
 endmodule

@@ -115,6 +115,7 @@ module pna_ram_sp #(
             .Width(MacroWidth)
         ) u_macro (
             .clk_i  (clk_i),
+            .rst_ni (rst_ni),
             .ce_i   (ce),
             .we_i   (ce && we_i),
             .addr_i (macro_addr),
@@ -187,5 +188,6 @@ module pna_ram_sp #(
   // ASSERTIONS
   `PNA_ASSERT(addr_in_range, req_i |-> (32'(addr_i) < Depth))
   `PNA_ASSERT_KNOWN(req_known, req_i)
+  `PNA_ASSERT_KNOWN(request_known, req_i ? {we_i, addr_i} : '0)
 
 endmodule
