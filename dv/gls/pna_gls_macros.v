@@ -1,10 +1,42 @@
 // Behavioral models of the ASAP7 memory macros for gate-level simulation.
 
+`ifdef VERILATOR
+// NOISE
+// Each model scrambles its output from a generator of its own, so that the testbench's random stream
+// is the same whatever the RAMs do. The generator starts from the simulator's random initial value.
+module pna_gls_noise #(
+    parameter Width = 64
+) (
+    input              clk,
+    output [Width-1:0] noise
+);
+
+  localparam Copies = (Width + 63) / 64;
+  reg  [         63:0] state_q;
+  reg  [         63:0] state_next;
+  wire [Copies*64-1:0] wide = {Copies{state_next}};
+
+  // Xorshift, restarted from a constant when the state is zero
+  always @(*) begin
+    state_next = (state_q == 64'd0) ? 64'h9e3779b97f4a7c15 : state_q;
+    state_next = state_next ^ (state_next << 13);
+    state_next = state_next ^ (state_next >> 7);
+    state_next = state_next ^ (state_next << 17);
+  end
+
+  always @(posedge clk) begin
+    state_q <= state_next;
+  end
+
+  assign noise = wide[Width-1:0];
+
+endmodule
+`endif
+
 // SINGLE-PORT RAM
 // A read (ce_in and not we_in) loads rd_out one clock later. After a write or an idle cycle rd_out is
-// scrambled, a fresh word from the model's own generator in Verilator and X in Icarus, because the
-// macros define no held output. The generator keeps the testbench's random stream the same whatever
-// the RAMs do, and it starts from the simulator's random initial value.
+// scrambled, a fresh word from the noise generator in Verilator and X in Icarus, because the macros
+// define no held output.
 // In Icarus an unknown enable or address reads X, and a write that may happen at an unknown address
 // turns the whole array to X.
 module pna_gls_ram_sp #(
@@ -23,23 +55,18 @@ module pna_gls_ram_sp #(
   reg [Width-1:0] mem[0:Depth-1];
 
 `ifdef VERILATOR
-  localparam NoiseCopies = (Width + 63) / 64;
-  reg  [              63:0] noise_q;
-  reg  [              63:0] noise_next;
-  wire [NoiseCopies*64-1:0] noise_wide = {NoiseCopies{noise_next}};
+  wire [Width-1:0] noise;
 
-  // Xorshift, restarted from a constant when the state is zero
-  always @(*) begin
-    noise_next = (noise_q == 64'd0) ? 64'h9e3779b97f4a7c15 : noise_q;
-    noise_next = noise_next ^ (noise_next << 13);
-    noise_next = noise_next ^ (noise_next >> 7);
-    noise_next = noise_next ^ (noise_next << 17);
-  end
+  pna_gls_noise #(
+      .Width(Width)
+  ) u_noise (
+      .clk  (clk),
+      .noise(noise)
+  );
 
   always @(posedge clk) begin
-    noise_q <= noise_next;
     if (ce_in && we_in) mem[addr_in] <= wd_in;
-    rd_out <= (ce_in && !we_in) ? mem[addr_in] : noise_wide[Width-1:0];
+    rd_out <= (ce_in && !we_in) ? mem[addr_in] : noise;
   end
 `else
   integer i;
@@ -63,7 +90,7 @@ endmodule
 // TWO-PORT REGISTER FILE
 // One read port and one write port on separate clock pins. A read of the word written in the same cycle
 // returns the old word. After a cycle with ren_in low rdata_out is scrambled as in the single-port RAM,
-// from a generator on the read clock.
+// from a noise generator on the read clock.
 // The write mask is per bit.
 module pna_gls_regfile #(
     parameter Depth = 128,
@@ -84,26 +111,21 @@ module pna_gls_regfile #(
   reg [Width-1:0] mem[0:Depth-1];
 
 `ifdef VERILATOR
-  localparam NoiseCopies = (Width + 63) / 64;
-  reg  [              63:0] noise_q;
-  reg  [              63:0] noise_next;
-  wire [NoiseCopies*64-1:0] noise_wide = {NoiseCopies{noise_next}};
+  wire [Width-1:0] noise;
 
-  // Xorshift, restarted from a constant when the state is zero
-  always @(*) begin
-    noise_next = (noise_q == 64'd0) ? 64'h9e3779b97f4a7c15 : noise_q;
-    noise_next = noise_next ^ (noise_next << 13);
-    noise_next = noise_next ^ (noise_next >> 7);
-    noise_next = noise_next ^ (noise_next << 17);
-  end
+  pna_gls_noise #(
+      .Width(Width)
+  ) u_noise (
+      .clk  (rclk),
+      .noise(noise)
+  );
 
   always @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end
 
   always @(posedge rclk) begin
-    noise_q   <= noise_next;
-    rdata_out <= ren_in ? mem[raddr_in] : noise_wide[Width-1:0];
+    rdata_out <= ren_in ? mem[raddr_in] : noise;
   end
 `else
   integer i;
