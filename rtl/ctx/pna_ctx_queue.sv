@@ -41,8 +41,9 @@ module pna_ctx_queue
     input logic            latch_valid_i,
     input logic [QidW-1:0] latch_qid_i,
 
-    input logic                     late_latch_valid_i,
-    input logic          [QidW-1:0] late_latch_qid_i,
+    input logic            late_latch_valid_i,
+    input logic [QidW-1:0] late_latch_qid_i,
+
     input logic                     acc_done_valid_i,
     input pna_acc_done_t            acc_done_i,
     input logic                     agg_tx_busy_i,
@@ -482,6 +483,9 @@ module pna_ctx_queue
   `PNA_ASSERT(one_draining_queue, $countones(draining_q) <= 1)
   `PNA_ASSERT(no_lookup_during_init, init_busy_o |-> !lkup_valid_i)
   `PNA_ASSERT(latch_only_open, latch_valid_i |-> open_q[QAddrW'(latch_qid_i)])
+  `PNA_ASSERT(
+      late_latch_only_open,
+      late_latch_valid_i |-> (32'(late_latch_qid_i) < NumQueues) && open_q[QAddrW'(late_latch_qid_i)])
   `PNA_ASSERT_KNOWN(qcmd_valid_known, qcmd_valid_i)
   `PNA_ASSERT_KNOWN(acc_done_valid_known, acc_done_valid_i)
 
