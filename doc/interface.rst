@@ -611,7 +611,7 @@ manager should write urgent queue commands first.
      - ``sid_add`` with an ARG layout other than its behavior's
    * - 8
      - QUEUE_BUSY
-     - ``queue_open`` of a queue that is open or draining
+     - ``queue_open`` of a queue that is open, latched or draining included
    * - 9
      - QUEUE_CLOSED
      - ``queue_close`` or ``queue_replay`` of a closed queue
@@ -626,7 +626,8 @@ BAD_PARAM covers these fields:
   bytes/64 outside 1 to 32; op above 5; saturate with an op other than SUM; destination above 2;
   credit_batch outside 1 to slots/2; line base not a multiple of 4; line base + slots (3 + bytes/64) above
   ``PoolLines``; producer context base + fanin above 4,096; return SID base + fanin above 2,048; for signed
-  saturating types, guard base + slots (bytes/64) above 1,024; up prefix length above 64;
+  saturating types, guard base + slots (bytes/64) above 1,024; up prefix length above 64 (bits of the up
+  prefix below its length are ignored);
 - ``acl_add``: source prefix length above 64, source prefix bits below the length not zero, qid low above
   qid high, pid low above pid high, or pid high above 63;
 - ``queue_close``, ``queue_replay``: qid at or above ``NumQueues``;
@@ -650,13 +651,16 @@ lookup is issued, and its SID result, ACL result and group entry come from that 
 ``commit`` makes the pending version live in one cycle for every lookup issued after it. It then waits until
 every frame looked up under the previous version, and every ``local`` aggregate that took the previous
 version's group entry, has left the engine (dropped, consumed into a slot, passed through, taken in as a
-credit, or its last replica sent). A pass-through frame has passed through once its last beat has been
-taken on ``m_axis``, so a commit waits as long as such a frame waits for the output. The commit then
+credit, or its last replica sent). A pass-through frame has passed through, and a replica has been sent,
+once its last beat has been taken on ``m_axis``, so a commit waits as long as such a frame waits for the
+output. The commit then
 reclaims the old version's nodes and source prefixes, frees the indices of the rules deleted in the batch,
 and posts its result with the new version number. The version number is 0 after reset, and each commit
-returns the previous number plus one. ``VERSION`` gives the live number, so it takes the new number when
+returns the previous number plus one, modulo 2\ :sup:`32`. ``VERSION`` gives the live number, so it takes the new number when
 the commit makes the pending version live, before the drain. A ``VERSION`` read taken after a ``STATUS``
-read that showed ``COMMIT_BUSY`` for the commit returns the new number. Commands after a commit wait until
+read that showed ``COMMIT_BUSY`` for the commit returns the new number. ``COMMIT_BUSY`` is set from the
+cycle in which the commit makes the pending version live until its result is posted, and a commit that
+still waits behind earlier commands does not set it. Commands after a commit wait until
 its result is posted, so at most two versions are live.
 
 Queue commands are not versioned: they take effect in command order.
@@ -734,7 +738,7 @@ parent credits of the new epoch still start at ``up_credits``. A CREDIT frame de
 dropped as inactive or stale.
 
 ``queue_open`` initializes every per-queue structure that it uses: slot counts, producer contexts, emission
-and credit state. It is rejected while the queue is open or draining.
+and credit state. It is rejected while the queue is open.
 
 One epoch number is used by a whole reduction tree. The fabric manager replays top-down: the root first, then
 its children, then the producers restart at seq 0 with ``slots`` credits at the new epoch. The protocol
@@ -969,7 +973,8 @@ ids marked Q are ingress ids.
    * - 17
      - AggDropped
      - Q
-     - staged aggregates dropped because their queue latched or closed
+     - staged aggregates dropped because their queue latched, closed or replayed, or because the completing
+       contribution failed its length check at ``tlast``
 
 Requests that meet
 ------------------

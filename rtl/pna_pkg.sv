@@ -169,7 +169,7 @@ package pna_pkg;
     CntErrSeq       = 5'd14,  // Q
     CntErrNoCredit  = 5'd15,  // Q
     CntReplFrames   = 5'd16,
-    CntAggDropped   = 5'd17   // Q, staged aggregate dropped on latch or close
+    CntAggDropped   = 5'd17   // Q, staged aggregate dropped before it started
   } pna_cnt_e;
 
   localparam int unsigned NumCnt = 18;
