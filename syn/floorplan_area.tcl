@@ -29,6 +29,14 @@ set core_area [expr { 1.25 * ($halo_area + $cell_area / $::env(PLACE_DENSITY)) }
 if { $macro_count > 0 && $macro_count <= 8 && $core_area < 3.0 * $halo_area } {
   set core_area [expr { 3.0 * $halo_area }]
 }
+# PIN PERIMETER
+# The pin placer puts a pin on every second track of M4 and M5, about ten pins per um of die edge (2,580
+# places on the 254 um edge of the update block of pna_sid_lpm, which has 2,939 ports). A block with many
+# ports gets an edge that holds them with a quarter more.
+set pin_side [expr { 1.25 * [llength [$block getBTerms]] * 0.1 / 4.0 }]
+if { $core_area < $pin_side * $pin_side } {
+  set core_area [expr { $pin_side * $pin_side }]
+}
 set utilization [expr { 100.0 * ($macro_area + $cell_area) / $core_area }]
 if { $utilization < $::env(CORE_UTILIZATION) } {
   set ::env(CORE_UTILIZATION) [format %.1f $utilization]
