@@ -46,6 +46,19 @@ ifneq ($(PNA_BLOCK),)
 endif
 export VERILOG_TOP_PARAMS = $(if $(PNA_BLOCK),$(PNA_BLOCK_PARAMS),$(PNA_UNIT_PARAMS))
 
+# BLOCK PORT BUDGETS
+# Split at the node banks, the lookup and the bank block of pna_sid_lpm meet where the unit has a macro pin
+# and at most a bank mux: the macro's clock-to-output is 218 ps and its setup 50 ps. Those ports leave 20 %
+# of the period to the macro side and 80 % to the logic side, instead of the 30 % of every other port.
+# Each entry is a port pattern and the fraction of the period given to the other side.
+PNA_BANK_REQUESTS := rt_req rt_addr node_req node_addr leaf_req leaf_addr
+PNA_BANK_READS    := rt_rdata node_rdata leaf_rdata
+PNA_PORT_BUDGETS_sid_lpm_lookup := $(foreach port,$(PNA_BANK_REQUESTS),$(port)_o*=0.20) \
+                                   $(foreach port,$(PNA_BANK_READS),$(port)_i*=0.20)
+PNA_PORT_BUDGETS_sid_lpm_mem    := $(foreach port,$(PNA_BANK_REQUESTS),$(port)_i*=0.80) \
+                                   $(foreach port,$(PNA_BANK_READS),$(port)_o*=0.80)
+export PNA_PORT_BUDGETS = $(PNA_PORT_BUDGETS_$(PNA_BLOCK))
+
 ifeq ($(wildcard $(PNA_ROOT)/rtl/pna_$(PNA_UNIT).f)$(filter top,$(PNA_UNIT)),)
   $(error no file list rtl/pna_$(PNA_UNIT).f for unit $(PNA_UNIT))
 endif

@@ -29,6 +29,26 @@ set_input_delay -min $io_min -clock clk_ports $data_inputs
 set_output_delay -max $io_max -clock clk_ports [all_outputs]
 set_output_delay -min $io_min -clock clk_ports [all_outputs]
 
+# Ports that face a macro of a split unit (syn/config.mk, BLOCK PORT BUDGETS)
+if { [info exists ::env(PNA_PORT_BUDGETS)] } {
+  foreach budget $::env(PNA_PORT_BUDGETS) {
+    lassign [split $budget =] pattern fraction
+    set ports [get_ports -quiet $pattern]
+    if { [llength $ports] == 0 } {
+      error "no port matches $pattern"
+    }
+    set delay [expr { $fraction * $clk_period }]
+    set inputs [get_ports -quiet $pattern -filter "direction == input"]
+    set outputs [get_ports -quiet $pattern -filter "direction == output"]
+    if { [llength $inputs] > 0 } {
+      set_input_delay -max $delay -clock clk_ports $inputs
+    }
+    if { [llength $outputs] > 0 } {
+      set_output_delay -max $delay -clock clk_ports $outputs
+    }
+  }
+}
+
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]

@@ -54,5 +54,19 @@ proc clock_tree_synthesis { args } {
   set_input_delay -min $io_min -clock clk -reference_pin $reference $data_inputs
   set_output_delay -max $io_max -clock clk -reference_pin $reference [all_outputs]
   set_output_delay -min $io_min -clock clk -reference_pin $reference [all_outputs]
+  if { [info exists ::env(PNA_PORT_BUDGETS)] } {
+    foreach budget $::env(PNA_PORT_BUDGETS) {
+      lassign [split $budget =] pattern fraction
+      set delay [expr { $fraction * $period }]
+      set inputs [get_ports -quiet $pattern -filter "direction == input"]
+      set outputs [get_ports -quiet $pattern -filter "direction == output"]
+      if { [llength $inputs] > 0 } {
+        set_input_delay -max $delay -clock clk -reference_pin $reference $inputs
+      }
+      if { [llength $outputs] > 0 } {
+        set_output_delay -max $delay -clock clk -reference_pin $reference $outputs
+      }
+    }
+  }
   puts "Ports referred to [get_full_name $reference], mean clock latency [format %.1f $mean] ps at WC"
 }
