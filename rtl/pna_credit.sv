@@ -94,8 +94,12 @@ module pna_credit
   );
 
   // CONFIGURATION MEMORY
-  // One port: the qev write goes first, then the intake read, then the job read. A job read also
-  // takes a batch, so it needs the grant memory's update slot as well.
+  // One port, and the intake read goes first. Records can arrive every other cycle, which is the
+  // read rate, so a read that waited would leave its record behind for the rest of the burst. An
+  // open or replay write that meets a read is held for one cycle and written in the next, which
+  // has no read, because the check of the record follows the read. A read waits only when queue
+  // events come in consecutive cycles, which pna_ctx never gives. The job read comes last, and it
+  // also takes a batch, so it needs the grant memory's update slot as well.
   logic                         cfg_write;
   logic                         intake_req;
   logic                         intake_gnt;
@@ -107,15 +111,42 @@ module pna_credit
   pna_credit_cfg_t              cfg_wdata;
   pna_credit_cfg_t              cfg_rdata;
 
-  assign cfg_write = qev_valid_q && (qev_q.kind != QevClose);
-  assign intake_gnt = intake_req && !cfg_write;
-  assign jobs_gnt = jobs_req && !cfg_write && !intake_req && take_ready;
-  assign cfg_addr = cfg_write ? QAddrW'(qev_q.qid) : (intake_req ? intake_addr : jobs_addr);
-  assign cfg_wdata = '{
+  logic                         event_write;
+  pna_credit_cfg_t              event_word;
+  logic                         held_load;
+  logic                         held_q;  // a write waits for the port
+  logic            [QAddrW-1:0] held_qid_q;
+  pna_credit_cfg_t              held_word_q;
+
+  assign event_write = qev_valid_q && (qev_q.kind != QevClose);
+  assign event_word = '{
           epoch: qev_q.cfg.epoch,
           fanin: qev_q.cfg.fanin,
           ret_base: qev_q.cfg.ret_base
       };
+
+  assign intake_gnt = intake_req && !held_q;
+  assign cfg_write = (event_write || held_q) && !intake_gnt;
+  assign held_load = event_write && (intake_gnt || held_q);
+  assign jobs_gnt = jobs_req && !cfg_write && !intake_req && take_ready;
+  assign cfg_addr = cfg_write ? (held_q ? held_qid_q : QAddrW'(qev_q.qid)) :
+      (intake_req ? intake_addr : jobs_addr);
+  assign cfg_wdata = held_q ? held_word_q : event_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= held_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (held_load) begin
+      held_qid_q  <= QAddrW'(qev_q.qid);
+      held_word_q <= event_word;
+    end
+  end
 
   pna_ram_sp #(
       .Depth(NumQueues),
@@ -211,6 +242,9 @@ module pna_credit
   `PNA_ASSERT_KNOWN(pcred_take_valid_known, pcred_take_valid_i)
   `PNA_ASSERT_KNOWN(child_rd_ready_known, child_rd_ready_i)
   `PNA_ASSERT(one_cfg_user, !(intake_gnt && jobs_gnt))
+  `PNA_ASSERT(held_not_overwritten, held_load |-> (!held_q || cfg_write))
+  `PNA_ASSERT(held_written_next_cycle, held_q |-> (cfg_write && (cfg_addr == held_qid_q)))
+  `PNA_COVER(event_write_held, held_load && !held_q)
   `PNA_COVER(take_waits_for_grant_slot, jobs_req && !cfg_write && !intake_req && !take_ready)
 
   // ---------------------------------------------------------------------------

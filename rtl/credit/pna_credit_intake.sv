@@ -78,9 +78,12 @@ module pna_credit_intake
   // CHECK
   // The frame passed its decision with its Tag equal to the queue's epoch, so a record that matches
   // its qid and Tag is taken in. A close, replay or open of the queue since the decision shows as a
-  // closed queue, another epoch or a qev in the check cycle. The record then belonged to the old
-  // incarnation, whose parent credits the command has replaced, so it is counted but adds nothing.
+  // closed queue, another epoch or a qev in the read or the check cycle. The record then belonged to
+  // the old incarnation, whose parent credits the command has replaced, so it is counted but adds
+  // nothing. A qev in the read cycle is needed because its configuration write then waits a cycle,
+  // and the read returns the old epoch.
   pna_credit_rec_t               chk_rec_q;
+  logic                          event_at_read_q;  // qev of the record's queue in its read cycle
   logic            [ QAddrW-1:0] chk_qid;
   logic                          chk_ok;
   logic                          chk_live;
@@ -96,13 +99,14 @@ module pna_credit_intake
 
   always_ff @(posedge clk_i) begin
     if (cfg_gnt_i) begin
-      chk_rec_q <= head_rec;
+      chk_rec_q       <= head_rec;
+      event_at_read_q <= qev_valid_i && (qev_qid_i == QAddrW'(head_rec.qid));
     end
   end
 
   assign chk_qid = QAddrW'(chk_rec_q.qid);
   assign chk_ok = (chk_rec_q.rec_qid == 16'(chk_rec_q.qid)) && chk_rec_q.tag_ok;
-  assign chk_live = open_i[chk_qid] && (chk_rec_q.rec_epoch == cfg_epoch_i)
+  assign chk_live = open_i[chk_qid] && (chk_rec_q.rec_epoch == cfg_epoch_i) && !event_at_read_q
       && !(qev_valid_i && (qev_qid_i == chk_qid));
 
   // A count above the counter range saturates it whatever the current value.

@@ -205,13 +205,25 @@ module pna_credit_parent
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // W takes the missed takes off the sum. A negative result would saturate to the maximum, so the
+  // sign of every sum is kept for the check.
+  logic [3:0] w_negative_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < 4; i++) begin
+      w_negative_q[i] <= a1_sum[i][SumW-1];
+    end
+  end
+`endif
+
   `PNA_ASSERT(take_qid_in_range, take_valid_i |-> (32'(take_qid_i) < NumQueues))
   `PNA_ASSERT(take_has_credit, take_valid_i |-> avail_q[take_q])
   `PNA_ASSERT(take_not_at_qev, !(take_valid_i && hit_by_qev(take_q)))
   `PNA_ASSERT(take_stage_not_at_qev, !(t1_valid_q && hit_by_qev(t1_qid_q)))
   `PNA_ASSERT(records_spaced, a1_valid_q |-> !rec_valid_i)
   `PNA_ASSERT(take_from_nonzero, t1_write |-> (pcred_q[t1_qid_q] != '0))
-  `PNA_ASSERT(add_not_negative, (a1_valid_q && a1_add_q) |-> !a1_sum[0][SumW-1])
+  `PNA_ASSERT(add_not_negative, w_write |-> !w_negative_q[w_takes])
   `PNA_ASSERT(add_only_counted, (a1_valid_q && a1_add_q) |-> a1_ok_q)
   `PNA_ASSERT(avail_matches_count, (t1_write && !take_of(t1_qid_q
                                    )) |-> (avail_q[t1_qid_q] == (t1_res != '0)))
