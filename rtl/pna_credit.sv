@@ -94,12 +94,12 @@ module pna_credit
   );
 
   // CONFIGURATION MEMORY
-  // One port, and the intake read goes first. Records can arrive every other cycle, which is the
-  // read rate, so a read that waited would leave its record behind for the rest of the burst. An
-  // open or replay write that meets a read is held for one cycle and written in the next, which
-  // has no read, because the check of the record follows the read. A read waits only when queue
-  // events come in consecutive cycles, which pna_ctx never gives. The job read comes last, and it
-  // also takes a batch, so it needs the grant memory's update slot as well.
+  // One port, and the intake read goes first. Records can come every other cycle, which is also the
+  // read rate, so a read that lost its cycle would leave its record waiting for the rest of a burst.
+  // An open or replay write that meets a read is held and written in the next cycle, when the record
+  // is in its check and nothing is read. A held write goes before a read, which then waits a cycle,
+  // but only after queue events in consecutive cycles, and pna_ctx spaces them. The job read comes
+  // last, and it also takes a batch, so it needs the grant memory's update slot as well.
   logic                         cfg_write;
   logic                         intake_req;
   logic                         intake_gnt;
@@ -245,6 +245,8 @@ module pna_credit
   `PNA_ASSERT(held_not_overwritten, held_load |-> (!held_q || cfg_write))
   `PNA_ASSERT(held_written_next_cycle, held_q |-> (cfg_write && (cfg_addr == held_qid_q)))
   `PNA_COVER(event_write_held, held_load && !held_q)
+  `PNA_COVER(held_write_reloaded, held_load && held_q)
+  `PNA_COVER(read_waits_for_held_write, intake_req && held_q)
   `PNA_COVER(take_waits_for_grant_slot, jobs_req && !cfg_write && !intake_req && !take_ready)
 
   // ---------------------------------------------------------------------------

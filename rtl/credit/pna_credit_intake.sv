@@ -80,7 +80,7 @@ module pna_credit_intake
   // its qid and Tag is taken in. A close, replay or open of the queue since the decision shows as a
   // closed queue, another epoch or a qev in the read or the check cycle. The record then belonged to
   // the old incarnation, whose parent credits the command has replaced, so it is counted but adds
-  // nothing. A qev in the read cycle is needed because its configuration write then waits a cycle,
+  // nothing. A qev in the read cycle counts as well, because its configuration write is then held
   // and the read returns the old epoch.
   pna_credit_rec_t               chk_rec_q;
   logic                          event_at_read_q;  // qev of the record's queue in its read cycle
@@ -129,5 +129,6 @@ module pna_credit_intake
   `PNA_ASSERT(gnt_when_req, cfg_gnt_i |-> cfg_req_o)
   `PNA_ASSERT_KNOWN(cin_valid_known, cin_valid_i)
   `PNA_COVER(fifo_backlog, fifo_count > FifoCntW'(1))
+  `PNA_COVER(event_at_read, cfg_gnt_i && qev_valid_i && (qev_qid_i == QAddrW'(head_rec.qid)))
 
 endmodule
