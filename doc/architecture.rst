@@ -493,6 +493,15 @@ flags, and the configuration of the job in service.
   from the above-one flag in its own cycle, and the take stage (T1) writes the decremented count in the next
   cycle and refreshes both flags. The above-one flag is stale only while the queue's T1 is pending, and
   then a second take uses the T1 result instead.
+- **Configuration port.** Epoch, fanin and return SID base share one single-port memory, written by open
+  and replay and read by the record check and the job service. The record read goes first. Two-beat
+  CREDIT frames bring a record every other cycle, which is also the most the intake reads, so a read that
+  lost its cycle would leave its record behind for the rest of the burst. An open or replay write that meets
+  a read is therefore held in a one-entry register (queue and word) and written in the next cycle, in which
+  the intake does not read because the record is in its check. A held write goes before the next read,
+  which then waits a cycle, but that needs queue events in consecutive cycles, and ``pna_ctx`` never sends
+  them. A job read is granted only in a cycle with no write, held write or record read, so it never sees a
+  stale word.
 - **Parent-credit add.** A record goes from the four-entry intake FIFO through a configuration read (at most
   every other cycle) and the record check. A1 reads the count and forms the saturated sums for zero to
   three missed takes. W counts the takes of its queue that the read missed (the T1 write at the end of the
@@ -500,9 +509,10 @@ flags, and the configuration of the job in service.
   takes over those takes, so T1 skips them. A take is thus always counted before an add of the same cycle.
   The record check compares the record epoch with the frame's Tag, which the release compares and passes on
   as one bit, because the decision found that Tag live. A record whose queue was closed, replayed or opened
-  since its decision (closed, another epoch in the configuration word, or a queue event in a later stage)
-  is still counted in CreditIn but adds nothing, because the command has replaced that incarnation's
-  parent credits.
+  since its decision (closed, another epoch in the configuration word, or a queue event in the cycle of its
+  read or later) is still counted in CreditIn but adds nothing, because the command has replaced that
+  incarnation's parent credits. The event in the read cycle is registered with the record, because its
+  write is then held and the read returns the old epoch.
 - **Credit jobs.** A registered round-robin choice over the queues with waiting batches is checked again,
   takes one batch and reads the queue's configuration word, and the batch size arrives from P1 in the next
   cycle. The job then requests one return SID per cycle from the child table for producers 0 to fanin - 1,

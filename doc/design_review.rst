@@ -598,7 +598,8 @@ Review of the SID table capacity and the units behind the decision
 
 A third code review read ``pna_sid_lpm`` with ``pna_tblmgr``, ``pna_ctx``, ``pna_credit``, ``pna_accum``,
 ``pna_repl`` and ``pna_acl``, and turned each suspected fault into a failing test before it was reported.
-The layouts of the remaining blocks found J2.
+The layouts of the remaining blocks found J2. J6 is an assertion that could never fail, and no test can
+show it.
 
 .. list-table::
    :header-rows: 1
@@ -625,6 +626,29 @@ The layouts of the remaining blocks found J2.
      - minor
      - A block of at most eight macros gets a core of at least three times its macros with their halos.
      - ``make pnr``
+   * - J5
+     - Two-beat CREDIT frames arrive back to back, one record every other cycle, while other queues are
+       opened or replayed. The configuration write of each open or replay took the single-port
+       configuration memory of ``pna_credit`` ahead of the record read, which comes at most every other
+       cycle, so every write that met a read left one more record in the four-entry intake FIFO for the
+       rest of the burst. The seventh overflowed it (assertion ``fifo_has_room``), a record was lost, and
+       CreditIn of the queue ended at 1,198 of 1,200 with its parent credits short by the lost count.
+     - serious
+     - The record read goes first. A write that meets it is held in a one-entry register and written in
+       the next cycle, in which the record is in its check and nothing is read. A held write goes before a
+       read, which then waits a cycle, but only after queue events in consecutive cycles, which
+       ``pna_ctx`` never sends. A record read in the cycle of its own queue's event adds nothing, as one
+       checked after the event does. No latency and no port of the unit changes. Assertions check that a
+       held write is written in the next cycle and never overwritten.
+     - ``unit:credit/intake_qev``, ``top:credit_flood``
+   * - J6
+     - The assertion ``add_not_negative`` of ``pna_credit_parent`` checked the sign of the sum without
+       missed takes, which is never negative. The sum that the add writes has up to three takes taken off,
+       and a negative one would be saturated to 65,535 parent credits without any assertion failing.
+     - minor
+     - The sign of each of the four sums is registered beside it, and the assertion checks the one that
+       the add writes.
+     - ``unit:credit``, ``make test-top``
 
 SID trie strides and storage
 ----------------------------

@@ -601,7 +601,7 @@ credits with saturation, the record checks, and queue events that initialize, cl
    * - intake_qev
      - parent credit records of one queue in every other cycle, as back-to-back two-beat CREDIT frames
        bring them, for 240 cycles, with an open of another queue every nine cycles, so that the queue
-       events meet the record reads in both cycle phases. No record may be lost. Listed known failure
+       events meet the record reads in both cycle phases. No record may be lost
      - model
 
 pna_repl
@@ -1334,7 +1334,7 @@ one parent credit per aggregate after a random delay.
        queues 2 and 3 are closed and opened again in turn, with a random cycle before each open. Each round
        first stops the output behind twelve transit frames and then leaves 0 to 3 idle input cycles, so
        that the records leave the ingress FIFO at a different distance behind their arrival. Four rounds,
-       CreditIn and every error counter compared after each. Listed known failure
+       CreditIn and every error counter compared after each
      - model, counters
 
 In an early run of the suite at every build, with Scapy and tshark, all 69 lines of that time passed. ``hitless`` took 47 seconds, ``table_full`` 21, ``seq_wrap`` and ``acl_shapes`` 14
@@ -1456,22 +1456,32 @@ replicas, commits or output stalls.
 
 ``credit_flood`` and the unit test ``intake_qev`` of ``pna_credit`` check that no parent credit record is
 lost when two-beat CREDIT frames arrive back to back, which Input backpressure allows without a stall.
-Both fail and are listed known failures. The record check of ``pna_credit`` reads the queue's
+Both failed at first and were listed known failures. The record check of ``pna_credit`` read the queue's
 configuration at most every other cycle, which is exactly the rate of such frames, and the configuration
-write of an open or a replay takes the read port first. Every write that meets a read therefore leaves one
-more record waiting for the rest of the run, and the four-entry intake FIFO overflows at the seventh. In
+write of an open or a replay took the read port first. Every write that met a read therefore left one
+more record waiting for the rest of the run, and the four-entry intake FIFO overflowed at the seventh. In
 our top-level runs the writes of replays and of reopens came in a fixed phase against the records, and
 after the first write that met a read the later ones missed it. The test therefore reopens queues and
 delays each open by a random cycle. In ``credit_flood`` seed 126 the seventh write that met a read came in
 the first round, about 1,250 cycles after the first, and the assertion ``fifo_has_room`` of the intake
 stopped the run. With the assertion stop lifted (``+verilator+error+limit``) the round ended with CreditIn
-of queue 1 at 1,198 against 1,200 records sent and accepted by the model. ``intake_qev`` stops at the same
+of queue 1 at 1,198 against 1,200 records sent and accepted by the model. ``intake_qev`` stopped at the same
 assertion within its first 80 cycles. The two lines take about 2 seconds of simulation on one core. The
 rest of the suite was not run for this change, which adds only tests. In a copy of the RTL, outside the
 suite, we gave the record read priority over the configuration write, held the write for the next cycle
 and passed a held write's epoch to a read of its queue. Both lines then passed, with every other unit test
 of ``pna_credit`` and the top-level lines ``credit_pair``, ``credit_decided``, ``late_latch_credit``,
 ``credit_big`` and ``corner_stress``.
+
+Both lines pass since the fix of design review J5, in which the record read takes the port first and a
+write that meets it is held for one cycle. A record read in the cycle of its own queue's event is now
+treated as one checked after the event. The unit's random tests read records in such cycles
+(cover point ``event_at_read``), and ``random_b`` fails without that rule, with a parent credit added to
+the new incarnation of the queue. They also reach the held write after queue events in consecutive cycles,
+when a read waits a cycle (``read_waits_for_held_write``, once in each of the three seeds). On this
+revision we ran lint, elab, the unit tests of ``pna_credit`` and ``pna_ctx``, the proofs that read
+``pna_credit`` modules (``credit_grant``, ``credit_rr`` and ``ctx_credit``, every task) and the whole
+top-level suite at the three builds. All passed, except the listed known failure ``commit_replica``.
 
 The two ``corner_stress`` cases, fixed since (design review H6), were, from the ports:
 
