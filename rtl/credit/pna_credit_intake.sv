@@ -78,12 +78,12 @@ module pna_credit_intake
   // CHECK
   // The frame passed its decision with its Tag equal to the queue's epoch, so a record that matches
   // its qid and Tag is taken in. A close, replay or open of the queue since the decision shows as a
-  // closed queue, another epoch or a qev in the read or the check cycle. The record then belonged to
-  // the old incarnation, whose parent credits the command has replaced, so it is counted but adds
-  // nothing. A qev in the read cycle counts as well, because its configuration write is then held
-  // and the read returns the old epoch.
+  // closed queue, another epoch or a queue event in the read or the check cycle. The record then
+  // belonged to the old incarnation, whose parent credits the command has replaced, so it is counted
+  // but adds nothing. An event in the read cycle counts as well, because its configuration write is
+  // then held and the read returns the old epoch.
   pna_credit_rec_t               chk_rec_q;
-  logic                          event_at_read_q;  // qev of the record's queue in its read cycle
+  logic                          event_at_read_q;  // event of the record's queue in its read cycle
   logic            [ QAddrW-1:0] chk_qid;
   logic                          chk_ok;
   logic                          chk_live;
