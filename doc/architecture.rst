@@ -305,8 +305,8 @@ No 256-way select runs in the claim cycle. At t the emitter loads registers with
 will stand at t+1, and with its activity and parent credit as they stand at t. A queue that falls inactive at
 t+1 can therefore still be staged, and its aggregate is dropped at t+3, two cycles after the claim, because
 the claim sets the emit buffer's copy of the activity. This is long before the queue event that follows the
-drain. The parent credit is taken one cycle after the claim from a register (``pcred_take_valid_o``). The next
-claim comes three cycles later at the earliest, and ``pcred_avail`` shows the take from that claim's read
+drain. The parent credit is taken one cycle after the claim from a register (``parent_credit_take_valid_o``). The next
+claim comes three cycles later at the earliest, and ``parent_credit_avail`` shows the take from that claim's read
 cycle on.
 
 Forwarded lines are written into the emit buffer after the claim. The first arrives at least three cycles
@@ -361,7 +361,7 @@ the load enable of its 522 flops is a flop, and neither the aggregate's late val
 reaches it. The output data passes one 2:1 mux after the flops. A beat after beat 0 of an aggregate goes out
 only while the arbiter is locked to the aggregate, so the packer takes it with a ready from flops
 (``agg_later_ready``), and no other source's valid reaches the packer's line state or the buffer read. For
-a ``local`` aggregate that ready is ``lagg_ready_i``, an input, and it reaches only the read address and a
+a ``local`` aggregate that ready is ``local_aggregate_ready_i``, an input, and it reaches only the read address and a
 few flops of line state, not the carry register, whose load enable never depends on a ready.
 
 The last beat of an aggregate carries a tag through the ``m_axis`` stage, as the last beat of a looked-up
@@ -373,7 +373,7 @@ stage. This costs a cycle only after ``m_axis`` has stalled. With the output rea
 the cycle after it enters, and the next aggregate cannot start before the cycle after that.
 
 Beat 0 of a ``local`` aggregate is offered to the replica buffer one cycle after the packer has it ready,
-and only if the queue is still seen active, so ``lagg_valid_o`` comes from flops. The offer starts the
+and only if the queue is still seen active, so ``local_aggregate_valid_o`` comes from flops. The offer starts the
 aggregate: from then on it is held, no longer dropped, and runs to its end. A local aggregate that is
 ready but not yet offered is dropped like any staged one, counted in AggDropped, and its replica space is
 returned. The extra cycle is not counted by any budget.
@@ -470,7 +470,7 @@ flags, and the configuration of the job in service.
    * - open, fresh, batch waiting, parent credit above zero and above one
      - flops, 5 x 256
      - queue event, update pipeline, take and add stages
-     - free intake, job choice, ``pcred_avail``
+     - free intake, job choice, ``parent_credit_avail``
 
 - **Grant updates.** A slot free is registered in F0 and dropped if its queue is closed or has a queue event
   in the cycle of the free or the one before. P0 reads the count word and the static word of one queue, and P1 forwards the
@@ -489,7 +489,7 @@ flags, and the configuration of the job in service.
 - **Parent credits.** A take and an add of different queues can meet in one cycle, which needs two
   read-modify-writes. No single-port or 1R1W memory gives that, and the 256 x 16 array would be built from
   flops in the ASAP7 build anyway, so the counts stay a register array with three write ports. Each queue
-  also has an above-zero flag (``pcred_avail``) and an above-one flag. A take sets its queue's availability
+  also has an above-zero flag (``parent_credit_avail``) and an above-one flag. A take sets its queue's availability
   from the above-one flag in its own cycle, and the take stage (T1) writes the decremented count in the next
   cycle and refreshes both flags. The above-one flag is stale only while the queue's T1 is pending, and
   then a second take uses the T1 result instead.
@@ -520,7 +520,7 @@ flags, and the configuration of the job in service.
   towards ``pna_emit``, which holds valid and data until the packet is taken.
 
 A queue event drops the queue's updates in every stage, because the event rewrites all their effects. It
-reaches the grant pipeline and the parent credits one cycle after ``qev``, from a register.
+reaches the grant pipeline and the parent credits one cycle after ``queue_event``, from a register.
 
 pna_repl
 ~~~~~~~~
@@ -585,7 +585,7 @@ whatever the wait of the write or the path from the post to the commit pulse. Th
 cycle after its handshake, and a few cycles while copy reads and return SID reads take the port.
 
 A local aggregate takes the live version in the cycle its first beat is written, and reports it on
-``lagg_take_valid_o`` and ``lagg_take_ver_o`` in that cycle so that ``pna_tblmgr`` counts it in flight. It
+``local_aggregate_take_valid_o`` and ``local_aggregate_take_ver_o`` in that cycle so that ``pna_tblmgr`` counts it in flight. It
 then reads its group in that version from the next cycle, with the request held in flops, even if the read
 is granted after the commit that replaced it, and keeps the entry in its record. Later beats wait until that
 read has been granted, which costs at least one cycle after the first beat. Every frame of the ring retires
@@ -1190,7 +1190,7 @@ switch, sees the live entry. Otherwise it sees the entry that was live before th
 frame keeps the entry it read until its last copy (second review, case 5).
 
 A local aggregate takes the live tag when its first beat enters the replica buffer, is counted in flight
-under it (``lagg_take_valid``, ``lagg_take_ver`` to ``pna_tblmgr``) and reads its group entry in that
+under it (``local_aggregate_take_valid``, ``local_aggregate_take_ver`` to ``pna_tblmgr``) and reads its group entry in that
 version. A commit pulse in the cycle of that first beat leaves the aggregate in the old version, exactly as
 for a lookup issued in that cycle, and the commit's drain waits for its last copy.
 
@@ -1242,8 +1242,8 @@ Other cases
   no combinational path from the reservation to ``rpl_ready``. This costs one idle cycle of the replica
   writer between back-to-back Replicate frames, which the output buffer of ``pna_parse`` absorbs. A reservation is registered at the port of ``pna_repl`` and taken out
   of its space counts one cycle later, and until then the space that the Replicate start and
-  ``lagg_space_o`` see is less the pending lines, so the claim in the emitter never runs on into those
-  counts. Returned lines (``lagg_cancel``) are registered too and counted one cycle late, which can only
+  ``local_aggregate_space_o`` see is less the pending lines, so the claim in the emitter never runs on into those
+  counts. Returned lines (``local_aggregate_cancel``) are registered too and counted one cycle late, which can only
   understate the space for that cycle.
 - **Credit cancel.** A queue event stops the job in service and marks the queue's entries in the packet ring
   dead. A packet already presented to the emitter is still sent, because the interface holds valid until
@@ -1443,14 +1443,14 @@ unit's ports:
      - ``lkup_valid_i``, ``lkup_i``, ``qcmd_valid_i``, ``qcmd_i``; ``lpm_valid_i``
      - configuration RAM request and write enable; count RAM request and write enable
    * - ``pna_repl``
-     - ``rpl_valid_i``, ``rpl_i``, ``lagg_valid_i``; ``grp_rd_valid_i``; ``child_rd_valid_i``
+     - ``rpl_valid_i``, ``rpl_i``, ``local_aggregate_valid_i``; ``grp_rd_valid_i``; ``child_rd_valid_i``
      - request and write enable of both replica buffer banks; of both group entry tables; of the child
        table
 
-In ``pna_emit`` the local aggregate's ready (``lagg_ready_i``) no longer reaches the packer's 512-flop
+In ``pna_emit`` the local aggregate's ready (``local_aggregate_ready_i``) no longer reaches the packer's 512-flop
 carry register, because the carry is loaded from registered state and a waiting beat reads the line before
 its own (see ``pna_emit`` above), with no added cycle and no change at the unit's ports. The forwarded
-lines and read-back responses (``fwd_valid_i``, ``fwd_i``, ``rb_rsp_valid_i``, ``rb_rsp_i``) no longer
+lines and read-back responses (``fwd_valid_i``, ``fwd_i``, ``readback_rsp_valid_i``, ``readback_rsp_i``) no longer
 reach the next segment register ``da_q`` (128 flops), which takes Segment List[SL-1] out of the header
 lines. Each of its bytes loads the write data in every cycle until the header line it comes from is
 present, and then holds, as the header line 0 register does. That line is chosen by SL from the header
@@ -1459,7 +1459,7 @@ only the byte select. The register is complete before beat 0 can be offered, bec
 written once per aggregate and Segment List[SL-1] lies inside the header, which is present once the
 partial header line is in the carry. Both are assertions of ``pna_emit_store``. No cycle is added, and
 every valid, ready and valid data word at the unit's ports is unchanged. Only ``m_axis_tdata_o`` and the
-beat of ``lagg_o`` can carry other bytes while their valid is low, because beat 0 sits on the packer's
+beat of ``local_aggregate_o`` can carry other bytes while their valid is low, because beat 0 sits on the packer's
 output when no beat is offered.
 
 ``pna_credit`` has no such path left. The job service asks for the configuration word and for a batch
@@ -1468,7 +1468,7 @@ inside the job service, and the grant memory drops the take's update one cycle l
 reaches it, so the take changes no state. The credit packet is shown straight from its ring entry in the
 cycle after the head leaves the ring and is copied into a holding register in that cycle. The entry
 cannot be rewritten before the copy, because a new allocation writes it only at the end of that cycle.
-``cpkt_ready_i`` and the queue event therefore steer only flags. The return SID of the next ring entry
+``credit_packet_ready_i`` and the queue event therefore steer only flags. The return SID of the next ring entry
 (128 flops) is loaded in every cycle that a child table read is out, so the response valid is not on its
 enable either.
 
@@ -1480,7 +1480,7 @@ to flops without a cycle of latency or a change at the unit's ports:
 
 - A Replicate or local aggregate beat is written into its bank in the cycle it is accepted. Writing it a
   cycle later needs a 512-bit stage and would check the bank against the copy engine's read of the next
-  cycle, which is not known when the ready is given. ``rpl_ready_o`` and ``lagg_ready_o`` would change.
+  cycle, which is not known when the ready is given. ``rpl_ready_o`` and ``local_aggregate_ready_o`` would change.
 - A decision read of the group table has fixed timing and takes the port from the write buffer in its
   own cycle. Nothing registered tells which cycles the decision path leaves free, so the buffer can be
   placed around the read only by its valid. Delaying the read would add a cycle to the decision.

@@ -165,7 +165,7 @@ Second review
      - serious
      - Group entries are versioned and switched at commit. Each frame keeps its group entry until its last
        copy. Children are written only to unused entries.
-     - ``unit:repl/version``, ``unit:repl/lagg_version``, ``top:sr_group_commit``
+     - ``unit:repl/version``, ``unit:repl/local_aggregate_version``, ``top:sr_group_commit``
    * - S6
      - A reset in mid-frame left the egress with a cut frame to which the next frame was appended, and the
        parser took a mid-frame beat as a first beat.
@@ -234,7 +234,7 @@ architecture notes, without the RTL.
      - serious
      - Every stage of the update pipeline compares its queue with the queue event and drops the update.
        Picks and releases share the claim stage and its forward of the previous cycle's write.
-     - ``unit:emit/qev_update``, assertion ``claim_sees_start``
+     - ``unit:emit/queue_event_update``, assertion ``claim_sees_start``
    * - R6
      - It was not stated when a ``local`` aggregate has started, whether a dropped one returns its replica
        space, or what an aggregate to an empty group counts.
@@ -243,7 +243,7 @@ architecture notes, without the RTL.
        replica buffer, a dropped one returns its reservation, and one to an empty group counts in LocalAgg
        only.
      - ``top:local_inbuf``, ``top:local_replay``, ``top:local_empty`` (a ``local`` queue whose group is
-       empty), ``unit:repl/lagg_version``
+       empty), ``unit:repl/local_aggregate_version``
    * - R7
      - A take and a parent-credit add of the same queue in one cycle, and the configuration memory shared by
        the credit intake and the credit jobs, had no stated order.
@@ -640,7 +640,7 @@ show it.
        ``pna_ctx`` never sends. A record read in the cycle of its own queue's event adds nothing, as one
        checked after the event does. No latency and no port of the unit changes. Assertions check that a
        held write is written in the next cycle and never overwritten.
-     - ``unit:credit/intake_qev``, ``top:credit_flood``
+     - ``unit:credit/intake_queue_event``, ``top:credit_flood``
    * - J6
      - The assertion ``add_not_negative`` of ``pna_credit_parent`` checked the sign of the sum without
        missed takes, which is never negative. The sum that the add writes has up to three takes taken off,

@@ -572,7 +572,7 @@ credits with saturation, the record checks, and queue events that initialize, cl
      - model
    * - parent
      - takes and adds with saturation, three takes in consecutive cycles, takes on different queues in
-       consecutive cycles, ``pcred_avail`` exact in every cycle, counts of 0, 65,535 and above, bad records
+       consecutive cycles, ``parent_credit_avail`` exact in every cycle, counts of 0, 65,535 and above, bad records
      - model
    * - stall
      - jobs of 64 queues behind a packet output held low for 5,000 cycles. Nothing lost, order kept per queue
@@ -598,7 +598,7 @@ credits with saturation, the record checks, and queue events that initialize, cl
        and add, open, replay and close), alone and alternating with a neighbour queue, with a free in the
        cycle of a replay and in the cycle after any queue event, 120 rounds
      - model
-   * - intake_qev
+   * - intake_queue_event
      - parent credit records of one queue in every other cycle, as back-to-back two-beat CREDIT frames
        bring them, for 240 cycles, with an open of another queue every nine cycles, so that the queue
        events meet the record reads in both cycle phases. No record may be lost
@@ -627,7 +627,7 @@ commit) and computes every copy of a frame.
    * - full
      - exact backpressure with and without a reservation, the largest frame waiting for an empty buffer
      - model, space rule
-   * - lagg
+   * - local_aggregate
      - local aggregates into reserved space interleaved with ingress frames, partial and whole cancels
        (design review, finding 3)
      - model
@@ -656,7 +656,7 @@ commit) and computes every copy of a frame.
    * - reset
      - reset in mid-traffic, no frame continued after it, accesses in the first cycle after it
      - model
-   * - lagg_turn
+   * - local_aggregate_turn
      - Replicate frames back to back and local aggregates waiting, with the buffer near full. At most one
        Replicate frame starts while an aggregate waits, and no aggregate waits more than 128 cycles
      - arbitration rule
@@ -665,7 +665,7 @@ commit) and computes every copy of a frame.
        writes that meet a decision read, a commit in the cycle after a write. Each decision answer is held
        until the next read
      - model per version
-   * - lagg_version
+   * - local_aggregate_version
      - group changes and commits while local aggregates and Replicate frames wait in the buffer, with commits
        in the cycle a local aggregate starts and in the cycle after. Each frame reaches exactly the children
        of its version, the take pulse carries the live version, and a commit drains only after the last copy
@@ -684,7 +684,7 @@ the assertion ``retire_no_overflow`` fires. Run with the assertion failure allow
 (``+verilator+error+limit+100``), the test ends with 49 frames of version 0 retired against 57 taken in,
 so eight retirements are lost and a ``commit`` waiting for them would never drain. With the count widened
 to six bits in a copy of the RTL, outside the suite, all 16 lines of the unit pass. The line takes under a
-second of simulation. We also ran ``random``, ``lagg``, ``lagg_version`` and ``grp_share`` on seeds 301
+second of simulation. We also ran ``random``, ``local_aggregate``, ``local_aggregate_version`` and ``grp_share`` on seeds 301
 to 306 by hand, all passing, and CI does not repeat them.
 
 pna_tblmgr
@@ -1454,7 +1454,7 @@ the suite, we carried the retirement of a last replica through the emitter's out
 pass-through frame, and ``commit_replica`` then passed with 16 other lines of the small build that carry
 replicas, commits or output stalls.
 
-``credit_flood`` and the unit test ``intake_qev`` of ``pna_credit`` check that no parent credit record is
+``credit_flood`` and the unit test ``intake_queue_event`` of ``pna_credit`` check that no parent credit record is
 lost when two-beat CREDIT frames arrive back to back, which Input backpressure allows without a stall.
 Both failed at first and were listed known failures. The record check of ``pna_credit`` read the queue's
 configuration at most every other cycle, which is exactly the rate of such frames, and the configuration
@@ -1465,7 +1465,7 @@ after the first write that met a read the later ones missed it. The test therefo
 delays each open by a random cycle. In ``credit_flood`` seed 126 the seventh write that met a read came in
 the first round, about 1,250 cycles after the first, and the assertion ``fifo_has_room`` of the intake
 stopped the run. With the assertion stop lifted (``+verilator+error+limit``) the round ended with CreditIn
-of queue 1 at 1,198 against 1,200 records sent and accepted by the model. ``intake_qev`` stopped at the same
+of queue 1 at 1,198 against 1,200 records sent and accepted by the model. ``intake_queue_event`` stopped at the same
 assertion within its first 80 cycles. The two lines take about 2 seconds of simulation on one core. The
 rest of the suite was not run for this change, which adds only tests. In a copy of the RTL, outside the
 suite, we gave the record read priority over the configuration write, held the write for the next cycle
@@ -1743,7 +1743,7 @@ pass: it found a counterexample for the first and failed its induction for the s
 
 M19 left the table when the rewrite of the group table removed its line, and M31 was drawn in its place.
 M21 (``pna_repl``, the writer's turn flag) and M31 (``pna_repl``, the group table's port request) were run
-after that draw and are killed by the ``pna_repl`` unit tests, M21 by ``lagg_turn`` and ``lagg_version``.
+after that draw and are killed by the ``pna_repl`` unit tests, M21 by ``local_aggregate_turn`` and ``local_aggregate_version``.
 
 M25 (``pna_credit``, the batch-waiting flag) left the table when the grant counts moved into memories,
 because its line is gone, and M32 (``pna_credit``, the take match of the parent-credit stages) was drawn in
@@ -1905,7 +1905,7 @@ RAM wrappers.
        pna_emit: beats held while stalled, Replicate frames of two beats or more that fit the buffer and
        end with a length error unless their beats match the stated length, local aggregates of 2 to 35
        beats written into reservations made in an earlier cycle, reservations within
-       ``lagg_space_o``, and returns only of lines still reserved.
+       ``local_aggregate_space_o``, and returns only of lines still reserved.
      - 16 lines, a record FIFO of 2, group counts up to 4
      - prove, 2-step induction
      - PASS

@@ -22,11 +22,11 @@ module pna_accum
     output pna_acc_done_t done_o,
 
     // Read-back of delayed aggregates (pna_emit)
-    input  logic             rb_req_valid_i,
-    output logic             rb_req_ready_o,
-    input  logic [LineW-1:0] rb_req_line_i,
-    output logic             rb_rsp_valid_o,
-    output logic [DataW-1:0] rb_rsp_o
+    input  logic             readback_req_valid_i,
+    output logic             readback_req_ready_o,
+    input  logic [LineW-1:0] readback_req_line_i,
+    output logic             readback_rsp_valid_o,
+    output logic [DataW-1:0] readback_rsp_o
 );
 
   `include "pna_assert.svh"
@@ -204,10 +204,10 @@ module pna_accum
   // BANKS
   // ---------------------------------------------------------------------------
   logic                running_q;  // out of reset: no read-back is taken while in reset
-  logic [NumBanks-1:0] rb_ready;
+  logic [NumBanks-1:0] readback_ready;
   // The guard banks take no read-back
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumBanks-1:0] guard_rb_ready;
+  logic [NumBanks-1:0] guard_readback_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -215,34 +215,34 @@ module pna_accum
         .Depth(BankLines),
         .Width(DataW)
     ) u_pool (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .rd_i      (s1_pool_rd && (s1_q.line[0] == b[0])),
-        .rd_addr_i (s1_q.line[BankAddrW:1]),
-        .wr_i      (s4_pool_wr && (s4_q.line[0] == b[0])),
-        .wr_addr_i (s4_q.line[BankAddrW:1]),
-        .wr_data_i (s4_result),
-        .rb_i      (running_q),
-        .rb_ready_o(rb_ready[b]),
-        .rb_addr_i (rb_req_line_i[BankAddrW:1]),
-        .rdata_o   (pool_rdata[b])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .rd_i            (s1_pool_rd && (s1_q.line[0] == b[0])),
+        .rd_addr_i       (s1_q.line[BankAddrW:1]),
+        .wr_i            (s4_pool_wr && (s4_q.line[0] == b[0])),
+        .wr_addr_i       (s4_q.line[BankAddrW:1]),
+        .wr_data_i       (s4_result),
+        .readback_i      (running_q),
+        .readback_ready_o(readback_ready[b]),
+        .readback_addr_i (readback_req_line_i[BankAddrW:1]),
+        .rdata_o         (pool_rdata[b])
     );
 
     pna_accum_bank #(
         .Depth(GuardBankLines),
         .Width(CarryBits)
     ) u_guard (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .rd_i      (s1_guard_rd && (s1_q.guard[0] == b[0])),
-        .rd_addr_i (s1_q.guard[GuardBankAddrW:1]),
-        .wr_i      (s4_guard_wr && (s4_q.guard[0] == b[0])),
-        .wr_addr_i (s4_q.guard[GuardBankAddrW:1]),
-        .wr_data_i (s4_carry),
-        .rb_i      (1'b0),
-        .rb_ready_o(guard_rb_ready[b]),
-        .rb_addr_i ('0),
-        .rdata_o   (guard_rdata[b])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .rd_i            (s1_guard_rd && (s1_q.guard[0] == b[0])),
+        .rd_addr_i       (s1_q.guard[GuardBankAddrW:1]),
+        .wr_i            (s4_guard_wr && (s4_q.guard[0] == b[0])),
+        .wr_addr_i       (s4_q.guard[GuardBankAddrW:1]),
+        .wr_data_i       (s4_carry),
+        .readback_i      (1'b0),
+        .readback_ready_o(guard_readback_ready[b]),
+        .readback_addr_i ('0),
+        .rdata_o         (guard_rdata[b])
     );
   end
 
@@ -294,42 +294,42 @@ module pna_accum
   // requested line in every such cycle, whether or not a request is there, so that the request
   // reaches no RAM enable. The data is taken only after an accepted request. The write stage of the
   // same cycle as the read data may still hold a newer value of the line, so it is forwarded.
-  logic             rb_accept;
-  logic             rb1_valid_q;
-  logic [LineW-1:0] rb1_line_q;
-  logic             rb_rsp_valid_q;
-  logic [DataW-1:0] rb_rsp_q;
-  logic [DataW-1:0] rb1_data;
+  logic             readback_accept;
+  logic             readback1_valid_q;
+  logic [LineW-1:0] readback1_line_q;
+  logic             readback_rsp_valid_q;
+  logic [DataW-1:0] readback_rsp_q;
+  logic [DataW-1:0] readback1_data;
 
-  assign rb_req_ready_o = running_q && rb_ready[rb_req_line_i[0]];
-  assign rb_accept = rb_req_valid_i && rb_req_ready_o;
+  assign readback_req_ready_o = running_q && readback_ready[readback_req_line_i[0]];
+  assign readback_accept = readback_req_valid_i && readback_req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q      <= 1'b0;
-      rb1_valid_q    <= 1'b0;
-      rb_rsp_valid_q <= 1'b0;
+      running_q            <= 1'b0;
+      readback1_valid_q    <= 1'b0;
+      readback_rsp_valid_q <= 1'b0;
     end else begin
-      running_q      <= 1'b1;
-      rb1_valid_q    <= rb_accept;
-      rb_rsp_valid_q <= rb1_valid_q;
+      running_q            <= 1'b1;
+      readback1_valid_q    <= readback_accept;
+      readback_rsp_valid_q <= readback1_valid_q;
     end
   end
 
-  assign rb1_data = (s4_pool_wr && (s4_q.line == rb1_line_q)) ? s4_result
-      : pool_rdata[rb1_line_q[0]];
+  assign readback1_data = (s4_pool_wr && (s4_q.line == readback1_line_q)) ? s4_result
+      : pool_rdata[readback1_line_q[0]];
 
   always_ff @(posedge clk_i) begin
-    if (rb_accept) begin
-      rb1_line_q <= rb_req_line_i;
+    if (readback_accept) begin
+      readback1_line_q <= readback_req_line_i;
     end
-    if (rb1_valid_q) begin
-      rb_rsp_q <= rb1_data;
+    if (readback1_valid_q) begin
+      readback_rsp_q <= readback1_data;
     end
   end
 
-  assign rb_rsp_valid_o = rb_rsp_valid_q;
-  assign rb_rsp_o = rb_rsp_q;
+  assign readback_rsp_valid_o = readback_rsp_valid_q;
+  assign readback_rsp_o = readback_rsp_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -342,7 +342,7 @@ module pna_accum
   logic s3_guard_wr;
   logic pool_read_too_close;
   logic guard_read_too_close;
-  logic rb_line_in_flight;
+  logic readback_line_in_flight;
 
   assign s2_pool_wr = s2_valid_q && s2_q.wr;
   assign s3_pool_wr = s3_valid_q && s3_q.wr;
@@ -354,21 +354,21 @@ module pna_accum
       || (s3_guard_wr && (s3_q.guard == s1_q.guard));
 
   // A read-back sees every beat that has reached the operate stage
-  assign rb_line_in_flight = (s1_valid_q && s1_q.wr && (s1_q.line == rb_req_line_i))
-      || (s2_pool_wr && (s2_q.line == rb_req_line_i));
+  assign readback_line_in_flight = (s1_valid_q && s1_q.wr && (s1_q.line == readback_req_line_i))
+      || (s2_pool_wr && (s2_q.line == readback_req_line_i));
 
   `PNA_ASSERT(pool_read_spacing, s1_pool_rd |-> !pool_read_too_close)
   `PNA_ASSERT(guard_read_spacing, s1_guard_rd |-> !guard_read_too_close)
   `PNA_ASSERT(pool_line_in_range, acc_valid_i && acc_i.wr |-> 32'(acc_i.line) < PoolLines)
-  `PNA_ASSERT(rb_line_in_range, rb_req_valid_i |-> 32'(rb_req_line_i) < PoolLines)
-  `PNA_ASSERT(rb_not_in_flight, rb_accept |-> !rb_line_in_flight)
-  `PNA_ASSERT(rb_latency, rb_accept |-> ##2 rb_rsp_valid_o)
-  `PNA_ASSERT(rb_rsp_only_after_accept, rb_rsp_valid_o |-> $past(rb_accept, 2))
+  `PNA_ASSERT(readback_line_in_range, readback_req_valid_i |-> 32'(readback_req_line_i) < PoolLines)
+  `PNA_ASSERT(readback_not_in_flight, readback_accept |-> !readback_line_in_flight)
+  `PNA_ASSERT(readback_latency, readback_accept |-> ##2 readback_rsp_valid_o)
+  `PNA_ASSERT(readback_rsp_only_after_accept, readback_rsp_valid_o |-> $past(readback_accept, 2))
   `PNA_ASSERT(fwd_latency, acc_valid_i && acc_i.complete && acc_i.wr |-> ##4 fwd_valid_o)
   `PNA_ASSERT(done_latency, acc_valid_i && acc_i.last |-> ##5 done_valid_o)
   `PNA_ASSERT(cmpl_latency, acc_valid_i && acc_i.last && acc_i.complete |-> ##5 cmpl_valid_o)
   `PNA_ASSERT(header_index_legal, acc_valid_i && acc_i.hdr |-> 32'(acc_i.idx_hdr) < HdrLines)
   `PNA_ASSERT_KNOWN(acc_valid_known, acc_valid_i)
-  `PNA_ASSERT_KNOWN(rb_req_valid_known, rb_req_valid_i)
+  `PNA_ASSERT_KNOWN(readback_req_valid_known, readback_req_valid_i)
 
 endmodule

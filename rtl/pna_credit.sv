@@ -9,21 +9,21 @@ module pna_credit
     input logic rst_ni,
 
     // Queue state (pna_ctx)
-    input  logic                   qev_valid_i,
-    input  pna_qev_t               qev_i,
-    input  logic     [   QidW-1:0] g_rd_qid_i,
-    output logic     [CreditW-1:0] g_rd_o,
+    input  logic                           queue_event_valid_i,
+    input  pna_queue_event_t               queue_event_i,
+    input  logic             [   QidW-1:0] g_rd_qid_i,
+    output logic             [CreditW-1:0] g_rd_o,
 
     // Emission (pna_emit)
     input  logic                 slot_free_valid_i,
     input  logic [     QidW-1:0] slot_free_qid_i,
-    output logic [NumQueues-1:0] pcred_avail_o,
-    input  logic                 pcred_take_valid_i,
-    input  logic [     QidW-1:0] pcred_take_qid_i,
+    output logic [NumQueues-1:0] parent_credit_avail_o,
+    input  logic                 parent_credit_take_valid_i,
+    input  logic [     QidW-1:0] parent_credit_take_qid_i,
 
     // Credit intake (pna_parse)
-    input logic     cin_valid_i,
-    input pna_cin_t cin_i,
+    input logic               credit_intake_valid_i,
+    input pna_credit_intake_t credit_intake_i,
 
     // Return SIDs (pna_repl child table)
     output logic              child_rd_valid_o,
@@ -33,9 +33,9 @@ module pna_credit
     input  logic [  SidW-1:0] child_rd_rsp_i,
 
     // Credit packets (pna_emit)
-    output logic      cpkt_valid_o,
-    input  logic      cpkt_ready_i,
-    output pna_cpkt_t cpkt_o,
+    output logic               credit_packet_valid_o,
+    input  logic               credit_packet_ready_i,
+    output pna_credit_packet_t credit_packet_o,
 
     // Statistics
     output logic         stat_valid_o,
@@ -47,22 +47,22 @@ module pna_credit
   localparam int unsigned QAddrW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
 
   // QUEUE EVENTS
-  // The per-queue arrays take the qev one cycle late, so its broadcast to every entry starts at a
-  // flop. Jobs are cancelled at once, so no packet of the queue is presented after the qev.
-  logic     qev_valid_q;
-  pna_qev_t qev_q;
+  // The per-queue arrays take the queue_event one cycle late, so its broadcast to every entry starts at a
+  // flop. Jobs are cancelled at once, so no packet of the queue is presented after the queue_event.
+  logic             queue_event_valid_q;
+  pna_queue_event_t queue_event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      qev_valid_q <= 1'b0;
+      queue_event_valid_q <= 1'b0;
     end else begin
-      qev_valid_q <= qev_valid_i;
+      queue_event_valid_q <= queue_event_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (qev_valid_i) begin
-      qev_q <= qev_i;
+    if (queue_event_valid_i) begin
+      queue_event_q <= queue_event_i;
     end
   end
 
@@ -77,20 +77,20 @@ module pna_credit
   pna_credit_grant #(
       .NumQueues(NumQueues)
   ) u_grant (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .qev_valid_i      (qev_valid_q),
-      .qev_i            (qev_q),
-      .slot_free_valid_i(slot_free_valid_i),
-      .slot_free_qid_i  (slot_free_qid_i),
-      .g_rd_qid_i       (g_rd_qid_i),
-      .g_rd_o           (g_rd_o),
-      .take_ready_o     (take_ready),
-      .take_valid_i     (take_valid),
-      .take_qid_i       (take_qid),
-      .take_batch_o     (take_batch),
-      .job_pending_o    (job_pending),
-      .open_o           (open)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .queue_event_valid_i(queue_event_valid_q),
+      .queue_event_i      (queue_event_q),
+      .slot_free_valid_i  (slot_free_valid_i),
+      .slot_free_qid_i    (slot_free_qid_i),
+      .g_rd_qid_i         (g_rd_qid_i),
+      .g_rd_o             (g_rd_o),
+      .take_ready_o       (take_ready),
+      .take_valid_i       (take_valid),
+      .take_qid_i         (take_qid),
+      .take_batch_o       (take_batch),
+      .job_pending_o      (job_pending),
+      .open_o             (open)
   );
 
   // CONFIGURATION MEMORY
@@ -118,18 +118,18 @@ module pna_credit
   logic            [QAddrW-1:0] held_qid_q;
   pna_credit_cfg_t              held_word_q;
 
-  assign event_write = qev_valid_q && (qev_q.kind != QevClose);
+  assign event_write = queue_event_valid_q && (queue_event_q.kind != QueueEventClose);
   assign event_word = '{
-          epoch: qev_q.cfg.epoch,
-          fanin: qev_q.cfg.fanin,
-          ret_base: qev_q.cfg.ret_base
+          epoch: queue_event_q.cfg.epoch,
+          fanin: queue_event_q.cfg.fanin,
+          ret_base: queue_event_q.cfg.ret_base
       };
 
   assign intake_gnt = intake_req && !held_q;
   assign cfg_write = (event_write || held_q) && !intake_gnt;
   assign held_load = event_write && (intake_gnt || held_q);
   assign jobs_gnt = jobs_req && !cfg_write && !intake_req && take_ready;
-  assign cfg_addr = cfg_write ? (held_q ? held_qid_q : QAddrW'(qev_q.qid)) :
+  assign cfg_addr = cfg_write ? (held_q ? held_qid_q : QAddrW'(queue_event_q.qid)) :
       (intake_req ? intake_addr : jobs_addr);
   assign cfg_wdata = held_q ? held_word_q : event_word;
 
@@ -143,7 +143,7 @@ module pna_credit
 
   always_ff @(posedge clk_i) begin
     if (held_load) begin
-      held_qid_q  <= QAddrW'(qev_q.qid);
+      held_qid_q  <= QAddrW'(queue_event_q.qid);
       held_word_q <= event_word;
     end
   end
@@ -171,75 +171,76 @@ module pna_credit
   pna_credit_intake #(
       .NumQueues(NumQueues)
   ) u_intake (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .qev_valid_i(qev_valid_q),
-      .qev_qid_i  (QAddrW'(qev_q.qid)),
-      .open_i     (open),
-      .cin_valid_i(cin_valid_i),
-      .cin_i      (cin_i),
-      .cfg_req_o  (intake_req),
-      .cfg_gnt_i  (intake_gnt),
-      .cfg_addr_o (intake_addr),
-      .cfg_epoch_i(cfg_rdata.epoch),
-      .rec_valid_o(rec_valid),
-      .rec_ok_o   (rec_ok),
-      .rec_add_o  (rec_add),
-      .rec_qid_o  (rec_qid),
-      .rec_count_o(rec_count)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .queue_event_valid_i  (queue_event_valid_q),
+      .queue_event_qid_i    (QAddrW'(queue_event_q.qid)),
+      .open_i               (open),
+      .credit_intake_valid_i(credit_intake_valid_i),
+      .credit_intake_i      (credit_intake_i),
+      .cfg_req_o            (intake_req),
+      .cfg_gnt_i            (intake_gnt),
+      .cfg_addr_o           (intake_addr),
+      .cfg_epoch_i          (cfg_rdata.epoch),
+      .rec_valid_o          (rec_valid),
+      .rec_ok_o             (rec_ok),
+      .rec_add_o            (rec_add),
+      .rec_qid_o            (rec_qid),
+      .rec_count_o          (rec_count)
   );
 
   pna_credit_parent #(
       .NumQueues(NumQueues)
   ) u_parent (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .qev_valid_i (qev_valid_q),
-      .qev_i       (qev_q),
-      .take_valid_i(pcred_take_valid_i),
-      .take_qid_i  (pcred_take_qid_i),
-      .rec_valid_i (rec_valid),
-      .rec_ok_i    (rec_ok),
-      .rec_add_i   (rec_add),
-      .rec_qid_i   (rec_qid),
-      .rec_count_i (rec_count),
-      .avail_o     (pcred_avail_o),
-      .stat_valid_o(stat_valid_o),
-      .stat_o      (stat_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .queue_event_valid_i(queue_event_valid_q),
+      .queue_event_i      (queue_event_q),
+      .take_valid_i       (parent_credit_take_valid_i),
+      .take_qid_i         (parent_credit_take_qid_i),
+      .rec_valid_i        (rec_valid),
+      .rec_ok_i           (rec_ok),
+      .rec_add_i          (rec_add),
+      .rec_qid_i          (rec_qid),
+      .rec_count_i        (rec_count),
+      .avail_o            (parent_credit_avail_o),
+      .stat_valid_o       (stat_valid_o),
+      .stat_o             (stat_o)
   );
 
   // CREDIT PACKETS
   pna_credit_jobs #(
       .NumQueues(NumQueues)
   ) u_jobs (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .qev_valid_i         (qev_valid_i),
-      .qev_qid_i           (QAddrW'(qev_i.qid)),
-      .job_pending_i       (job_pending),
-      .take_valid_o        (take_valid),
-      .take_qid_o          (take_qid),
-      .take_batch_i        (take_batch),
-      .cfg_req_o           (jobs_req),
-      .cfg_gnt_i           (jobs_gnt),
-      .cfg_addr_o          (jobs_addr),
-      .cfg_rdata_i         (cfg_rdata),
-      .child_rd_valid_o    (child_rd_valid_o),
-      .child_rd_ready_i    (child_rd_ready_i),
-      .child_rd_idx_o      (child_rd_idx_o),
-      .child_rd_rsp_valid_i(child_rd_rsp_valid_i),
-      .child_rd_rsp_i      (child_rd_rsp_i),
-      .cpkt_valid_o        (cpkt_valid_o),
-      .cpkt_ready_i        (cpkt_ready_i),
-      .cpkt_o              (cpkt_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .queue_event_valid_i  (queue_event_valid_i),
+      .queue_event_qid_i    (QAddrW'(queue_event_i.qid)),
+      .job_pending_i        (job_pending),
+      .take_valid_o         (take_valid),
+      .take_qid_o           (take_qid),
+      .take_batch_i         (take_batch),
+      .cfg_req_o            (jobs_req),
+      .cfg_gnt_i            (jobs_gnt),
+      .cfg_addr_o           (jobs_addr),
+      .cfg_rdata_i          (cfg_rdata),
+      .child_rd_valid_o     (child_rd_valid_o),
+      .child_rd_ready_i     (child_rd_ready_i),
+      .child_rd_idx_o       (child_rd_idx_o),
+      .child_rd_rsp_valid_i (child_rd_rsp_valid_i),
+      .child_rd_rsp_i       (child_rd_rsp_i),
+      .credit_packet_valid_o(credit_packet_valid_o),
+      .credit_packet_ready_i(credit_packet_ready_i),
+      .credit_packet_o      (credit_packet_o)
   );
 
   // ASSERTIONS
-  `PNA_ASSERT_KNOWN(qev_valid_known, qev_valid_i)
-  `PNA_ASSERT(take_not_at_qev,
-              !(pcred_take_valid_i && qev_valid_i && (pcred_take_qid_i == qev_i.qid)))
+  `PNA_ASSERT_KNOWN(queue_event_valid_known, queue_event_valid_i)
+  `PNA_ASSERT(
+      take_not_at_queue_event,
+      !(parent_credit_take_valid_i && queue_event_valid_i && (parent_credit_take_qid_i == queue_event_i.qid)))
   `PNA_ASSERT_KNOWN(slot_free_valid_known, slot_free_valid_i)
-  `PNA_ASSERT_KNOWN(pcred_take_valid_known, pcred_take_valid_i)
+  `PNA_ASSERT_KNOWN(parent_credit_take_valid_known, parent_credit_take_valid_i)
   `PNA_ASSERT_KNOWN(child_rd_ready_known, child_rd_ready_i)
   `PNA_ASSERT(one_cfg_user, !(intake_gnt && jobs_gnt))
   `PNA_ASSERT(held_not_overwritten, held_load |-> (!held_q || cfg_write))
@@ -274,7 +275,7 @@ module pna_credit
   assign shadow_free_qid = QAddrW'(slot_free_qid_i);
 
   function automatic logic shadow_drop(logic [QAddrW-1:0] q);
-    return qev_valid_q && (QAddrW'(qev_q.qid) == q);
+    return queue_event_valid_q && (QAddrW'(queue_event_q.qid) == q);
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -298,11 +299,11 @@ module pna_credit
           shadow_pend[shadow_qid2_q] <= shadow_pend[shadow_qid2_q] + 1;
         end
       end
-      if (qev_valid_q) begin
-        shadow_open[QAddrW'(qev_q.qid)]  <= qev_q.kind != QevClose;
-        shadow_g[QAddrW'(qev_q.qid)]     <= 32'(qev_q.cfg.slots);
-        shadow_pend[QAddrW'(qev_q.qid)]  <= 0;
-        shadow_batch[QAddrW'(qev_q.qid)] <= 32'(qev_q.cfg.credit_batch);
+      if (queue_event_valid_q) begin
+        shadow_open[QAddrW'(queue_event_q.qid)]  <= queue_event_q.kind != QueueEventClose;
+        shadow_g[QAddrW'(queue_event_q.qid)]     <= 32'(queue_event_q.cfg.slots);
+        shadow_pend[QAddrW'(queue_event_q.qid)]  <= 0;
+        shadow_batch[QAddrW'(queue_event_q.qid)] <= 32'(queue_event_q.cfg.credit_batch);
       end
       shadow_rd_valid_q <= 1'b1;
       shadow_rd_g_q <= shadow_open[QAddrW'(g_rd_qid_i)] ?

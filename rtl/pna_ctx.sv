@@ -56,9 +56,9 @@ module pna_ctx
     output pna_status_e qcmd_done_status_o,
 
     // Queue state to pna_credit and pna_emit
-    output logic                     qev_valid_o,
-    output pna_qev_t                 qev_o,
-    output logic     [NumQueues-1:0] q_active_o,
+    output logic                             queue_event_valid_o,
+    output pna_queue_event_t                 queue_event_o,
+    output logic             [NumQueues-1:0] q_active_o,
 
     // Events
     output logic         latch_ev_o,
@@ -176,45 +176,45 @@ module pna_ctx
       .NumQueues(NumQueues),
       .PoolLines(PoolLines)
   ) u_queue (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .init_busy_o       (init_busy_o),
-      .cfg_free_i        (!lk_cfg_re),
-      .cfg_req_o         (q_cfg_req),
-      .cfg_we_o          (q_cfg_we),
-      .cfg_addr_o        (q_cfg_addr),
-      .cfg_wdata_o       (q_cfg_wdata),
-      .cfg_rdata_i       (cfg_rdata),
-      .ctx_clr_valid_o   (ctx_clr_valid),
-      .ctx_clr_addr_o    (ctx_clr_addr),
-      .ctx_clr_ready_i   (ctx_clr_ready),
-      .cnt_clr_valid_o   (cnt_clr_valid),
-      .cnt_clr_addr_o    (cnt_clr_addr),
-      .cnt_clr_ready_i   (cnt_clr_ready),
-      .inval_valid_o     (inval_valid),
-      .inval_qid_o       (inval_qid),
-      .flag_qid_i        (flag_qid),
-      .flags_o           (flags),
-      .lkup_valid_i      (lkup_valid_i),
-      .fire_i            (fire),
-      .accum_i           (accum),
-      .latch_valid_i     (latch_valid),
-      .latch_qid_i       (latch_qid),
-      .late_latch_valid_i(late_latch_valid_i),
-      .late_latch_qid_i  (late_latch_qid_i),
-      .acc_done_valid_i  (acc_done_valid_i),
-      .acc_done_i        (acc_done_i),
-      .agg_tx_busy_i     (agg_tx_busy_i),
-      .agg_tx_qid_i      (agg_tx_qid_i),
-      .qcmd_valid_i      (qcmd_valid_i),
-      .qcmd_ready_o      (qcmd_ready_o),
-      .qcmd_i            (qcmd_i),
-      .qcmd_done_valid_o (qcmd_done_valid_o),
-      .qcmd_done_status_o(qcmd_done_status_o),
-      .qev_valid_o       (qev_valid_o),
-      .qev_o             (qev_o),
-      .q_active_o        (q_active_o),
-      .latch_ev_o        (latch_ev_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_busy_o        (init_busy_o),
+      .cfg_free_i         (!lk_cfg_re),
+      .cfg_req_o          (q_cfg_req),
+      .cfg_we_o           (q_cfg_we),
+      .cfg_addr_o         (q_cfg_addr),
+      .cfg_wdata_o        (q_cfg_wdata),
+      .cfg_rdata_i        (cfg_rdata),
+      .ctx_clr_valid_o    (ctx_clr_valid),
+      .ctx_clr_addr_o     (ctx_clr_addr),
+      .ctx_clr_ready_i    (ctx_clr_ready),
+      .cnt_clr_valid_o    (cnt_clr_valid),
+      .cnt_clr_addr_o     (cnt_clr_addr),
+      .cnt_clr_ready_i    (cnt_clr_ready),
+      .inval_valid_o      (inval_valid),
+      .inval_qid_o        (inval_qid),
+      .flag_qid_i         (flag_qid),
+      .flags_o            (flags),
+      .lkup_valid_i       (lkup_valid_i),
+      .fire_i             (fire),
+      .accum_i            (accum),
+      .latch_valid_i      (latch_valid),
+      .latch_qid_i        (latch_qid),
+      .late_latch_valid_i (late_latch_valid_i),
+      .late_latch_qid_i   (late_latch_qid_i),
+      .acc_done_valid_i   (acc_done_valid_i),
+      .acc_done_i         (acc_done_i),
+      .agg_tx_busy_i      (agg_tx_busy_i),
+      .agg_tx_qid_i       (agg_tx_qid_i),
+      .qcmd_valid_i       (qcmd_valid_i),
+      .qcmd_ready_o       (qcmd_ready_o),
+      .qcmd_i             (qcmd_i),
+      .qcmd_done_valid_o  (qcmd_done_valid_o),
+      .qcmd_done_status_o (qcmd_done_status_o),
+      .queue_event_valid_o(queue_event_valid_o),
+      .queue_event_o      (queue_event_o),
+      .q_active_o         (q_active_o),
+      .latch_ev_o         (latch_ev_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -304,8 +304,8 @@ module pna_ctx
   `PNA_ASSERT(dec_lag, 32'(LookupCntW'(lkup_seen_q - dec_seen_q)) <= MaxLookups + 2)
   `PNA_ASSERT(dec_spacing, dec_valid_o |=> !dec_valid_o)
   `PNA_ASSERT(ctx_one_access, !(lk_ctx_re && dc_ctx_we))
-  `PNA_ASSERT(qev_one_cycle, qev_valid_o |=> !qev_valid_o)
-  `PNA_ASSERT_KNOWN(qev_valid_known, qev_valid_o)
+  `PNA_ASSERT(queue_event_one_cycle, queue_event_valid_o |=> !queue_event_valid_o)
+  `PNA_ASSERT_KNOWN(queue_event_valid_known, queue_event_valid_o)
 
   // The drain counts contributions with one in-flight count for every queue, which is exact only
   // while the accumulator finishes them in decision order. Check that order here.
@@ -437,10 +437,10 @@ module pna_ctx
         shadow_cnt_known[cnt_clr_addr] <= 1'b1;
         shadow_members[cnt_clr_addr].delete();
       end
-      if (qev_valid_o) begin
-        shadow_q_known[QAddrW'(qev_o.qid)] <= 1'b1;
-        shadow_next[QAddrW'(qev_o.qid)]    <= 0;
-        shadow_done[QAddrW'(qev_o.qid)]    <= 0;
+      if (queue_event_valid_o) begin
+        shadow_q_known[QAddrW'(queue_event_o.qid)] <= 1'b1;
+        shadow_next[QAddrW'(queue_event_o.qid)]    <= 0;
+        shadow_done[QAddrW'(queue_event_o.qid)]    <= 0;
       end
     end
   end

@@ -30,10 +30,10 @@ module pna_emit
     input  pna_beat_t rpl_i,
 
     // Credit packets (pna_credit)
-    input  logic      cpkt_valid_i,
-    output logic      cpkt_ready_o,
-    input  pna_cpkt_t cpkt_i,
-    input  pna_regs_t regs_i,
+    input  logic               credit_packet_valid_i,
+    output logic               credit_packet_ready_o,
+    input  pna_credit_packet_t credit_packet_i,
+    input  pna_regs_t          regs_i,
 
     // Completing contributions released (pna_parse)
     input logic          cmpl_rel_valid_i,
@@ -46,35 +46,35 @@ module pna_emit
     input  pna_acc_fwd_t              fwd_i,
     input  logic                      cmpl_valid_i,
     input  pna_acc_cmpl_t             cmpl_i,
-    output logic                      rb_req_valid_o,
-    input  logic                      rb_req_ready_i,
-    output logic          [LineW-1:0] rb_req_line_o,
-    input  logic                      rb_rsp_valid_i,
-    input  logic          [DataW-1:0] rb_rsp_i,
+    output logic                      readback_req_valid_o,
+    input  logic                      readback_req_ready_i,
+    output logic          [LineW-1:0] readback_req_line_o,
+    input  logic                      readback_rsp_valid_i,
+    input  logic          [DataW-1:0] readback_rsp_i,
 
     // Queue state (pna_ctx)
-    input  logic                     qev_valid_i,
-    input  pna_qev_t                 qev_i,
-    input  logic     [NumQueues-1:0] q_active_i,
-    output logic                     agg_tx_busy_o,
-    output logic     [     QidW-1:0] agg_tx_qid_o,
+    input  logic                             queue_event_valid_i,
+    input  pna_queue_event_t                 queue_event_i,
+    input  logic             [NumQueues-1:0] q_active_i,
+    output logic                             agg_tx_busy_o,
+    output logic             [     QidW-1:0] agg_tx_qid_o,
 
     // Credits (pna_credit)
-    input  logic [NumQueues-1:0] pcred_avail_i,
-    output logic                 pcred_take_valid_o,
-    output logic [     QidW-1:0] pcred_take_qid_o,
+    input  logic [NumQueues-1:0] parent_credit_avail_i,
+    output logic                 parent_credit_take_valid_o,
+    output logic [     QidW-1:0] parent_credit_take_qid_o,
     output logic                 slot_free_valid_o,
     output logic [     QidW-1:0] slot_free_qid_o,
 
     // Local aggregates (pna_repl)
-    input  logic           [ReplLineW:0] lagg_space_i,
-    output logic                         lagg_resv_valid_o,
-    output logic           [        5:0] lagg_resv_lines_o,
-    output logic                         lagg_cancel_valid_o,
-    output logic           [        5:0] lagg_cancel_lines_o,
-    output logic                         lagg_valid_o,
-    input  logic                         lagg_ready_i,
-    output pna_lagg_beat_t               lagg_o,
+    input  logic                      [ReplLineW:0] local_aggregate_space_i,
+    output logic                                    local_aggregate_resv_valid_o,
+    output logic                      [        5:0] local_aggregate_resv_lines_o,
+    output logic                                    local_aggregate_cancel_valid_o,
+    output logic                      [        5:0] local_aggregate_cancel_lines_o,
+    output logic                                    local_aggregate_valid_o,
+    input  logic                                    local_aggregate_ready_i,
+    output pna_local_aggregate_beat_t               local_aggregate_o,
 
     // Version retirement of looked-up pass-through frames that have left
     output logic retire_valid_o,
@@ -105,35 +105,35 @@ module pna_emit
   pna_emit_sched #(
       .NumQueues(NumQueues)
   ) u_sched (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cmpl_rel_valid_i  (cmpl_rel_valid_i),
-      .cmpl_rel_i        (cmpl_rel_i),
-      .cmpl_len_valid_i  (cmpl_len_valid_i),
-      .cmpl_len_ok_i     (cmpl_len_ok_i),
-      .cmpl_valid_i      (cmpl_valid_i),
-      .cmpl_qid_i        (cmpl_i.qid),
-      .cmpl_ok_i         (cmpl_i.ok),
-      .cmpl_staged_i     (cmpl_staged),
-      .qev_valid_i       (qev_valid_i),
-      .qev_i             (qev_i),
-      .q_active_i        (q_active_i),
-      .pcred_avail_i     (pcred_avail_i),
-      .lagg_space_i      (lagg_space_i),
-      .buf_idle_i        (buf_idle),
-      .claim_valid_o     (claim_valid),
-      .claim_o           (claim),
-      .commit_valid_i    (commit_valid),
-      .commit_readback_i (commit_readback),
-      .commit_qid_i      (commit_qid),
-      .commit_next_i     (commit_next),
-      .verdict_valid_o   (verdict_valid),
-      .verdict_seq_o     (verdict_seq),
-      .verdict_ok_o      (verdict_ok),
-      .pcred_take_valid_o(pcred_take_valid_o),
-      .pcred_take_qid_o  (pcred_take_qid_o),
-      .lagg_resv_valid_o (lagg_resv_valid_o),
-      .lagg_resv_lines_o (lagg_resv_lines_o)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .cmpl_rel_valid_i            (cmpl_rel_valid_i),
+      .cmpl_rel_i                  (cmpl_rel_i),
+      .cmpl_len_valid_i            (cmpl_len_valid_i),
+      .cmpl_len_ok_i               (cmpl_len_ok_i),
+      .cmpl_valid_i                (cmpl_valid_i),
+      .cmpl_qid_i                  (cmpl_i.qid),
+      .cmpl_ok_i                   (cmpl_i.ok),
+      .cmpl_staged_i               (cmpl_staged),
+      .queue_event_valid_i         (queue_event_valid_i),
+      .queue_event_i               (queue_event_i),
+      .q_active_i                  (q_active_i),
+      .parent_credit_avail_i       (parent_credit_avail_i),
+      .local_aggregate_space_i     (local_aggregate_space_i),
+      .buf_idle_i                  (buf_idle),
+      .claim_valid_o               (claim_valid),
+      .claim_o                     (claim),
+      .commit_valid_i              (commit_valid),
+      .commit_readback_i           (commit_readback),
+      .commit_qid_i                (commit_qid),
+      .commit_next_i               (commit_next),
+      .verdict_valid_o             (verdict_valid),
+      .verdict_seq_o               (verdict_seq),
+      .verdict_ok_o                (verdict_ok),
+      .parent_credit_take_valid_o  (parent_credit_take_valid_o),
+      .parent_credit_take_qid_o    (parent_credit_take_qid_o),
+      .local_aggregate_resv_valid_o(local_aggregate_resv_valid_o),
+      .local_aggregate_resv_lines_o(local_aggregate_resv_lines_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -159,7 +159,7 @@ module pna_emit
   pna_beat_t beat;
   logic beat_first;
   logic beat_later_valid;
-  logic lagg_offer;
+  logic local_aggregate_offer;
   logic beat_take;
   logic agg_local;
   logic [QidW-1:0] agg_qid;
@@ -171,59 +171,59 @@ module pna_emit
   pna_emit_ctl #(
       .NumQueues(NumQueues)
   ) u_ctl (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .claim_valid_i      (claim_valid),
-      .claim_i            (claim),
-      .buf_idle_o         (buf_idle),
-      .verdict_valid_i    (verdict_valid),
-      .verdict_seq_i      (verdict_seq),
-      .verdict_ok_i       (verdict_ok),
-      .commit_valid_o     (commit_valid),
-      .commit_readback_o  (commit_readback),
-      .commit_qid_o       (commit_qid),
-      .commit_next_o      (commit_next),
-      .fwd_valid_i        (fwd_valid_i),
-      .fwd_i              (fwd_i),
-      .cmpl_valid_i       (cmpl_valid_i),
-      .cmpl_i             (cmpl_i),
-      .cmpl_staged_o      (cmpl_staged),
-      .rb_req_valid_o     (rb_req_valid_o),
-      .rb_req_ready_i     (rb_req_ready_i),
-      .rb_req_line_o      (rb_req_line_o),
-      .rb_rsp_valid_i     (rb_rsp_valid_i),
-      .rb_rsp_i           (rb_rsp_i),
-      .qev_valid_i        (qev_valid_i),
-      .qev_qid_i          (qev_i.qid),
-      .q_active_i         (q_active_i),
-      .store_clear_o      (store_clear),
-      .store_wr_valid_o   (store_wr_valid),
-      .store_wr_live_o    (store_wr_live),
-      .store_wr_open_o    (store_wr_open),
-      .store_wr_idx_o     (store_wr_idx),
-      .store_wr_data_o    (store_wr_data),
-      .present_i          (present),
-      .head_full_i        (head_full),
-      .run_o              (run),
-      .go_o               (go),
-      .lines_o            (lines),
-      .beat_valid_i       (beat_valid),
-      .beat_take_i        (beat_take),
-      .beat_first_i       (beat_first),
-      .beat_last_i        (beat.last),
-      .agg_sent_i         (agg_sent),
-      .local_o            (agg_local),
-      .offer_o            (lagg_offer),
-      .qid_o              (agg_qid),
-      .gid_o              (agg_gid),
-      .slot_free_valid_o  (slot_free_valid_o),
-      .slot_free_qid_o    (slot_free_qid_o),
-      .agg_tx_busy_o      (agg_tx_busy_o),
-      .agg_tx_qid_o       (agg_tx_qid_o),
-      .lagg_cancel_valid_o(lagg_cancel_valid_o),
-      .lagg_cancel_lines_o(lagg_cancel_lines_o),
-      .drop_valid_o       (drop_valid),
-      .drop_qid_o         (drop_qid)
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .claim_valid_i                 (claim_valid),
+      .claim_i                       (claim),
+      .buf_idle_o                    (buf_idle),
+      .verdict_valid_i               (verdict_valid),
+      .verdict_seq_i                 (verdict_seq),
+      .verdict_ok_i                  (verdict_ok),
+      .commit_valid_o                (commit_valid),
+      .commit_readback_o             (commit_readback),
+      .commit_qid_o                  (commit_qid),
+      .commit_next_o                 (commit_next),
+      .fwd_valid_i                   (fwd_valid_i),
+      .fwd_i                         (fwd_i),
+      .cmpl_valid_i                  (cmpl_valid_i),
+      .cmpl_i                        (cmpl_i),
+      .cmpl_staged_o                 (cmpl_staged),
+      .readback_req_valid_o          (readback_req_valid_o),
+      .readback_req_ready_i          (readback_req_ready_i),
+      .readback_req_line_o           (readback_req_line_o),
+      .readback_rsp_valid_i          (readback_rsp_valid_i),
+      .readback_rsp_i                (readback_rsp_i),
+      .queue_event_valid_i           (queue_event_valid_i),
+      .queue_event_qid_i             (queue_event_i.qid),
+      .q_active_i                    (q_active_i),
+      .store_clear_o                 (store_clear),
+      .store_wr_valid_o              (store_wr_valid),
+      .store_wr_live_o               (store_wr_live),
+      .store_wr_open_o               (store_wr_open),
+      .store_wr_idx_o                (store_wr_idx),
+      .store_wr_data_o               (store_wr_data),
+      .present_i                     (present),
+      .head_full_i                   (head_full),
+      .run_o                         (run),
+      .go_o                          (go),
+      .lines_o                       (lines),
+      .beat_valid_i                  (beat_valid),
+      .beat_take_i                   (beat_take),
+      .beat_first_i                  (beat_first),
+      .beat_last_i                   (beat.last),
+      .agg_sent_i                    (agg_sent),
+      .local_o                       (agg_local),
+      .offer_o                       (local_aggregate_offer),
+      .qid_o                         (agg_qid),
+      .gid_o                         (agg_gid),
+      .slot_free_valid_o             (slot_free_valid_o),
+      .slot_free_qid_o               (slot_free_qid_o),
+      .agg_tx_busy_o                 (agg_tx_busy_o),
+      .agg_tx_qid_o                  (agg_tx_qid_o),
+      .local_aggregate_cancel_valid_o(local_aggregate_cancel_valid_o),
+      .local_aggregate_cancel_lines_o(local_aggregate_cancel_lines_o),
+      .drop_valid_o                  (drop_valid),
+      .drop_qid_o                    (drop_qid)
   );
 
   // ---------------------------------------------------------------------------
@@ -292,10 +292,10 @@ module pna_emit
 
   assign agg_valid = beat_valid && !agg_local;
   assign agg_later_valid = beat_later_valid && !agg_local;
-  assign lagg_valid_o = agg_local && (beat_first ? lagg_offer : beat_later_valid);
-  assign lagg_o = '{beat: beat, gid: agg_gid};
-  assign beat_ready = agg_local ? (lagg_ready_i && (!beat_first || lagg_offer)) : agg_ready;
-  assign beat_later_ready = agg_local ? lagg_ready_i : agg_later_ready;
+  assign local_aggregate_valid_o = agg_local && (beat_first ? local_aggregate_offer : beat_later_valid);
+  assign local_aggregate_o = '{beat: beat, gid: agg_gid};
+  assign beat_ready = agg_local ? (local_aggregate_ready_i && (!beat_first || local_aggregate_offer)) : agg_ready;
+  assign beat_later_ready = agg_local ? local_aggregate_ready_i : agg_later_ready;
   assign beat_take = beat_valid && beat_ready;
 
   // ---------------------------------------------------------------------------
@@ -305,16 +305,16 @@ module pna_emit
   logic cred_ready;
   pna_beat_t cred_beat;
 
-  pna_emit_cpkt u_cpkt (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cpkt_valid_i(cpkt_valid_i),
-      .cpkt_ready_o(cpkt_ready_o),
-      .cpkt_i      (cpkt_i),
-      .regs_i      (regs_i),
-      .beat_valid_o(cred_valid),
-      .beat_ready_i(cred_ready),
-      .beat_o      (cred_beat)
+  pna_emit_credit_packet u_credit_packet (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .credit_packet_valid_i(credit_packet_valid_i),
+      .credit_packet_ready_o(credit_packet_ready_o),
+      .credit_packet_i      (credit_packet_i),
+      .regs_i               (regs_i),
+      .beat_valid_o         (cred_valid),
+      .beat_ready_i         (cred_ready),
+      .beat_o               (cred_beat)
   );
 
   // ---------------------------------------------------------------------------
@@ -368,14 +368,14 @@ module pna_emit
   pna_stat_ev_t out_ev;
   pna_stat_ev_t stat_hold_ev_q;
 
-  assign side_valid = drop_valid || (lagg_valid_o && lagg_ready_i && beat.last);
+  assign side_valid = drop_valid || (local_aggregate_valid_o && local_aggregate_ready_i && beat.last);
   assign side_ev = drop_valid ?
       '{id: CntAggDropped, qid_valid: 1'b1, qid: drop_qid} :
       '{id: CntLocalAgg, qid_valid: 1'b1, qid: agg_qid};
 
   always_comb begin
     unique case (end_src)
-      SrcCredit: out_ev = '{id: CntCreditSent, qid_valid: 1'b1, qid: cpkt_i.qid};
+      SrcCredit: out_ev = '{id: CntCreditSent, qid_valid: 1'b1, qid: credit_packet_i.qid};
       SrcAgg:    out_ev = '{id: CntAggSent, qid_valid: 1'b1, qid: agg_qid};
       SrcRepl:   out_ev = '{id: CntReplicaSent, qid_valid: 1'b0, qid: '0};
       default:   out_ev = '{id: CntPassThrough, qid_valid: 1'b0, qid: '0};
@@ -410,13 +410,15 @@ module pna_emit
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `PNA_ASSERT(no_lost_event, (side_valid && stat_hold_q) |-> !end_valid)
-  `PNA_ASSERT(drop_not_local_end, !(drop_valid && lagg_valid_o && lagg_ready_i && beat.last))
-  `PNA_ASSERT(local_offer_is_beat, lagg_valid_o |-> beat_valid)
-  `PNA_ASSERT(lagg_resv_fits,
-              lagg_resv_valid_o |-> (lagg_space_i >= (ReplLineW + 1)'(lagg_resv_lines_o)))
-  `PNA_ASSERT(read_back_in_pool, rb_req_valid_o |-> (32'(rb_req_line_o) < PoolLines))
+  `PNA_ASSERT(drop_not_local_end,
+              !(drop_valid && local_aggregate_valid_o && local_aggregate_ready_i && beat.last))
+  `PNA_ASSERT(local_offer_is_beat, local_aggregate_valid_o |-> beat_valid)
+  `PNA_ASSERT(
+      local_aggregate_resv_fits,
+      local_aggregate_resv_valid_o |-> (local_aggregate_space_i >= (ReplLineW + 1)'(local_aggregate_resv_lines_o)))
+  `PNA_ASSERT(read_back_in_pool, readback_req_valid_o |-> (32'(readback_req_line_o) < PoolLines))
   `PNA_ASSERT(no_output_before_init, !init_done_i |-> !m_axis_tvalid_o)
-  `PNA_ASSERT_KNOWN(lagg_ready_known, lagg_ready_i)
+  `PNA_ASSERT_KNOWN(local_aggregate_ready_known, local_aggregate_ready_i)
   `PNA_ASSERT_KNOWN(init_done_known, init_done_i)
 
   // ---------------------------------------------------------------------------
@@ -477,13 +479,13 @@ module pna_emit
       if (slot_free_valid_o) begin
         shadow_freed[shadow_free_q] <= shadow_freed[shadow_free_q] + 1;
       end
-      if (qev_valid_i) begin
-        shadow_known[qev_i.qid[QIdxW-1:0]]   <= qev_i.kind != QevClose;
-        shadow_slots[qev_i.qid[QIdxW-1:0]]   <= 32'(qev_i.cfg.slots);
-        shadow_next[qev_i.qid[QIdxW-1:0]]    <= 0;
-        shadow_started[qev_i.qid[QIdxW-1:0]] <= 0;
-        shadow_freed[qev_i.qid[QIdxW-1:0]]   <= 0;
-        shadow_released[qev_i.qid[QIdxW-1:0]].delete();
+      if (queue_event_valid_i) begin
+        shadow_known[queue_event_i.qid[QIdxW-1:0]]   <= queue_event_i.kind != QueueEventClose;
+        shadow_slots[queue_event_i.qid[QIdxW-1:0]]   <= 32'(queue_event_i.cfg.slots);
+        shadow_next[queue_event_i.qid[QIdxW-1:0]]    <= 0;
+        shadow_started[queue_event_i.qid[QIdxW-1:0]] <= 0;
+        shadow_freed[queue_event_i.qid[QIdxW-1:0]]   <= 0;
+        shadow_released[queue_event_i.qid[QIdxW-1:0]].delete();
       end
     end
   end

@@ -190,10 +190,10 @@ package pna_pkg;
   } pna_qcmd_kind_e;
 
   typedef enum logic [1:0] {
-    QevOpen   = 2'd0,  // initialize the queue's state from cfg
-    QevReplay = 2'd1,  // discard and restart at cfg.epoch
-    QevClose  = 2'd2   // discard and leave closed
-  } pna_qev_kind_e;
+    QueueEventOpen   = 2'd0,  // initialize the queue's state from cfg
+    QueueEventReplay = 2'd1,  // discard and restart at cfg.epoch
+    QueueEventClose  = 2'd2   // discard and leave closed
+  } pna_queue_event_kind_e;
 
   // ---------------------------------------------------------------------------
   // STREAMS
@@ -340,10 +340,10 @@ package pna_pkg;
 
   // Queue state change broadcast by pna_ctx to the units that keep per-queue state
   typedef struct packed {
-    pna_qev_kind_e   kind;
+    pna_queue_event_kind_e   kind;
     logic [QidW-1:0] qid;
     pna_qcfg_t       cfg;
-  } pna_qev_t;
+  } pna_queue_event_t;
 
   // ---------------------------------------------------------------------------
   // CREDITS
@@ -353,7 +353,7 @@ package pna_pkg;
     logic [QidW-1:0]    qid;
     logic [EpochW-1:0]  epoch;
     logic [CreditW-1:0] count;
-  } pna_cpkt_t;
+  } pna_credit_packet_t;
 
   // Credit record taken in from a CREDIT frame
   typedef struct packed {
@@ -363,7 +363,7 @@ package pna_pkg;
     logic [31:0]        rec_count;
     logic               tag_ok;    // record epoch equals the SRH Tag
     logic               len_err;
-  } pna_cin_t;
+  } pna_credit_intake_t;
 
   // ---------------------------------------------------------------------------
   // REPLICATION
@@ -380,7 +380,7 @@ package pna_pkg;
   typedef struct packed {
     pna_beat_t       beat;
     logic [GidW-1:0] gid;
-  } pna_lagg_beat_t;
+  } pna_local_aggregate_beat_t;
 
   // ---------------------------------------------------------------------------
   // TABLE COMMANDS

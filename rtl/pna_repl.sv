@@ -12,16 +12,16 @@ module pna_repl
     input  pna_rpl_beat_t rpl_i,
 
     // Local aggregates (pna_emit)
-    output logic           [ReplLineW:0] lagg_space_o,
-    input  logic                         lagg_resv_valid_i,
-    input  logic           [        5:0] lagg_resv_lines_i,
-    input  logic                         lagg_cancel_valid_i,
-    input  logic           [        5:0] lagg_cancel_lines_i,
-    input  logic                         lagg_valid_i,
-    output logic                         lagg_ready_o,
-    input  pna_lagg_beat_t               lagg_i,
-    output logic                         lagg_take_valid_o,
-    output logic                         lagg_take_ver_o,
+    output logic                      [ReplLineW:0] local_aggregate_space_o,
+    input  logic                                    local_aggregate_resv_valid_i,
+    input  logic                      [        5:0] local_aggregate_resv_lines_i,
+    input  logic                                    local_aggregate_cancel_valid_i,
+    input  logic                      [        5:0] local_aggregate_cancel_lines_i,
+    input  logic                                    local_aggregate_valid_i,
+    output logic                                    local_aggregate_ready_o,
+    input  pna_local_aggregate_beat_t               local_aggregate_i,
+    output logic                                    local_aggregate_take_valid_o,
+    output logic                                    local_aggregate_take_ver_o,
 
     // Replicas (pna_emit)
     output logic      out_valid_o,
@@ -78,29 +78,29 @@ module pna_repl
   // ---------------------------------------------------------------------------
   // GROUP TABLE
   // ---------------------------------------------------------------------------
-  logic lagg_grp_valid;
-  logic lagg_grp_ready;
-  logic [GidW-1:0] lagg_grp_gid;
-  logic lagg_grp_ver;
-  pna_grp_t lagg_grp;
+  logic local_aggregate_grp_valid;
+  logic local_aggregate_grp_ready;
+  logic [GidW-1:0] local_aggregate_grp_gid;
+  logic local_aggregate_grp_ver;
+  pna_grp_t local_aggregate_grp;
 
   pna_repl_grp u_grp (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_busy_o    (init_busy_o),
-      .wr_valid_i     (grp_wr_valid_i),
-      .wr_i           (grp_wr_i),
-      .live_ver_i     (live_ver_i),
-      .commit_i       (commit_i),
-      .rd_valid_i     (grp_rd_valid_i),
-      .rd_gid_i       (grp_rd_gid_i),
-      .rd_ver_i       (grp_rd_ver_i),
-      .rd_o           (grp_rd_o),
-      .lagg_rd_valid_i(lagg_grp_valid),
-      .lagg_rd_ready_o(lagg_grp_ready),
-      .lagg_rd_gid_i  (lagg_grp_gid),
-      .lagg_rd_ver_i  (lagg_grp_ver),
-      .lagg_rd_o      (lagg_grp)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .init_busy_o               (init_busy_o),
+      .wr_valid_i                (grp_wr_valid_i),
+      .wr_i                      (grp_wr_i),
+      .live_ver_i                (live_ver_i),
+      .commit_i                  (commit_i),
+      .rd_valid_i                (grp_rd_valid_i),
+      .rd_gid_i                  (grp_rd_gid_i),
+      .rd_ver_i                  (grp_rd_ver_i),
+      .rd_o                      (grp_rd_o),
+      .local_aggregate_rd_valid_i(local_aggregate_grp_valid),
+      .local_aggregate_rd_ready_o(local_aggregate_grp_ready),
+      .local_aggregate_rd_gid_i  (local_aggregate_grp_gid),
+      .local_aggregate_rd_ver_i  (local_aggregate_grp_ver),
+      .local_aggregate_rd_o      (local_aggregate_grp)
   );
 
   // ---------------------------------------------------------------------------
@@ -146,41 +146,41 @@ module pna_repl
   logic discard_ver;
 
   pna_repl_wr u_wr (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .run_i              (run_q),
-      .rpl_valid_i        (rpl_valid_i),
-      .rpl_ready_o        (rpl_ready_o),
-      .rpl_i              (rpl_i),
-      .lagg_space_o       (lagg_space_o),
-      .lagg_resv_valid_i  (lagg_resv_valid_i),
-      .lagg_resv_lines_i  (lagg_resv_lines_i),
-      .lagg_cancel_valid_i(lagg_cancel_valid_i),
-      .lagg_cancel_lines_i(lagg_cancel_lines_i),
-      .lagg_valid_i       (lagg_valid_i),
-      .lagg_ready_o       (lagg_ready_o),
-      .lagg_i             (lagg_i),
-      .live_ver_i         (live_ver_i),
-      .take_valid_o       (lagg_take_valid_o),
-      .take_ver_o         (lagg_take_ver_o),
-      .grp_rd_valid_o     (lagg_grp_valid),
-      .grp_rd_ready_i     (lagg_grp_ready),
-      .grp_rd_gid_o       (lagg_grp_gid),
-      .grp_rd_ver_o       (lagg_grp_ver),
-      .grp_rd_i           (lagg_grp),
-      .rd_busy_i          (rd_valid),
-      .rd_bank_i          (rd_line[0]),
-      .wr_valid_o         (wr_valid),
-      .wr_line_o          (wr_line),
-      .wr_data_o          (wr_data),
-      .rec_ready_i        (rec_in_ready),
-      .rec_valid_o        (rec_in_valid),
-      .rec_o              (rec_in),
-      .freed_valid_i      (freed_valid),
-      .freed_lines_i      (freed_lines),
-      .accept_o           (accept),
-      .discard_o          (discard),
-      .discard_ver_o      (discard_ver)
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .run_i                         (run_q),
+      .rpl_valid_i                   (rpl_valid_i),
+      .rpl_ready_o                   (rpl_ready_o),
+      .rpl_i                         (rpl_i),
+      .local_aggregate_space_o       (local_aggregate_space_o),
+      .local_aggregate_resv_valid_i  (local_aggregate_resv_valid_i),
+      .local_aggregate_resv_lines_i  (local_aggregate_resv_lines_i),
+      .local_aggregate_cancel_valid_i(local_aggregate_cancel_valid_i),
+      .local_aggregate_cancel_lines_i(local_aggregate_cancel_lines_i),
+      .local_aggregate_valid_i       (local_aggregate_valid_i),
+      .local_aggregate_ready_o       (local_aggregate_ready_o),
+      .local_aggregate_i             (local_aggregate_i),
+      .live_ver_i                    (live_ver_i),
+      .take_valid_o                  (local_aggregate_take_valid_o),
+      .take_ver_o                    (local_aggregate_take_ver_o),
+      .grp_rd_valid_o                (local_aggregate_grp_valid),
+      .grp_rd_ready_i                (local_aggregate_grp_ready),
+      .grp_rd_gid_o                  (local_aggregate_grp_gid),
+      .grp_rd_ver_o                  (local_aggregate_grp_ver),
+      .grp_rd_i                      (local_aggregate_grp),
+      .rd_busy_i                     (rd_valid),
+      .rd_bank_i                     (rd_line[0]),
+      .wr_valid_o                    (wr_valid),
+      .wr_line_o                     (wr_line),
+      .wr_data_o                     (wr_data),
+      .rec_ready_i                   (rec_in_ready),
+      .rec_valid_o                   (rec_in_valid),
+      .rec_o                         (rec_in),
+      .freed_valid_i                 (freed_valid),
+      .freed_lines_i                 (freed_lines),
+      .accept_o                      (accept),
+      .discard_o                     (discard),
+      .discard_ver_o                 (discard_ver)
   );
 
   // ---------------------------------------------------------------------------

@@ -25,8 +25,8 @@ module pna_tblmgr
     output logic        commit_busy_o,
     input  logic        issue_valid_i,
     input  logic        issue_ver_i,
-    input  logic        take_lagg_valid_i,
-    input  logic        take_lagg_ver_i,
+    input  logic        take_local_aggregate_valid_i,
+    input  logic        take_local_aggregate_ver_i,
     input  logic        retire_parse_valid_i,
     input  logic        retire_parse_ver_i,
     input  logic        retire_repl_valid_i,
@@ -201,28 +201,28 @@ module pna_tblmgr
   logic commit_done;
 
   pna_tblmgr_ver u_ver (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .commit_start_i      (commit_start_q),
-      .commit_done_o       (commit_done),
-      .live_ver_o          (live_ver_o),
-      .commit_o            (commit_o),
-      .version_o           (version_o),
-      .commit_busy_o       (commit_busy_o),
-      .issue_valid_i       (issue_valid_i),
-      .issue_ver_i         (issue_ver_i),
-      .take_lagg_valid_i   (take_lagg_valid_i),
-      .take_lagg_ver_i     (take_lagg_ver_i),
-      .retire_parse_valid_i(retire_parse_valid_i),
-      .retire_parse_ver_i  (retire_parse_ver_i),
-      .retire_repl_valid_i (retire_repl_valid_i),
-      .retire_repl_ver_i   (retire_repl_ver_i),
-      .retire_emit_valid_i (retire_emit_valid_i),
-      .retire_emit_ver_i   (retire_emit_ver_i),
-      .sid_reclaim_o       (sid_reclaim_o),
-      .sid_reclaim_done_i  (sid_reclaim_done_i),
-      .acl_reclaim_o       (acl_reclaim_o),
-      .acl_reclaim_done_i  (acl_reclaim_done_i)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .commit_start_i              (commit_start_q),
+      .commit_done_o               (commit_done),
+      .live_ver_o                  (live_ver_o),
+      .commit_o                    (commit_o),
+      .version_o                   (version_o),
+      .commit_busy_o               (commit_busy_o),
+      .issue_valid_i               (issue_valid_i),
+      .issue_ver_i                 (issue_ver_i),
+      .take_local_aggregate_valid_i(take_local_aggregate_valid_i),
+      .take_local_aggregate_ver_i  (take_local_aggregate_ver_i),
+      .retire_parse_valid_i        (retire_parse_valid_i),
+      .retire_parse_ver_i          (retire_parse_ver_i),
+      .retire_repl_valid_i         (retire_repl_valid_i),
+      .retire_repl_ver_i           (retire_repl_ver_i),
+      .retire_emit_valid_i         (retire_emit_valid_i),
+      .retire_emit_ver_i           (retire_emit_ver_i),
+      .sid_reclaim_o               (sid_reclaim_o),
+      .sid_reclaim_done_i          (sid_reclaim_done_i),
+      .acl_reclaim_o               (acl_reclaim_o),
+      .acl_reclaim_done_i          (acl_reclaim_done_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -499,7 +499,8 @@ module pna_tblmgr
       (res_valid_o && (opcode_q == OpcCommit)) |-> (!commit_busy_o && (u_ver.inflight_q[!live_ver_o] == '0)))
   `PNA_ASSERT(no_old_version_after_commit,
               (issue_valid_i && !commit_busy_o) |-> (issue_ver_i == live_ver_o))
-  `PNA_ASSERT(no_old_aggregate_after_commit,
-              (take_lagg_valid_i && !commit_busy_o) |-> (take_lagg_ver_i == live_ver_o))
+  `PNA_ASSERT(
+      no_old_aggregate_after_commit,
+      (take_local_aggregate_valid_i && !commit_busy_o) |-> (take_local_aggregate_ver_i == live_ver_o))
 
 endmodule

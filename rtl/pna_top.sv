@@ -96,8 +96,8 @@ module pna_top
   logic rpl_in_valid;
   logic rpl_in_ready;
   pna_rpl_beat_t rpl_in_beat;
-  logic cin_valid;
-  pna_cin_t cin;
+  logic credit_intake_valid;
+  pna_credit_intake_t credit_intake;
   logic late_latch_valid;
   logic [QidW-1:0] late_latch_qid;
   logic retire_parse_valid;
@@ -113,11 +113,11 @@ module pna_top
   pna_acc_cmpl_t acc_cmpl;
   logic acc_done_valid;
   pna_acc_done_t acc_done;
-  logic rb_req_valid;
-  logic rb_req_ready;
-  logic [LineW-1:0] rb_req_line;
-  logic rb_rsp_valid;
-  logic [DataW-1:0] rb_rsp;
+  logic readback_req_valid;
+  logic readback_req_ready;
+  logic [LineW-1:0] readback_req_line;
+  logic readback_rsp_valid;
+  logic [DataW-1:0] readback_rsp;
 
   logic [QidW-1:0] g_rd_qid;
   logic [CreditW-1:0] g_rd;
@@ -127,33 +127,33 @@ module pna_top
   pna_grp_t grp_rd;
   logic agg_tx_busy;
   logic [QidW-1:0] agg_tx_qid;
-  logic qev_valid;
-  pna_qev_t qev;
+  logic queue_event_valid;
+  pna_queue_event_t queue_event;
   logic [NumQueues-1:0] q_active;
   logic latch_ev;
 
   logic slot_free_valid;
   logic [QidW-1:0] slot_free_qid;
-  logic [NumQueues-1:0] pcred_avail;
-  logic pcred_take_valid;
-  logic [QidW-1:0] pcred_take_qid;
+  logic [NumQueues-1:0] parent_credit_avail;
+  logic parent_credit_take_valid;
+  logic [QidW-1:0] parent_credit_take_qid;
   logic child_rd_valid;
   logic child_rd_ready;
   logic [ChildW-1:0] child_rd_idx;
   logic child_rd_rsp_valid;
   logic [SidW-1:0] child_rd_rsp;
-  logic cpkt_valid;
-  logic cpkt_ready;
-  pna_cpkt_t cpkt;
+  logic credit_packet_valid;
+  logic credit_packet_ready;
+  pna_credit_packet_t credit_packet;
 
-  logic [ReplLineW:0] lagg_space;
-  logic lagg_resv_valid;
-  logic [5:0] lagg_resv_lines;
-  logic lagg_cancel_valid;
-  logic [5:0] lagg_cancel_lines;
-  logic lagg_valid;
-  logic lagg_ready;
-  pna_lagg_beat_t lagg_beat;
+  logic [ReplLineW:0] local_aggregate_space;
+  logic local_aggregate_resv_valid;
+  logic [5:0] local_aggregate_resv_lines;
+  logic local_aggregate_cancel_valid;
+  logic [5:0] local_aggregate_cancel_lines;
+  logic local_aggregate_valid;
+  logic local_aggregate_ready;
+  pna_local_aggregate_beat_t local_aggregate_beat;
   logic rpl_out_valid;
   logic rpl_out_ready;
   pna_beat_t rpl_out_beat;
@@ -180,8 +180,8 @@ module pna_top
   logic acl_reclaim_done;
   logic acl_valid;
   pna_acl_res_t acl_res;
-  logic lagg_take_valid;
-  logic lagg_take_ver;
+  logic local_aggregate_take_valid;
+  logic local_aggregate_take_ver;
   logic qcmd_valid;
   logic qcmd_ready;
   pna_qcmd_t qcmd;
@@ -235,8 +235,8 @@ module pna_top
       .rpl_valid_o       (rpl_in_valid),
       .rpl_ready_i       (rpl_in_ready),
       .rpl_o             (rpl_in_beat),
-      .cin_valid_o       (cin_valid),
-      .cin_o             (cin),
+      .credit_intake_valid_o       (credit_intake_valid),
+      .credit_intake_o             (credit_intake),
       .late_latch_valid_o(late_latch_valid),
       .late_latch_qid_o  (late_latch_qid),
       .retire_valid_o    (retire_parse_valid),
@@ -323,8 +323,8 @@ module pna_top
       .qcmd_i            (qcmd),
       .qcmd_done_valid_o (qcmd_done_valid),
       .qcmd_done_status_o(qcmd_done_status),
-      .qev_valid_o       (qev_valid),
-      .qev_o             (qev),
+      .queue_event_valid_o       (queue_event_valid),
+      .queue_event_o             (queue_event),
       .q_active_o        (q_active),
       .latch_ev_o        (latch_ev),
       .stat_valid_o      (stat_valid[0]),
@@ -347,11 +347,11 @@ module pna_top
       .cmpl_o        (acc_cmpl),
       .done_valid_o  (acc_done_valid),
       .done_o        (acc_done),
-      .rb_req_valid_i(rb_req_valid),
-      .rb_req_ready_o(rb_req_ready),
-      .rb_req_line_i (rb_req_line),
-      .rb_rsp_valid_o(rb_rsp_valid),
-      .rb_rsp_o      (rb_rsp)
+      .readback_req_valid_i(readback_req_valid),
+      .readback_req_ready_o(readback_req_ready),
+      .readback_req_line_i (readback_req_line),
+      .readback_rsp_valid_o(readback_rsp_valid),
+      .readback_rsp_o      (readback_rsp)
   );
 
   pna_credit #(
@@ -359,25 +359,25 @@ module pna_top
   ) u_credit (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
-      .qev_valid_i         (qev_valid),
-      .qev_i               (qev),
+      .queue_event_valid_i         (queue_event_valid),
+      .queue_event_i               (queue_event),
       .g_rd_qid_i          (g_rd_qid),
       .g_rd_o              (g_rd),
       .slot_free_valid_i   (slot_free_valid),
       .slot_free_qid_i     (slot_free_qid),
-      .pcred_avail_o       (pcred_avail),
-      .pcred_take_valid_i  (pcred_take_valid),
-      .pcred_take_qid_i    (pcred_take_qid),
-      .cin_valid_i         (cin_valid),
-      .cin_i               (cin),
+      .parent_credit_avail_o       (parent_credit_avail),
+      .parent_credit_take_valid_i  (parent_credit_take_valid),
+      .parent_credit_take_qid_i    (parent_credit_take_qid),
+      .credit_intake_valid_i         (credit_intake_valid),
+      .credit_intake_i               (credit_intake),
       .child_rd_valid_o    (child_rd_valid),
       .child_rd_ready_i    (child_rd_ready),
       .child_rd_idx_o      (child_rd_idx),
       .child_rd_rsp_valid_i(child_rd_rsp_valid),
       .child_rd_rsp_i      (child_rd_rsp),
-      .cpkt_valid_o        (cpkt_valid),
-      .cpkt_ready_i        (cpkt_ready),
-      .cpkt_o              (cpkt),
+      .credit_packet_valid_o        (credit_packet_valid),
+      .credit_packet_ready_i        (credit_packet_ready),
+      .credit_packet_o              (credit_packet),
       .stat_valid_o        (stat_valid[4]),
       .stat_o              (stat[4])
   );
@@ -392,14 +392,14 @@ module pna_top
       .rpl_valid_i         (rpl_in_valid),
       .rpl_ready_o         (rpl_in_ready),
       .rpl_i               (rpl_in_beat),
-      .lagg_space_o        (lagg_space),
-      .lagg_resv_valid_i   (lagg_resv_valid),
-      .lagg_resv_lines_i   (lagg_resv_lines),
-      .lagg_cancel_valid_i (lagg_cancel_valid),
-      .lagg_cancel_lines_i (lagg_cancel_lines),
-      .lagg_valid_i        (lagg_valid),
-      .lagg_ready_o        (lagg_ready),
-      .lagg_i              (lagg_beat),
+      .local_aggregate_space_o        (local_aggregate_space),
+      .local_aggregate_resv_valid_i   (local_aggregate_resv_valid),
+      .local_aggregate_resv_lines_i   (local_aggregate_resv_lines),
+      .local_aggregate_cancel_valid_i (local_aggregate_cancel_valid),
+      .local_aggregate_cancel_lines_i (local_aggregate_cancel_lines),
+      .local_aggregate_valid_i        (local_aggregate_valid),
+      .local_aggregate_ready_o        (local_aggregate_ready),
+      .local_aggregate_i              (local_aggregate_beat),
       .out_valid_o         (rpl_out_valid),
       .out_ready_i         (rpl_out_ready),
       .out_o               (rpl_out_beat),
@@ -419,8 +419,8 @@ module pna_top
       .child_rd_idx_i      (child_rd_idx),
       .child_rd_rsp_valid_o(child_rd_rsp_valid),
       .child_rd_rsp_o      (child_rd_rsp),
-      .lagg_take_valid_o   (lagg_take_valid),
-      .lagg_take_ver_o     (lagg_take_ver),
+      .local_aggregate_take_valid_o   (local_aggregate_take_valid),
+      .local_aggregate_take_ver_o     (local_aggregate_take_ver),
       .retire_valid_o      (retire_repl_valid),
       .retire_ver_o        (retire_repl_ver),
       .stat_valid_o        (stat_valid[5]),
@@ -450,9 +450,9 @@ module pna_top
       .rpl_valid_i        (rpl_out_valid),
       .rpl_ready_o        (rpl_out_ready),
       .rpl_i              (rpl_out_beat),
-      .cpkt_valid_i       (cpkt_valid),
-      .cpkt_ready_o       (cpkt_ready),
-      .cpkt_i             (cpkt),
+      .credit_packet_valid_i       (credit_packet_valid),
+      .credit_packet_ready_o       (credit_packet_ready),
+      .credit_packet_i             (credit_packet),
       .regs_i             (regs),
       .cmpl_rel_valid_i   (cmpl_rel_valid),
       .cmpl_rel_i         (cmpl_rel),
@@ -462,29 +462,29 @@ module pna_top
       .fwd_i              (fwd),
       .cmpl_valid_i       (acc_cmpl_valid),
       .cmpl_i             (acc_cmpl),
-      .rb_req_valid_o     (rb_req_valid),
-      .rb_req_ready_i     (rb_req_ready),
-      .rb_req_line_o      (rb_req_line),
-      .rb_rsp_valid_i     (rb_rsp_valid),
-      .rb_rsp_i           (rb_rsp),
-      .qev_valid_i        (qev_valid),
-      .qev_i              (qev),
+      .readback_req_valid_o     (readback_req_valid),
+      .readback_req_ready_i     (readback_req_ready),
+      .readback_req_line_o      (readback_req_line),
+      .readback_rsp_valid_i     (readback_rsp_valid),
+      .readback_rsp_i           (readback_rsp),
+      .queue_event_valid_i        (queue_event_valid),
+      .queue_event_i              (queue_event),
       .q_active_i         (q_active),
       .agg_tx_busy_o      (agg_tx_busy),
       .agg_tx_qid_o       (agg_tx_qid),
-      .pcred_avail_i      (pcred_avail),
-      .pcred_take_valid_o (pcred_take_valid),
-      .pcred_take_qid_o   (pcred_take_qid),
+      .parent_credit_avail_i      (parent_credit_avail),
+      .parent_credit_take_valid_o (parent_credit_take_valid),
+      .parent_credit_take_qid_o   (parent_credit_take_qid),
       .slot_free_valid_o  (slot_free_valid),
       .slot_free_qid_o    (slot_free_qid),
-      .lagg_space_i       (lagg_space),
-      .lagg_resv_valid_o  (lagg_resv_valid),
-      .lagg_resv_lines_o  (lagg_resv_lines),
-      .lagg_cancel_valid_o(lagg_cancel_valid),
-      .lagg_cancel_lines_o(lagg_cancel_lines),
-      .lagg_valid_o       (lagg_valid),
-      .lagg_ready_i       (lagg_ready),
-      .lagg_o             (lagg_beat),
+      .local_aggregate_space_i       (local_aggregate_space),
+      .local_aggregate_resv_valid_o  (local_aggregate_resv_valid),
+      .local_aggregate_resv_lines_o  (local_aggregate_resv_lines),
+      .local_aggregate_cancel_valid_o(local_aggregate_cancel_valid),
+      .local_aggregate_cancel_lines_o(local_aggregate_cancel_lines),
+      .local_aggregate_valid_o       (local_aggregate_valid),
+      .local_aggregate_ready_i       (local_aggregate_ready),
+      .local_aggregate_o             (local_aggregate_beat),
       .retire_valid_o     (retire_emit_valid),
       .retire_ver_o       (retire_emit_ver),
       .stat_valid_o       (stat_valid[3]),
@@ -514,8 +514,8 @@ module pna_top
       .commit_busy_o       (commit_busy),
       .issue_valid_i       (lkup_valid),
       .issue_ver_i         (lkup.ver),
-      .take_lagg_valid_i   (lagg_take_valid),
-      .take_lagg_ver_i     (lagg_take_ver),
+      .take_local_aggregate_valid_i   (local_aggregate_take_valid),
+      .take_local_aggregate_ver_i     (local_aggregate_take_ver),
       .retire_parse_valid_i(retire_parse_valid),
       .retire_parse_ver_i  (retire_parse_ver),
       .retire_repl_valid_i (retire_repl_valid),

@@ -23,13 +23,13 @@ module pna_cov_top
     input logic          acc_cmpl_valid_i,
     input pna_acc_cmpl_t acc_cmpl_i,
 
-    input logic           qev_valid_i,
-    input pna_qev_t       qev_i,
-    input logic           cpkt_valid_i,
-    input logic           cpkt_ready_i,
-    input pna_cpkt_t      cpkt_i,
-    input logic           cin_valid_i,
-    input logic [NumQueues-1:0] pcred_avail_i,
+    input logic           queue_event_valid_i,
+    input pna_queue_event_t       queue_event_i,
+    input logic           credit_packet_valid_i,
+    input logic           credit_packet_ready_i,
+    input pna_credit_packet_t      credit_packet_i,
+    input logic           credit_intake_valid_i,
+    input logic [NumQueues-1:0] parent_credit_avail_i,
     input logic           slot_free_valid_i,
     input logic [QidW-1:0] slot_free_qid_i,
 
@@ -43,8 +43,8 @@ module pna_cov_top
     input logic rpl_in_valid_i,
     input logic rpl_in_ready_i,
     input logic rpl_out_valid_i,
-    input logic lagg_valid_i,
-    input logic lagg_ready_i
+    input logic local_aggregate_valid_i,
+    input logic local_aggregate_ready_i
 );
 
   `include "pna_assert.svh"
@@ -97,16 +97,16 @@ module pna_cov_top
   logic [QidW-1:0] sent_qid_q;
   logic [AgeW-1:0] sent_age_q;
 
-  assign replay = qev_valid_i && (qev_i.kind == QevReplay);
+  assign replay = queue_event_valid_i && (queue_event_i.kind == QueueEventReplay);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_valid_q <= 1'b0;
       sent_qid_q   <= '0;
       sent_age_q   <= '0;
-    end else if (cpkt_valid_i && cpkt_ready_i) begin
+    end else if (credit_packet_valid_i && credit_packet_ready_i) begin
       sent_valid_q <= 1'b1;
-      sent_qid_q   <= cpkt_i.qid;
+      sent_qid_q   <= credit_packet_i.qid;
       sent_age_q   <= '0;
     end else if (sent_valid_q) begin
       sent_valid_q <= sent_age_q < AgeW'(FlightCycles);
@@ -115,9 +115,9 @@ module pna_cov_top
   end
 
   replay_credit_presented : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                            replay && cpkt_valid_i && (cpkt_i.qid == qev_i.qid));
+                                            replay && credit_packet_valid_i && (credit_packet_i.qid == queue_event_i.qid));
   replay_credit_in_flight : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                            replay && sent_valid_q && (sent_qid_q == qev_i.qid));
+                                            replay && sent_valid_q && (sent_qid_q == queue_event_i.qid));
 
   // ---------------------------------------------------------------------------
   // SLOT REFILLED WHILE IT EMITS
@@ -144,11 +144,11 @@ module pna_cov_top
   logic [SlotsW-1:0]   slots_q [QidSpace];
   logic [SlotsW-1:0]   unsent_q[QidSpace];
   pna_dest_e           dest_q  [QidSpace];
-  logic [QidSpace-1:0] pcred_avail;
+  logic [QidSpace-1:0] parent_credit_avail;
   logic                cmpl_ok;
   logic                all_full;
 
-  assign pcred_avail = QidSpace'(pcred_avail_i);
+  assign parent_credit_avail = QidSpace'(parent_credit_avail_i);
 
   assign cmpl_ok = acc_cmpl_valid_i && acc_cmpl_i.ok;
 
@@ -169,10 +169,10 @@ module pna_cov_top
       if (cmpl_ok && slot_free_valid_i && (acc_cmpl_i.qid == slot_free_qid_i)) begin
         unsent_q[slot_free_qid_i] <= unsent_q[slot_free_qid_i];
       end
-      if (qev_valid_i) begin
-        unsent_q[qev_i.qid] <= '0;
-        slots_q[qev_i.qid]  <= qev_i.cfg.slots;
-        dest_q[qev_i.qid]   <= qev_i.cfg.dest;
+      if (queue_event_valid_i) begin
+        unsent_q[queue_event_i.qid] <= '0;
+        slots_q[queue_event_i.qid]  <= queue_event_i.cfg.slots;
+        dest_q[queue_event_i.qid]   <= queue_event_i.cfg.dest;
       end
     end
   end
@@ -181,7 +181,7 @@ module pna_cov_top
 
   parent_zero_all_full : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                          all_full && (dest_q[acc_cmpl_i.qid] == DestUp) &&
-                                         !pcred_avail[acc_cmpl_i.qid]);
+                                         !parent_credit_avail[acc_cmpl_i.qid]);
   all_slots_full : cover property (@(posedge clk_i) disable iff (!rst_ni) all_full);
 
   // ---------------------------------------------------------------------------
@@ -224,9 +224,9 @@ module pna_cov_top
     }
   endgroup
 
-  covergroup cg_queue_event @(posedge clk_i iff (rst_ni && qev_valid_i));
+  covergroup cg_queue_event @(posedge clk_i iff (rst_ni && queue_event_valid_i));
     option.per_instance = 1;
-    kind: coverpoint qev_i.kind {bins value[] = {QevOpen, QevReplay, QevClose};}
+    kind: coverpoint queue_event_i.kind {bins value[] = {QueueEventOpen, QueueEventReplay, QueueEventClose};}
   endgroup
 
   cg_completion  completion_types = new();
@@ -234,7 +234,7 @@ module pna_cov_top
   cg_drop        drop_classes = new();
   cg_queue_event queue_events = new();
 
-  credit_intake : cover property (@(posedge clk_i) disable iff (!rst_ni) cin_valid_i);
+  credit_intake : cover property (@(posedge clk_i) disable iff (!rst_ni) credit_intake_valid_i);
 
   // ---------------------------------------------------------------------------
   // BACKPRESSURE
@@ -246,7 +246,7 @@ module pna_cov_top
   replica_buffer_full : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                         rpl_in_valid_i && !rpl_in_ready_i);
   local_aggregate_held : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                         lagg_valid_i && !lagg_ready_i);
+                                         local_aggregate_valid_i && !local_aggregate_ready_i);
 
 endmodule
 
@@ -267,13 +267,13 @@ bind pna_top pna_cov_top #(
     .acc_beat_i       (acc_beat),
     .acc_cmpl_valid_i (acc_cmpl_valid),
     .acc_cmpl_i       (acc_cmpl),
-    .qev_valid_i      (qev_valid),
-    .qev_i            (qev),
-    .cpkt_valid_i     (cpkt_valid),
-    .cpkt_ready_i     (cpkt_ready),
-    .cpkt_i           (cpkt),
-    .cin_valid_i      (cin_valid),
-    .pcred_avail_i    (pcred_avail),
+    .queue_event_valid_i      (queue_event_valid),
+    .queue_event_i            (queue_event),
+    .credit_packet_valid_i     (credit_packet_valid),
+    .credit_packet_ready_i     (credit_packet_ready),
+    .credit_packet_i           (credit_packet),
+    .credit_intake_valid_i      (credit_intake_valid),
+    .parent_credit_avail_i    (parent_credit_avail),
     .slot_free_valid_i(slot_free_valid),
     .slot_free_qid_i  (slot_free_qid),
     .emit_alloc_i     (u_emit.u_ctl.alloc_q),
@@ -284,6 +284,6 @@ bind pna_top pna_cov_top #(
     .rpl_in_valid_i   (rpl_in_valid),
     .rpl_in_ready_i   (rpl_in_ready),
     .rpl_out_valid_i  (rpl_out_valid),
-    .lagg_valid_i     (lagg_valid),
-    .lagg_ready_i     (lagg_ready)
+    .local_aggregate_valid_i     (local_aggregate_valid),
+    .local_aggregate_ready_i     (local_aggregate_ready)
 );

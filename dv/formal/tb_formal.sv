@@ -78,8 +78,8 @@ module tb_formal;
   logic       bank_wr;
   logic [1:0] bank_wr_addr;
   logic [1:0] bank_wr_data;
-  logic       bank_rb;
-  logic [1:0] bank_rb_addr;
+  logic       bank_readback;
+  logic [1:0] bank_readback_addr;
 
   pna_accum_bank_formal u_bank (
       .clk_i    (clk_i),
@@ -89,8 +89,8 @@ module tb_formal;
       .wr_i     (bank_wr),
       .wr_addr_i(bank_wr_addr),
       .wr_data_i(bank_wr_data),
-      .rb_i     (bank_rb),
-      .rb_addr_i(bank_rb_addr)
+      .readback_i     (bank_readback),
+      .readback_addr_i(bank_readback_addr)
   );
 
   // ---------------------------------------------------------------------------
@@ -116,8 +116,8 @@ module tb_formal;
       .commit_start_i      (ver_commit_start),
       .issue_valid_i       (ver_issue_valid),
       .issue_ver_i         (ver_issue),
-      .take_lagg_valid_i   (ver_take_valid),
-      .take_lagg_ver_i     (ver_take),
+      .take_local_aggregate_valid_i   (ver_take_valid),
+      .take_local_aggregate_ver_i     (ver_take),
       .retire_parse_valid_i(ver_retire_parse_valid),
       .retire_parse_ver_i  (ver_retire_parse),
       .retire_repl_valid_i (ver_retire_repl_valid),
@@ -131,8 +131,8 @@ module tb_formal;
   // ---------------------------------------------------------------------------
   // GRANT COUNTS
   // ---------------------------------------------------------------------------
-  logic                grant_qev_valid;
-  pna_qev_t            grant_qev;
+  logic                grant_queue_event_valid;
+  pna_queue_event_t            grant_queue_event;
   logic                grant_free_valid;
   logic     [QidW-1:0] grant_free_qid;
   logic     [QidW-1:0] grant_rd_qid;
@@ -145,8 +145,8 @@ module tb_formal;
   ) u_grant (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .qev_valid_i      (grant_qev_valid),
-      .qev_i            (grant_qev),
+      .queue_event_valid_i      (grant_queue_event_valid),
+      .queue_event_i            (grant_queue_event),
       .slot_free_valid_i(grant_free_valid),
       .slot_free_qid_i  (grant_free_qid),
       .g_rd_qid_i       (grant_rd_qid),
@@ -194,10 +194,10 @@ module tb_formal;
   logic          [   QidW-1:0] sched_cmpl_qid;
   logic                        sched_cmpl_ok;
   logic                        sched_cmpl_staged;
-  logic                        sched_qev_valid;
-  pna_qev_t                    sched_qev;
+  logic                        sched_queue_event_valid;
+  pna_queue_event_t                    sched_queue_event;
   logic          [        1:0] sched_active;
-  logic          [        1:0] sched_pcred;
+  logic          [        1:0] sched_parent_credit;
   logic          [ReplLineW:0] sched_space;
   logic                        sched_release;
   logic                        sched_commit_valid;
@@ -216,11 +216,11 @@ module tb_formal;
       .cmpl_qid_i       (sched_cmpl_qid),
       .cmpl_ok_i        (sched_cmpl_ok),
       .cmpl_staged_i    (sched_cmpl_staged),
-      .qev_valid_i      (sched_qev_valid),
-      .qev_i            (sched_qev),
+      .queue_event_valid_i      (sched_queue_event_valid),
+      .queue_event_i            (sched_queue_event),
       .q_active_i       (sched_active),
-      .pcred_avail_i    (sched_pcred),
-      .lagg_space_i     (sched_space),
+      .parent_credit_avail_i    (sched_parent_credit),
+      .local_aggregate_space_i     (sched_space),
       .release_i        (sched_release),
       .commit_valid_i   (sched_commit_valid),
       .commit_readback_i(sched_commit_readback),
@@ -290,9 +290,9 @@ module tb_formal;
   // ---------------------------------------------------------------------------
   // CREDITS GRANTED AND USED
   // ---------------------------------------------------------------------------
-  logic          cc_qev_valid;
-  pna_qev_kind_e cc_qev_kind;
-  logic          cc_qev_qid;
+  logic          cc_queue_event_valid;
+  pna_queue_event_kind_e cc_queue_event_kind;
+  logic          cc_queue_event_qid;
   logic          cc_rd_qid;
   logic          cc_dec_valid;
   logic          cc_dec_pid;
@@ -307,9 +307,9 @@ module tb_formal;
   ) u_cc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .qev_valid_i (cc_qev_valid),
-      .qev_kind_i  (cc_qev_kind),
-      .qev_qid_i   (cc_qev_qid),
+      .queue_event_valid_i (cc_queue_event_valid),
+      .queue_event_kind_i  (cc_queue_event_kind),
+      .queue_event_qid_i   (cc_queue_event_qid),
       .g_rd_qid_i  (cc_rd_qid),
       .dec_valid_i (cc_dec_valid),
       .dec_pid_i   (cc_dec_pid),
@@ -327,12 +327,12 @@ module tb_formal;
   logic                 eo_rel_ok;
   logic                 eo_verdict_valid;
   logic                 eo_fwd_valid;
-  logic                 eo_rb_ready;
+  logic                 eo_readback_ready;
   logic                 eo_first_valid;
   logic                 eo_beat_valid;
   logic                 eo_beat_last;
   logic                 eo_beat_ready;
-  logic           [1:0] eo_pcred;
+  logic           [1:0] eo_parent_credit;
   logic                 eo_latch_valid;
   logic                 eo_latch_qid;
   logic                 eo_cmd_valid;
@@ -350,12 +350,12 @@ module tb_formal;
       .rel_ok_i       (eo_rel_ok),
       .verdict_valid_i(eo_verdict_valid),
       .fwd_valid_i    (eo_fwd_valid),
-      .rb_ready_i     (eo_rb_ready),
+      .readback_ready_i     (eo_readback_ready),
       .first_valid_i  (eo_first_valid),
       .beat_valid_i   (eo_beat_valid),
       .beat_last_i    (eo_beat_last),
       .beat_ready_i   (eo_beat_ready),
-      .pcred_i        (eo_pcred),
+      .parent_credit_i        (eo_parent_credit),
       .latch_valid_i  (eo_latch_valid),
       .latch_qid_i    (eo_latch_qid),
       .cmd_valid_i    (eo_cmd_valid),
@@ -373,26 +373,26 @@ module tb_formal;
   logic           [5:0] ring_resv_lines;
   logic                 ring_cancel_valid;
   logic           [5:0] ring_cancel_lines;
-  logic                 ring_lagg_valid;
-  pna_lagg_beat_t       ring_lagg;
+  logic                 ring_local_aggregate_valid;
+  pna_local_aggregate_beat_t       ring_local_aggregate;
   logic                 ring_live_ver;
   logic                 ring_grp_ready;
   pna_grp_t             ring_grp;
   logic                 ring_out_ready;
   int unsigned          ring_rpl_beats;  // beats planned for the frame in progress
-  int unsigned          ring_lagg_beats;
+  int unsigned          ring_local_aggregate_beats;
 
   pna_repl_ring_formal u_ring (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .rpl_valid_i        (ring_rpl_valid),
       .rpl_i              (ring_rpl),
-      .lagg_resv_valid_i  (ring_resv_valid),
-      .lagg_resv_lines_i  (ring_resv_lines),
-      .lagg_cancel_valid_i(ring_cancel_valid),
-      .lagg_cancel_lines_i(ring_cancel_lines),
-      .lagg_valid_i       (ring_lagg_valid),
-      .lagg_i             (ring_lagg),
+      .local_aggregate_resv_valid_i  (ring_resv_valid),
+      .local_aggregate_resv_lines_i  (ring_resv_lines),
+      .local_aggregate_cancel_valid_i(ring_cancel_valid),
+      .local_aggregate_cancel_lines_i(ring_cancel_lines),
+      .local_aggregate_valid_i       (ring_local_aggregate_valid),
+      .local_aggregate_i             (ring_local_aggregate),
       .live_ver_i         (ring_live_ver),
       .grp_rd_ready_i     (ring_grp_ready),
       .grp_rd_i           (ring_grp),
@@ -429,8 +429,8 @@ module tb_formal;
       .commit_start_i      (tv_commit_start),
       .issue_valid_i       (tv_issue_valid),
       .issue_ver_i         (tv_issue_ver),
-      .take_lagg_valid_i   (tv_take_valid),
-      .take_lagg_ver_i     (tv_take_ver),
+      .take_local_aggregate_valid_i   (tv_take_valid),
+      .take_local_aggregate_ver_i     (tv_take_ver),
       .retire_parse_valid_i(tv_retire_parse_valid),
       .retire_parse_ver_i  (tv_retire_parse_ver),
       .retire_repl_valid_i (tv_retire_repl_valid),
@@ -514,8 +514,8 @@ module tb_formal;
     bank_wr = chance(50) && !(bank_rd && u_bank.u_bank.pend_valid_q);
     bank_wr_addr = 2'($urandom);
     bank_wr_data = 2'($urandom);
-    bank_rb = chance(50);
-    bank_rb_addr = 2'($urandom);
+    bank_readback = chance(50);
+    bank_readback_addr = 2'($urandom);
 
     ver_commit_start = !u_ver.commit_busy && chance(5);
     ver_issue_valid = chance(busy ? 50 : 10);
@@ -544,13 +544,13 @@ module tb_formal;
     ver_sid_done = u_ver.sid_open && ((32'(u_ver.sid_age_q) >= 3) || chance(30));
     ver_acl_done = u_ver.acl_open && ((32'(u_ver.acl_age_q) >= 3) || chance(30));
 
-    grant_qev_valid = chance(2);
-    grant_qev = '0;
-    grant_qev.qid = QidW'($urandom_range(1));
-    grant_qev.kind = chance(20) ? QevClose : (chance(50) ? QevOpen : QevReplay);
-    grant_qev.cfg.slots = 9'd6;
-    grant_qev.cfg.credit_batch = 8'd3;
-    grant_qev.cfg.epoch = 16'($urandom);
+    grant_queue_event_valid = chance(2);
+    grant_queue_event = '0;
+    grant_queue_event.qid = QidW'($urandom_range(1));
+    grant_queue_event.kind = chance(20) ? QueueEventClose : (chance(50) ? QueueEventOpen : QueueEventReplay);
+    grant_queue_event.cfg.slots = 9'd6;
+    grant_queue_event.cfg.credit_batch = 8'd3;
+    grant_queue_event.cfg.epoch = 16'($urandom);
     qid = QidW'($urandom_range(1));
     free_ok = u_grant.m_open_q[qid[0]] && (u_grant.m_owed_q[qid[0]] < u_grant.m_slots_q[qid[0]]);
     grant_free_valid = busy && chance(60) && free_ok;
@@ -559,7 +559,7 @@ module tb_formal;
     grant_take_qid = 1'($urandom);
     grant_take_valid = chance(busy ? 50 : 80) && u_grant.take_ready && u_grant.job_pending[
         grant_take_qid] && !(u_grant.take_prev_q && (u_grant.take_prev_qid_q == grant_take_qid)) &&
-        !(grant_qev_valid && (grant_qev.qid[0] == grant_take_qid));
+        !(grant_queue_event_valid && (grant_queue_event.qid[0] == grant_take_qid));
 
     for (int i = 0; i < 5; i++) begin
       if (chance(20)) rr_req[i] = !rr_req[i];
@@ -577,13 +577,13 @@ module tb_formal;
     if (u_sched.opened_q && (sched_rel.qid == u_sched.opened_qid_q)) sched_rel_valid = 1'b0;
     sched_len_valid = (u_sched.verdicts_owed != '0) && chance(40);
     sched_len_ok = chance(90);
-    sched_qev_valid = chance(1);
-    sched_qev = '0;
-    sched_qev.qid = QidW'($urandom_range(1));
-    sched_qev.kind = chance(20) ? QevClose : (chance(50) ? QevOpen : QevReplay);
-    sched_qev.cfg.dest = pna_dest_e'($urandom_range(2));
-    sched_qev.cfg.lines = LinesW'($urandom_range(1, 4));
-    sched_qev.cfg.slots = SlotsW'(4);
+    sched_queue_event_valid = chance(1);
+    sched_queue_event = '0;
+    sched_queue_event.qid = QidW'($urandom_range(1));
+    sched_queue_event.kind = chance(20) ? QueueEventClose : (chance(50) ? QueueEventOpen : QueueEventReplay);
+    sched_queue_event.cfg.dest = pna_dest_e'($urandom_range(2));
+    sched_queue_event.cfg.lines = LinesW'($urandom_range(1, 4));
+    sched_queue_event.cfg.slots = SlotsW'(4);
     sched_cmpl_qid = QidW'($urandom_range(1));
     sched_cmpl_ok = chance(95);
     sched_cmpl_staged = chance(20);
@@ -592,10 +592,10 @@ module tb_formal;
         !(sched_cmpl_ok && !sched_cmpl_staged && (u_sched.m_ready_q[sched_cmpl_qid[0]] >= 2));
     if (chance(5)) sched_active = 2'($urandom);
     // A parent credit taken after a claim is still there, and no queue event meets the take
-    sched_pcred = 2'($urandom);
-    if (u_sched.pcred_take_valid) begin
-      sched_pcred[u_sched.pcred_take_qid[0]] = 1'b1;
-      if (sched_qev.qid == u_sched.pcred_take_qid) sched_qev_valid = 1'b0;
+    sched_parent_credit = 2'($urandom);
+    if (u_sched.parent_credit_take_valid) begin
+      sched_parent_credit[u_sched.parent_credit_take_qid[0]] = 1'b1;
+      if (sched_queue_event.qid == u_sched.parent_credit_take_qid) sched_queue_event_valid = 1'b0;
     end
     sched_space = (ReplLineW + 1)'($urandom_range(512));
     sched_commit_qid = u_sched.alloc_qid_q;
@@ -603,7 +603,7 @@ module tb_formal;
     sched_commit_next = SlotW'($urandom_range(3));
     sched_commit_valid = u_sched.alloc_q && !u_sched.buf_started_q && !u_sched.dropped_q &&
         (u_sched.start_prev_q == '0) &&
-        !(sched_qev_valid && (sched_qev.qid == u_sched.alloc_qid_q)) && chance(40);
+        !(sched_queue_event_valid && (sched_queue_event.qid == u_sched.alloc_qid_q)) && chance(40);
     sched_release = u_sched.alloc_held_q && (u_sched.dropped_q ||
         (u_sched.buf_started_q ? (u_sched.run_q != '0) : (!sched_commit_valid && chance(10)))) &&
         chance(50);
@@ -644,10 +644,10 @@ module tb_formal;
 
     // Queue events now and then, producers deciding on the queue read a cycle earlier, frees of
     // completed slots and job service
-    cc_qev_valid = chance(1);
-    cc_qev_kind = chance(20) ? QevClose : (chance(50) ? QevOpen : QevReplay);
-    cc_qev_qid = 1'($urandom);
-    if (!u_cc.m_open_q[cc_qev_qid]) cc_qev_valid = chance(10);
+    cc_queue_event_valid = chance(1);
+    cc_queue_event_kind = chance(20) ? QueueEventClose : (chance(50) ? QueueEventOpen : QueueEventReplay);
+    cc_queue_event_qid = 1'($urandom);
+    if (!u_cc.m_open_q[cc_queue_event_qid]) cc_queue_event_valid = chance(10);
     cc_rd_qid = 1'($urandom);
     cc_dec_valid = chance(busy ? 70 : 30);
     cc_dec_pid = 1'($urandom);
@@ -663,12 +663,12 @@ module tb_formal;
     eo_rel_ok = !chance(2);
     eo_verdict_valid = chance(50);
     eo_fwd_valid = chance(busy ? 90 : 60);
-    eo_rb_ready = chance(70);
+    eo_readback_ready = chance(70);
     eo_first_valid = chance(60);
     eo_beat_valid = chance(80);
     eo_beat_last = chance(40);
     eo_beat_ready = chance(busy ? 50 : 90);
-    eo_pcred = {!chance(10), !chance(10)};
+    eo_parent_credit = {!chance(10), !chance(10)};
     eo_latch_valid = chance(1);
     eo_latch_qid = 1'($urandom);
     eo_cmd_qid = 1'($urandom);
@@ -702,19 +702,19 @@ module tb_formal;
     // Local aggregates of 2 to 8 beats, each beat reserved in an earlier cycle, and reservations
     // that are returned now and then
     ring_resv_lines = 6'($urandom_range(2, 10));
-    ring_resv_valid = chance(busy ? 20 : 5) && (SpaceW'(ring_resv_lines) <= u_ring.lagg_space);
-    if (!u_ring.lagg_stall_q) begin
-      if (!u_ring.lagg_busy_q) begin
-        ring_lagg_beats = $urandom_range(2, 8);
-        ring_lagg = '0;
-        ring_lagg.gid = GidW'($urandom);
+    ring_resv_valid = chance(busy ? 20 : 5) && (SpaceW'(ring_resv_lines) <= u_ring.local_aggregate_space);
+    if (!u_ring.local_aggregate_stall_q) begin
+      if (!u_ring.local_aggregate_busy_q) begin
+        ring_local_aggregate_beats = $urandom_range(2, 8);
+        ring_local_aggregate = '0;
+        ring_local_aggregate.gid = GidW'($urandom);
       end
-      ring_lagg_valid = chance(busy ? 50 : 20) && (u_ring.resv_q != '0);
-      ring_lagg.beat.last = u_ring.lagg_busy_q && (32'(u_ring.lagg_beats_q) + 1 >= ring_lagg_beats);
+      ring_local_aggregate_valid = chance(busy ? 50 : 20) && (u_ring.resv_q != '0);
+      ring_local_aggregate.beat.last = u_ring.local_aggregate_busy_q && (32'(u_ring.local_aggregate_beats_q) + 1 >= ring_local_aggregate_beats);
     end
     ring_cancel_lines = 6'($urandom_range(1, 4));
     ring_cancel_valid = chance(3) &&
-        ((32'(ring_cancel_lines) + 32'(ring_lagg_valid)) <= 32'(u_ring.resv_q));
+        ((32'(ring_cancel_lines) + 32'(ring_local_aggregate_valid)) <= 32'(u_ring.resv_q));
     ring_live_ver = 1'($urandom);
     ring_grp_ready = chance(60);
     ring_grp = '{base: ChildW'($urandom), count: ChildCntW'($urandom_range(0, 3))};
@@ -796,7 +796,7 @@ module tb_formal;
   int unsigned ring_discards;
   int unsigned ring_wraps;
   int unsigned ring_space_waits;
-  int unsigned ring_lagg_frames;
+  int unsigned ring_local_aggregate_frames;
   int unsigned tv_old_hits;
   int unsigned tv_commits;
   int unsigned tv_rule_changes;
@@ -833,7 +833,7 @@ module tb_formal;
       ring_discards <= ring_discards + 32'(u_ring.discard);
       ring_wraps <= ring_wraps + 32'(u_ring.wr_valid && (u_ring.wr_line == '1));
       ring_space_waits <= ring_space_waits + 32'(u_ring.u_wr.hold_q && !u_ring.u_wr.fits);
-      ring_lagg_frames <= ring_lagg_frames + 32'(u_ring.m_push && u_ring.u_wr.src_lagg);
+      ring_local_aggregate_frames <= ring_local_aggregate_frames + 32'(u_ring.m_push && u_ring.u_wr.src_local_aggregate);
       tv_old_hits <= tv_old_hits + 32'(u_tv.u_acl.rd_valid_q && (u_tv.pipe_ver_q[1] !=
           u_tv.live_ver) && (u_tv.m_live_q[0] != u_tv.m_live_q[1]));
       tv_commits <= tv_commits + 32'(u_tv.commit_done);
@@ -869,7 +869,7 @@ module tb_formal;
     ring_discards = 0;
     ring_wraps = 0;
     ring_space_waits = 0;
-    ring_lagg_frames = 0;
+    ring_local_aggregate_frames = 0;
     tv_old_hits = 0;
     tv_commits = 0;
     tv_rule_changes = 0;
@@ -886,9 +886,9 @@ module tb_formal;
     tv_cmd_valid = 1'b0;
     tv_issue_valid = 1'b0;
     ring_rpl_valid = 1'b0;
-    ring_lagg_valid = 1'b0;
+    ring_local_aggregate_valid = 1'b0;
     ring_rpl = '0;
-    ring_lagg = '0;
+    ring_local_aggregate = '0;
     rst_ni = 1'b0;
     busy = 1'b0;
     rr_req = '0;
@@ -926,7 +926,7 @@ module tb_formal;
              stopped_claims);
     $display("activity: replica frames freed after two or more copies %0d, discarded %0d,",
              ring_frees, ring_discards, " ring wraps %0d, Replicate starts held for space %0d,",
-             ring_wraps, ring_space_waits, " local aggregates recorded %0d", ring_lagg_frames);
+             ring_wraps, ring_space_waits, " local aggregates recorded %0d", ring_local_aggregate_frames);
     $display("activity: old-tag lookups while the versions differ on the watched rule %0d,",
              tv_old_hits, " commits with rule tables %0d, watched rule added or deleted %0d",
              tv_commits, tv_rule_changes);
@@ -938,7 +938,7 @@ module tb_formal;
         ctx_forwards == 0 || ctx_held == 0 || queue_clears == 0 || credit_waits == 0 ||
         credit_batches == 0 || cut_starts == 0 || back_starts == 0 || staged_drops == 0 ||
         stopped_claims == 0 || ring_frees == 0 || ring_discards == 0 || ring_wraps == 0 ||
-        ring_space_waits == 0 || ring_lagg_frames == 0 || tv_old_hits == 0 || tv_commits == 0 ||
+        ring_space_waits == 0 || ring_local_aggregate_frames == 0 || tv_old_hits == 0 || tv_commits == 0 ||
         tv_rule_changes == 0 || sv_done_ok == 0 || sv_watched_writes == 0 || sv_commits == 0 ||
         sv_reclaim_frees == 0 || sv_old_lookups == 0) begin
       $display("FAIL formal_sim: a harness was never exercised");

@@ -17,9 +17,9 @@ module pna_accum_bank #(
     input logic [Width-1:0] wr_data_i,
 
     // Read-back, served only in a free cycle
-    input  logic             rb_i,
-    output logic             rb_ready_o,
-    input  logic [AddrW-1:0] rb_addr_i,
+    input  logic             readback_i,
+    output logic             readback_ready_o,
+    input  logic [AddrW-1:0] readback_addr_i,
 
     // Newest value of the address read in the previous cycle
     output logic [Width-1:0] rdata_o
@@ -42,14 +42,14 @@ module pna_accum_bank #(
   logic [AddrW-1:0] ram_addr;
   logic [Width-1:0] ram_wdata;
   logic [Width-1:0] ram_rdata;
-  logic             rb_grant;
+  logic             readback_grant;
   logic             do_write;
   logic             do_read;
 
   assign do_write = !rd_i && (pend_valid_q || wr_i);
-  assign rb_ready_o = !rd_i && !pend_valid_q && !wr_i;
-  assign rb_grant = rb_i && rb_ready_o;
-  assign do_read = rd_i || rb_grant;
+  assign readback_ready_o = !rd_i && !pend_valid_q && !wr_i;
+  assign readback_grant = readback_i && readback_ready_o;
+  assign do_read = rd_i || readback_grant;
 
   assign pend_load = wr_i && (rd_i || pend_valid_q);
   assign pend_valid_d = pend_load || (pend_valid_q && rd_i);
@@ -71,7 +71,7 @@ module pna_accum_bank #(
 
   // RAM PORT
   always_comb begin
-    ram_addr = rb_addr_i;
+    ram_addr = readback_addr_i;
     if (rd_i) begin
       ram_addr = rd_addr_i;
     end else if (pend_valid_q) begin
@@ -113,11 +113,11 @@ module pna_accum_bank #(
 
   // ASSERTIONS
   `PNA_ASSERT(one_deferred_write, !(wr_i && rd_i && pend_valid_q))
-  `PNA_ASSERT(one_access_per_cycle, $onehot0({rd_i, do_write, rb_grant}))
+  `PNA_ASSERT(one_access_per_cycle, $onehot0({rd_i, do_write, readback_grant}))
   `PNA_ASSERT(write_not_lost, wr_i |-> (do_write && !pend_valid_q) || pend_load)
   `PNA_ASSERT(deferred_write_drains, pend_valid_q && !rd_i |=> !pend_valid_q || $past(wr_i))
   `PNA_ASSERT_KNOWN(rd_known, rd_i)
   `PNA_ASSERT_KNOWN(wr_known, wr_i)
-  `PNA_ASSERT_KNOWN(rb_known, rb_i)
+  `PNA_ASSERT_KNOWN(readback_known, readback_i)
 
 endmodule

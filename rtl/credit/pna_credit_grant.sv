@@ -9,8 +9,8 @@ module pna_credit_grant
     input logic clk_i,
     input logic rst_ni,
 
-    input logic     qev_valid_i,
-    input pna_qev_t qev_i,
+    input logic             queue_event_valid_i,
+    input pna_queue_event_t queue_event_i,
 
     input logic            slot_free_valid_i,
     input logic [QidW-1:0] slot_free_qid_i,
@@ -37,16 +37,16 @@ module pna_credit_grant
   logic [NumQueues-1:0] fresh_q;
   logic [NumQueues-1:0] pending_q;
 
-  logic [   QAddrW-1:0] qev_qid;
-  logic                 qev_init;
+  logic [   QAddrW-1:0] queue_event_qid;
+  logic                 queue_event_init;
 
-  assign qev_qid  = QAddrW'(qev_i.qid);
-  assign qev_init = qev_valid_i && (qev_i.kind != QevClose);
+  assign queue_event_qid  = QAddrW'(queue_event_i.qid);
+  assign queue_event_init = queue_event_valid_i && (queue_event_i.kind != QueueEventClose);
 
-  // Every stage drops an update of a queue that has a qev in the same cycle: the qev rewrites all
+  // Every stage drops an update of a queue that has a queue_event in the same cycle: the queue_event rewrites all
   // of the queue's state, so the update would have no effect that survives.
-  function automatic logic hit_by_qev(logic [QAddrW-1:0] qid);
-    return qev_valid_i && (qev_qid == qid);
+  function automatic logic hit_by_queue_event(logic [QAddrW-1:0] qid);
+    return queue_event_valid_i && (queue_event_qid == qid);
   endfunction
 
   // STATIC WORD
@@ -54,7 +54,7 @@ module pna_credit_grant
   pna_credit_gcfg_t cfg_wdata;
   pna_credit_gcfg_t cfg_word;
 
-  assign cfg_wdata = '{batch: qev_i.cfg.credit_batch, slots: qev_i.cfg.slots};
+  assign cfg_wdata = '{batch: queue_event_i.cfg.credit_batch, slots: queue_event_i.cfg.slots};
 
   // F0: FREE
   logic              f0_valid_q;
@@ -69,12 +69,12 @@ module pna_credit_grant
       f0_valid_q <= 1'b0;
       f0_qid_q   <= '0;
     end else begin
-      f0_valid_q <= slot_free_valid_i && open_q[free_in] && !hit_by_qev(free_in);
+      f0_valid_q <= slot_free_valid_i && open_q[free_in] && !hit_by_queue_event(free_in);
       f0_qid_q   <= free_in;
     end
   end
 
-  assign f0_live = f0_valid_q && !hit_by_qev(f0_qid_q);
+  assign f0_live = f0_valid_q && !hit_by_queue_event(f0_qid_q);
 
   // P0: READ
   // One update a cycle. A free goes at once; a take waits while frees arrive back to back, which
@@ -108,8 +108,8 @@ module pna_credit_grant
   ) u_cfg (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (qev_init),
-      .waddr_i(qev_qid),
+      .we_i   (queue_event_init),
+      .waddr_i(queue_event_qid),
       .wdata_i(cfg_wdata),
       .re_i   (p0_valid),
       .raddr_i(p0_qid),
@@ -143,7 +143,7 @@ module pna_credit_grant
       .rdata_o(cnt_word)
   );
 
-  assign p1_write = p1_valid_q && !hit_by_qev(p1_qid_q);
+  assign p1_write = p1_valid_q && !hit_by_queue_event(p1_qid_q);
 
   always_comb begin
     if (fresh_q[p1_qid_q]) begin
@@ -199,18 +199,18 @@ module pna_credit_grant
         fresh_q[p1_qid_q]   <= 1'b0;
         pending_q[p1_qid_q] <= (nxt.jobs != '0);
       end
-      if (qev_valid_i) begin
-        open_q[qev_qid]    <= (qev_i.kind != QevClose);
-        fresh_q[qev_qid]   <= 1'b1;
-        pending_q[qev_qid] <= 1'b0;
+      if (queue_event_valid_i) begin
+        open_q[queue_event_qid]    <= (queue_event_i.kind != QueueEventClose);
+        fresh_q[queue_event_qid]   <= 1'b1;
+        pending_q[queue_event_qid] <= 1'b0;
       end
     end
   end
 
-  // A queue is hidden from job service in the cycle its qev clears its batches.
+  // A queue is hidden from job service in the cycle its queue_event clears its batches.
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      job_pending_o[q] = pending_q[q] && !(qev_valid_i && (qev_qid == QAddrW'(q)));
+      job_pending_o[q] = pending_q[q] && !(queue_event_valid_i && (queue_event_qid == QAddrW'(q)));
     end
   end
 
@@ -247,9 +247,9 @@ module pna_credit_grant
   ) u_g_slots (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (qev_init),
-      .waddr_i(qev_qid),
-      .wdata_i(qev_i.cfg.slots),
+      .we_i   (queue_event_init),
+      .waddr_i(queue_event_qid),
+      .wdata_i(queue_event_i.cfg.slots),
       .re_i   (1'b1),
       .raddr_i(g_rd_qid),
       .rdata_o(g_slots)
@@ -277,10 +277,12 @@ module pna_credit_grant
 
   // ASSERTIONS
   `PNA_ASSERT(free_qid_in_range, slot_free_valid_i |-> (32'(slot_free_qid_i) < NumQueues))
-  `PNA_ASSERT(free_of_open_queue, (slot_free_valid_i && !hit_by_qev(free_in)) |-> open_q[free_in])
-  `PNA_ASSERT(qev_qid_in_range, qev_valid_i |-> (32'(qev_i.qid) < NumQueues))
+  `PNA_ASSERT(free_of_open_queue, (slot_free_valid_i && !hit_by_queue_event(free_in
+                                  )) |-> open_q[free_in])
+  `PNA_ASSERT(queue_event_qid_in_range,
+              queue_event_valid_i |-> (32'(queue_event_i.qid) < NumQueues))
   `PNA_ASSERT(g_rd_qid_in_range, 32'(g_rd_qid_i) < NumQueues)
-  `PNA_ASSERT(open_batch_nonzero, qev_init |-> (qev_i.cfg.credit_batch != '0))
+  `PNA_ASSERT(open_batch_nonzero, queue_event_init |-> (queue_event_i.cfg.credit_batch != '0))
   `PNA_ASSERT(take_when_ready, take_valid_i |-> take_ready_o)
   `PNA_ASSERT(take_has_job, take_valid_i |-> job_pending_o[take_qid_i])
   `PNA_ASSERT(take_not_in_flight,
@@ -326,10 +328,10 @@ module pna_credit_grant
       chk_rd_g_q     <= '0;
     end else begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        if (hit_by_qev(QAddrW'(q))) begin
+        if (hit_by_queue_event(QAddrW'(q))) begin
           chk_pend_q[q]  <= '0;
-          chk_batch_q[q] <= qev_i.cfg.credit_batch;
-          chk_g_q[q]     <= CreditW'(qev_i.cfg.slots);
+          chk_batch_q[q] <= queue_event_i.cfg.credit_batch;
+          chk_g_q[q]     <= CreditW'(queue_event_i.cfg.slots);
           chk_jobs_q[q]  <= '0;
           chk_age_q[q]   <= '0;
         end else begin
@@ -347,7 +349,7 @@ module pna_credit_grant
           end
         end
       end
-      chk_rd_valid_q <= chk_quiet[g_rd_qid] && !hit_by_qev(g_rd_qid);
+      chk_rd_valid_q <= chk_quiet[g_rd_qid] && !hit_by_queue_event(g_rd_qid);
       chk_rd_g_q     <= open_q[g_rd_qid] ? chk_g_q[g_rd_qid] : '0;
     end
   end
@@ -357,7 +359,7 @@ module pna_credit_grant
       chk_free[q] = slot_free_valid_i && (free_in == QAddrW'(q)) && open_q[q];
       chk_take[q] = take_valid_i && (take_qid_i == QAddrW'(q));
       chk_full[q] = (chk_pend_q[q] + 1'b1) == chk_batch_q[q];
-      chk_quiet[q] = (chk_age_q[q] == 2'd3) && !hit_by_qev(QAddrW'(q)) && !chk_free[q] &&
+      chk_quiet[q] = (chk_age_q[q] == 2'd3) && !hit_by_queue_event(QAddrW'(q)) && !chk_free[q] &&
           !chk_take[q];
       chk_has_jobs[q] = (chk_jobs_q[q] != '0);
     end

@@ -9,12 +9,12 @@ module pna_credit_intake
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                 qev_valid_i,
-    input logic [   QAddrW-1:0] qev_qid_i,
+    input logic                 queue_event_valid_i,
+    input logic [   QAddrW-1:0] queue_event_qid_i,
     input logic [NumQueues-1:0] open_i,
 
-    input logic     cin_valid_i,
-    input pna_cin_t cin_i,
+    input logic               credit_intake_valid_i,
+    input pna_credit_intake_t credit_intake_i,
 
     // Configuration memory read; the word returns in the next cycle
     output logic              cfg_req_o,
@@ -44,13 +44,13 @@ module pna_credit_intake
   logic                           head_valid;
   logic            [FifoCntW-1:0] fifo_count;
 
-  assign in_push = cin_valid_i && !cin_i.len_err;
+  assign in_push = credit_intake_valid_i && !credit_intake_i.len_err;
   assign in_rec = '{
-          qid: cin_i.qid,
-          rec_qid: cin_i.rec_qid,
-          rec_epoch: cin_i.rec_epoch,
-          rec_count: cin_i.rec_count,
-          tag_ok: cin_i.tag_ok
+          qid: credit_intake_i.qid,
+          rec_qid: credit_intake_i.rec_qid,
+          rec_epoch: credit_intake_i.rec_epoch,
+          rec_count: credit_intake_i.rec_count,
+          tag_ok: credit_intake_i.tag_ok
       };
 
   pna_fifo #(
@@ -100,14 +100,14 @@ module pna_credit_intake
   always_ff @(posedge clk_i) begin
     if (cfg_gnt_i) begin
       chk_rec_q       <= head_rec;
-      event_at_read_q <= qev_valid_i && (qev_qid_i == QAddrW'(head_rec.qid));
+      event_at_read_q <= queue_event_valid_i && (queue_event_qid_i == QAddrW'(head_rec.qid));
     end
   end
 
   assign chk_qid = QAddrW'(chk_rec_q.qid);
   assign chk_ok = (chk_rec_q.rec_qid == 16'(chk_rec_q.qid)) && chk_rec_q.tag_ok;
   assign chk_live = open_i[chk_qid] && (chk_rec_q.rec_epoch == cfg_epoch_i) && !event_at_read_q
-      && !(qev_valid_i && (qev_qid_i == chk_qid));
+      && !(queue_event_valid_i && (queue_event_qid_i == chk_qid));
 
   // A count above the counter range saturates it whatever the current value.
   assign count_clamped = (chk_rec_q.rec_count[31:CreditW] != '0) ? '1 : chk_rec_q.rec_count[CreditW-1:0];
@@ -125,10 +125,11 @@ module pna_credit_intake
 
   // ASSERTIONS
   `PNA_ASSERT(fifo_has_room, in_push |-> in_ready)
-  `PNA_ASSERT(cin_qid_in_range, in_push |-> (32'(cin_i.qid) < NumQueues))
+  `PNA_ASSERT(credit_intake_qid_in_range, in_push |-> (32'(credit_intake_i.qid) < NumQueues))
   `PNA_ASSERT(gnt_when_req, cfg_gnt_i |-> cfg_req_o)
-  `PNA_ASSERT_KNOWN(cin_valid_known, cin_valid_i)
+  `PNA_ASSERT_KNOWN(credit_intake_valid_known, credit_intake_valid_i)
   `PNA_COVER(fifo_backlog, fifo_count > FifoCntW'(1))
-  `PNA_COVER(event_at_read, cfg_gnt_i && qev_valid_i && (qev_qid_i == QAddrW'(head_rec.qid)))
+  `PNA_COVER(event_at_read,
+             cfg_gnt_i && queue_event_valid_i && (queue_event_qid_i == QAddrW'(head_rec.qid)))
 
 endmodule

@@ -9,8 +9,8 @@ module pna_credit_jobs
     input logic clk_i,
     input logic rst_ni,
 
-    input logic              qev_valid_i,
-    input logic [QAddrW-1:0] qev_qid_i,
+    input logic              queue_event_valid_i,
+    input logic [QAddrW-1:0] queue_event_qid_i,
 
     // Batches waiting per queue, and the take of one of them; the batch size comes a cycle later
     input  logic [NumQueues-1:0] job_pending_i,
@@ -30,9 +30,9 @@ module pna_credit_jobs
     input  logic              child_rd_rsp_valid_i,
     input  logic [  SidW-1:0] child_rd_rsp_i,
 
-    output logic      cpkt_valid_o,
-    input  logic      cpkt_ready_i,
-    output pna_cpkt_t cpkt_o
+    output logic               credit_packet_valid_o,
+    input  logic               credit_packet_ready_i,
+    output pna_credit_packet_t credit_packet_o
 );
 
   `include "pna_assert.svh"
@@ -42,15 +42,15 @@ module pna_credit_jobs
   localparam int unsigned PtrW = 2;
   localparam int unsigned UsedW = 3;
 
-  logic [QAddrW-1:0] qev_q;
+  logic [QAddrW-1:0] queue_event_q;
 
-  assign qev_q = qev_qid_i;
+  assign queue_event_q = queue_event_qid_i;
 
   // SELECT
   // The round-robin choice is registered and checked again when it is used, because the queue may
-  // have lost its last batch or had a qev since. The configuration read and the grant memory's take
-  // are asked from flops only. A qev of the chosen queue in the same cycle cancels the take here,
-  // and the grant memory drops it a cycle later, when the qev reaches it.
+  // have lost its last batch or had a queue_event since. The configuration read and the grant memory's take
+  // are asked from flops only. A queue_event of the chosen queue in the same cycle cancels the take here,
+  // and the grant memory drops it a cycle later, when the queue_event reaches it.
   logic              rr_valid;
   logic [QAddrW-1:0] rr_idx;
   logic              sel_valid_q;
@@ -85,7 +85,7 @@ module pna_credit_jobs
   end
 
   assign sel_live = sel_valid_q && job_pending_i[sel_qid_q];
-  assign sel_kill = qev_valid_i && (qev_q == sel_qid_q);
+  assign sel_kill = queue_event_valid_i && (queue_event_q == sel_qid_q);
   assign cfg_req_o = sel_live && !load_q && !job_valid_q;
   assign cfg_addr_o = sel_qid_q;
   assign take_valid_o = cfg_gnt_i;
@@ -105,7 +105,7 @@ module pna_credit_jobs
   end
 
   // JOB
-  // The job walks producers 0 to fanin-1; a qev of its queue ends it.
+  // The job walks producers 0 to fanin-1; a queue_event of its queue ends it.
   logic               job_kill;
   logic [ QAddrW-1:0] job_qid_q;
   logic [ EpochW-1:0] job_epoch_q;
@@ -117,7 +117,7 @@ module pna_credit_jobs
   logic               req_free;
   logic [  UsedW-1:0] used_q;
 
-  assign job_kill = qev_valid_i && (qev_q == job_qid_q);
+  assign job_kill = queue_event_valid_i && (queue_event_q == job_qid_q);
   assign req_free = !child_rd_valid_o || child_rd_ready_i;
   assign issue = job_valid_q && !job_kill && req_free && (used_q < UsedW'(Depth));
 
@@ -131,7 +131,7 @@ module pna_credit_jobs
       job_p_q     <= '0;
       job_batch_q <= '0;
     end else if (load_q) begin
-      job_valid_q <= !(qev_valid_i && (qev_q == load_qid_q));
+      job_valid_q <= !(queue_event_valid_i && (queue_event_q == load_qid_q));
       job_qid_q   <= load_qid_q;
       job_epoch_q <= cfg_rdata_i.epoch;
       job_fanin_q <= cfg_rdata_i.fanin;
@@ -183,8 +183,8 @@ module pna_credit_jobs
 
   assign granted = child_rd_valid_o && child_rd_ready_i;
   assign head_filled = filled_q[head_ptr_q];
-  assign head_live = live_q[head_ptr_q] && !(qev_valid_i && (ent_qid_q[head_ptr_q] == qev_q));
-  assign out_free = !cpkt_valid_o || cpkt_ready_i;
+  assign head_live = live_q[head_ptr_q] && !(queue_event_valid_i && (ent_qid_q[head_ptr_q] == queue_event_q));
+  assign out_free = !credit_packet_valid_o || credit_packet_ready_i;
   assign load_out = head_filled && head_live && out_free;
   assign pop = head_filled && (!head_live || out_free);
 
@@ -198,9 +198,9 @@ module pna_credit_jobs
       used_q      <= '0;
       reads_q     <= '0;
     end else begin
-      if (qev_valid_i) begin
+      if (queue_event_valid_i) begin
         for (int unsigned e = 0; e < Depth; e++) begin
-          if (ent_qid_q[e] == qev_q) begin
+          if (ent_qid_q[e] == queue_event_q) begin
             live_q[e] <= 1'b0;
           end
         end
@@ -237,25 +237,25 @@ module pna_credit_jobs
 
   // OUTPUT
   // In the cycle after the head is taken, the packet is shown straight from its ring entry and
-  // copied into cpkt_q, so the enable of those 168 flops is a flop. An issue in that cycle can take
+  // copied into credit_packet_q, so the enable of those 168 flops is a flop. An issue in that cycle can take
   // the entry again, but it writes the entry only at the end of the cycle, and the response later.
   logic out_ring_q;  // packet shown from its ring entry
   logic [PtrW-1:0] out_ptr_q;
-  pna_cpkt_t out_entry;
-  pna_cpkt_t cpkt_q;
+  pna_credit_packet_t out_entry;
+  pna_credit_packet_t credit_packet_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpkt_valid_o <= 1'b0;
+      credit_packet_valid_o <= 1'b0;
       out_ring_q   <= 1'b0;
       out_ptr_q    <= '0;
     end else begin
       out_ring_q <= load_out;
       if (load_out) begin
-        cpkt_valid_o <= 1'b1;
+        credit_packet_valid_o <= 1'b1;
         out_ptr_q    <= head_ptr_q;
-      end else if (cpkt_ready_i) begin
-        cpkt_valid_o <= 1'b0;
+      end else if (credit_packet_ready_i) begin
+        credit_packet_valid_o <= 1'b0;
       end
     end
   end
@@ -269,14 +269,14 @@ module pna_credit_jobs
 
   always_ff @(posedge clk_i) begin
     if (out_ring_q) begin
-      cpkt_q <= out_entry;
+      credit_packet_q <= out_entry;
     end
   end
 
-  assign cpkt_o = out_ring_q ? out_entry : cpkt_q;
+  assign credit_packet_o = out_ring_q ? out_entry : credit_packet_q;
 
   // ASSERTIONS
-  pna_cpkt_t head_entry;
+  pna_credit_packet_t head_entry;
 
   assign head_entry = '{
           ret_sid: ent_sid_q[head_ptr_q],
@@ -292,13 +292,16 @@ module pna_credit_jobs
   `PNA_ASSERT(child_rd_stable,
               (child_rd_valid_o && !child_rd_ready_i) |=> (child_rd_valid_o && $stable
               (child_rd_idx_o)))
-  `PNA_ASSERT(out_entry_kept, out_ring_q |-> (cpkt_o == $past(head_entry)))
+  `PNA_ASSERT(out_entry_kept, out_ring_q |-> (credit_packet_o == $past(head_entry)))
   `PNA_ASSERT(cancelled_take_no_load, (take_valid_o && sel_kill) |=> !load_q)
-  `PNA_ASSERT(cpkt_stable, (cpkt_valid_o && !cpkt_ready_i) |=> (cpkt_valid_o && $stable(cpkt_o)))
+  `PNA_ASSERT(
+      credit_packet_stable,
+      (credit_packet_valid_o && !credit_packet_ready_i) |=> (credit_packet_valid_o && $stable
+      (credit_packet_o)))
   `PNA_ASSERT_KNOWN(child_rsp_valid_known, child_rd_rsp_valid_i)
-  `PNA_ASSERT_KNOWN(cpkt_ready_known, cpkt_ready_i)
+  `PNA_ASSERT_KNOWN(credit_packet_ready_known, credit_packet_ready_i)
   `PNA_COVER(job_cancelled_mid_way, job_valid_q && job_kill && (job_p_q != '0))
   `PNA_COVER(dead_packet_dropped, pop && !head_live)
-  `PNA_COVER(take_cancelled_by_qev, take_valid_o && sel_kill)
+  `PNA_COVER(take_cancelled_by_queue_event, take_valid_o && sel_kill)
 
 endmodule

@@ -9,8 +9,8 @@ module pna_credit_parent
     input logic clk_i,
     input logic rst_ni,
 
-    input logic     qev_valid_i,
-    input pna_qev_t qev_i,
+    input logic             queue_event_valid_i,
+    input pna_queue_event_t queue_event_i,
 
     input logic            take_valid_i,
     input logic [QidW-1:0] take_qid_i,
@@ -39,18 +39,18 @@ module pna_credit_parent
   // read-modify-writes, so no one-port or 1R1W memory can hold them. Beside each count, two flags
   // tell whether it is above zero and above one, so a take sets availability from a flag in its own
   // cycle and the count follows a cycle later.
-  logic [  CreditW-1:0] pcred_q[NumQueues];
+  logic [  CreditW-1:0] parent_credit_q[NumQueues];
   logic [NumQueues-1:0] avail_q;
   logic [NumQueues-1:0] above_one_q;
 
-  logic [   QAddrW-1:0] qev_q;
+  logic [   QAddrW-1:0] queue_event_q;
   logic [   QAddrW-1:0] take_q;
 
-  assign qev_q  = QAddrW'(qev_i.qid);
+  assign queue_event_q = QAddrW'(queue_event_i.qid);
   assign take_q = QAddrW'(take_qid_i);
 
-  function automatic logic hit_by_qev(logic [QAddrW-1:0] qid);
-    return qev_valid_i && (qev_q == qid);
+  function automatic logic hit_by_queue_event(logic [QAddrW-1:0] qid);
+    return queue_event_valid_i && (queue_event_q == qid);
   endfunction
 
   function automatic logic take_of(logic [QAddrW-1:0] qid);
@@ -93,12 +93,12 @@ module pna_credit_parent
 
   always_comb begin
     for (int unsigned i = 0; i < 4; i++) begin
-      a1_sum[i] = SumW'(pcred_q[a1_qid_q]) + SumW'(signed'(a1_count_q[i]));
+      a1_sum[i] = SumW'(parent_credit_q[a1_qid_q]) + SumW'(signed'(a1_count_q[i]));
       a1_res[i] = saturate(a1_sum[i]);
     end
   end
 
-  assign w_write = w_valid_q && w_add_q && !hit_by_qev(w_qid_q);
+  assign w_write = w_valid_q && w_add_q && !hit_by_queue_event(w_qid_q);
   assign t1_hits_w = t1_valid_q && (t1_qid_q == w_qid_q);
   assign take_hits_w = take_of(w_qid_q);
   assign w_takes = 2'(w_missed_q) + 2'(t1_hits_w) + 2'(take_hits_w);
@@ -116,14 +116,14 @@ module pna_credit_parent
 
   always_ff @(posedge clk_i) begin
     a1_ok_q  <= rec_ok_i;
-    a1_add_q <= rec_add_i && !hit_by_qev(rec_qid_i);
+    a1_add_q <= rec_add_i && !hit_by_queue_event(rec_qid_i);
     a1_qid_q <= rec_qid_i;
     for (int unsigned i = 0; i < 4; i++) begin
       a1_count_q[i] <= rec_count_i[i];
     end
 
     w_ok_q     <= a1_ok_q;
-    w_add_q    <= a1_add_q && !hit_by_qev(a1_qid_q);
+    w_add_q    <= a1_add_q && !hit_by_queue_event(a1_qid_q);
     w_qid_q    <= a1_qid_q;
     w_missed_q <= t1_valid_q && (t1_qid_q == a1_qid_q);
     for (int unsigned i = 0; i < 4; i++) begin
@@ -148,21 +148,21 @@ module pna_credit_parent
     end
   end
 
-  assign t1_res   = pcred_q[t1_qid_q] - 1'b1;
+  assign t1_res   = parent_credit_q[t1_qid_q] - 1'b1;
   assign t1_write = t1_valid_q && !(w_write && (w_qid_q == t1_qid_q));
 
   // COUNT AND FLAG UPDATE
   // Priority: queue event, add, take stage, then this cycle's take, which moves the queue's flags
   // down by one. The above-one flag is refreshed by the take stage in the next cycle.
   always_ff @(posedge clk_i) begin
-    if (qev_valid_i) begin
-      pcred_q[qev_q] <= (qev_i.kind == QevClose) ? '0 : qev_i.cfg.up_credits;
+    if (queue_event_valid_i) begin
+      parent_credit_q[queue_event_q] <= (queue_event_i.kind == QueueEventClose) ? '0 : queue_event_i.cfg.up_credits;
     end
     if (w_write) begin
-      pcred_q[w_qid_q] <= w_res;
+      parent_credit_q[w_qid_q] <= w_res;
     end
-    if (t1_write && !hit_by_qev(t1_qid_q)) begin
-      pcred_q[t1_qid_q] <= t1_res;
+    if (t1_write && !hit_by_queue_event(t1_qid_q)) begin
+      parent_credit_q[t1_qid_q] <= t1_res;
     end
   end
 
@@ -182,9 +182,9 @@ module pna_credit_parent
         avail_q[w_qid_q]     <= w_nonzero_q[w_takes];
         above_one_q[w_qid_q] <= w_above_one_q[w_takes];
       end
-      if (qev_valid_i) begin
-        avail_q[qev_q]     <= (qev_i.kind != QevClose) && (qev_i.cfg.up_credits != '0);
-        above_one_q[qev_q] <= (qev_i.kind != QevClose) && (qev_i.cfg.up_credits > CreditW'(1));
+      if (queue_event_valid_i) begin
+        avail_q[queue_event_q]     <= (queue_event_i.kind != QueueEventClose) && (queue_event_i.cfg.up_credits != '0);
+        above_one_q[queue_event_q] <= (queue_event_i.kind != QueueEventClose) && (queue_event_i.cfg.up_credits > CreditW'(1));
       end
     end
   end
@@ -219,10 +219,10 @@ module pna_credit_parent
 
   `PNA_ASSERT(take_qid_in_range, take_valid_i |-> (32'(take_qid_i) < NumQueues))
   `PNA_ASSERT(take_has_credit, take_valid_i |-> avail_q[take_q])
-  `PNA_ASSERT(take_not_at_qev, !(take_valid_i && hit_by_qev(take_q)))
-  `PNA_ASSERT(take_stage_not_at_qev, !(t1_valid_q && hit_by_qev(t1_qid_q)))
+  `PNA_ASSERT(take_not_at_queue_event, !(take_valid_i && hit_by_queue_event(take_q)))
+  `PNA_ASSERT(take_stage_not_at_queue_event, !(t1_valid_q && hit_by_queue_event(t1_qid_q)))
   `PNA_ASSERT(records_spaced, a1_valid_q |-> !rec_valid_i)
-  `PNA_ASSERT(take_from_nonzero, t1_write |-> (pcred_q[t1_qid_q] != '0))
+  `PNA_ASSERT(take_from_nonzero, t1_write |-> (parent_credit_q[t1_qid_q] != '0))
   `PNA_ASSERT(add_not_negative, w_write |-> !w_negative_q[w_takes])
   `PNA_ASSERT(add_only_counted, (a1_valid_q && a1_add_q) |-> a1_ok_q)
   `PNA_ASSERT(avail_matches_count, (t1_write && !take_of(t1_qid_q

@@ -210,20 +210,20 @@ module pna_csr_cnt
   // ---------------------------------------------------------------------------
   // PER-QUEUE EVENT FIFOS
   // ---------------------------------------------------------------------------
-  logic [NumStatSrc-1:0] qev_push;
-  logic [NumStatSrc-1:0] qev_push_ready;
-  logic [NumStatSrc-1:0] qev_valid;
-  logic [NumStatSrc-1:0] qev_pop;
-  logic [NumStatSrc-1:0][EventW-1:0] qev_head_raw;
-  pna_cnt_e [NumStatSrc-1:0] qev_head_id;
-  logic [NumStatSrc-1:0][QidW-1:0] qev_head_qid;
+  logic [NumStatSrc-1:0] queue_event_push;
+  logic [NumStatSrc-1:0] queue_event_push_ready;
+  logic [NumStatSrc-1:0] queue_event_valid;
+  logic [NumStatSrc-1:0] queue_event_pop;
+  logic [NumStatSrc-1:0][EventW-1:0] queue_event_head_raw;
+  pna_cnt_e [NumStatSrc-1:0] queue_event_head_id;
+  logic [NumStatSrc-1:0][QidW-1:0] queue_event_head_qid;
   logic [NumStatSrc-1:0] in_req;
   logic [NumStatSrc-1:0] eg_req;
 
   for (genvar p = 0; p < NumStatSrc; p++) begin : g_src
     logic [FifoCountW-1:0] count;
 
-    assign qev_push[p] = ev_valid_q[p] && ev_q[p].qid_valid && is_queue_id(
+    assign queue_event_push[p] = ev_valid_q[p] && ev_q[p].qid_valid && is_queue_id(
         ev_q[p].id
     ) && (32'(ev_q[p].qid) < NumQueues);
 
@@ -234,22 +234,22 @@ module pna_csr_cnt
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (qev_push[p]),
-        .in_ready_o (qev_push_ready[p]),
+        .in_valid_i (queue_event_push[p]),
+        .in_ready_o (queue_event_push_ready[p]),
         .in_data_i  ({ev_q[p].id, ev_q[p].qid}),
-        .out_valid_o(qev_valid[p]),
-        .out_ready_i(qev_pop[p]),
-        .out_data_o (qev_head_raw[p]),
+        .out_valid_o(queue_event_valid[p]),
+        .out_ready_i(queue_event_pop[p]),
+        .out_data_o (queue_event_head_raw[p]),
         .count_o    (count)
     );
 
-    assign qev_head_id[p] = pna_cnt_e'(qev_head_raw[p][EventW-1-:$bits(pna_cnt_e)]);
-    assign qev_head_qid[p] = qev_head_raw[p][QidW-1:0];
-    assign in_req[p] = qev_valid[p] && !is_egress_id(qev_head_id[p]);
-    assign eg_req[p] = qev_valid[p] && is_egress_id(qev_head_id[p]);
+    assign queue_event_head_id[p] = pna_cnt_e'(queue_event_head_raw[p][EventW-1-:$bits(pna_cnt_e)]);
+    assign queue_event_head_qid[p] = queue_event_head_raw[p][QidW-1:0];
+    assign in_req[p] = queue_event_valid[p] && !is_egress_id(queue_event_head_id[p]);
+    assign eg_req[p] = queue_event_valid[p] && is_egress_id(queue_event_head_id[p]);
 
     // Events carry no backpressure: a full FIFO here loses a count.
-    `PNA_ASSERT(event_fifo_no_overflow, qev_push[p] |-> qev_push_ready[p])
+    `PNA_ASSERT(event_fifo_no_overflow, queue_event_push[p] |-> queue_event_push_ready[p])
     `PNA_ASSERT(event_fifo_count, 32'(count) <= EventFifoDepth)
   end
 
@@ -279,7 +279,9 @@ module pna_csr_cnt
     if (rd_ingress) begin
       in_addr = {QidAddrW'(stat_rd_i.qid), ingress_slot(stat_rd_i.id)};
     end else begin
-      in_addr = {QidAddrW'(qev_head_qid[in_arb_idx]), ingress_slot(qev_head_id[in_arb_idx])};
+      in_addr = {
+        QidAddrW'(queue_event_head_qid[in_arb_idx]), ingress_slot(queue_event_head_id[in_arb_idx])
+      };
     end
   end
 
@@ -328,7 +330,9 @@ module pna_csr_cnt
     if (rd_egress) begin
       eg_addr = {QidAddrW'(stat_rd_i.qid), egress_slot(stat_rd_i.id)};
     end else begin
-      eg_addr = {QidAddrW'(qev_head_qid[eg_arb_idx]), egress_slot(qev_head_id[eg_arb_idx])};
+      eg_addr = {
+        QidAddrW'(queue_event_head_qid[eg_arb_idx]), egress_slot(queue_event_head_id[eg_arb_idx])
+      };
     end
   end
 
@@ -353,7 +357,7 @@ module pna_csr_cnt
 
   always_comb begin
     for (int p = 0; p < NumStatSrc; p++) begin
-      qev_pop[p] = (in_take && (32'(in_arb_idx) == p)) || (eg_take && (32'(eg_arb_idx) == p));
+      queue_event_pop[p] = (in_take && (32'(in_arb_idx) == p)) || (eg_take && (32'(eg_arb_idx) == p));
     end
   end
 
@@ -418,7 +422,7 @@ module pna_csr_cnt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_q <= 0;
-    end else if (|qev_push || !walk_done_q) begin
+    end else if (|queue_event_push || !walk_done_q) begin
       quiet_q <= 0;
     end else if (quiet_q < DrainCycles) begin
       quiet_q <= quiet_q + 1;

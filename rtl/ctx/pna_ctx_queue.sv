@@ -54,10 +54,10 @@ module pna_ctx_queue
     output logic        qcmd_done_valid_o,
     output pna_status_e qcmd_done_status_o,
 
-    output logic                     qev_valid_o,
-    output pna_qev_t                 qev_o,
-    output logic     [NumQueues-1:0] q_active_o,
-    output logic                     latch_ev_o
+    output logic                             queue_event_valid_o,
+    output pna_queue_event_t                 queue_event_o,
+    output logic             [NumQueues-1:0] q_active_o,
+    output logic                             latch_ev_o
 );
 
   `include "pna_assert.svh"
@@ -440,31 +440,31 @@ module pna_ctx_queue
   // ---------------------------------------------------------------------------
   // EVENTS AND RESULTS
   // ---------------------------------------------------------------------------
-  pna_qev_kind_e ev_kind;
+  pna_queue_event_kind_e ev_kind;
 
   always_comb begin
     unique case (kind_q)
-      QcmdOpen:   ev_kind = QevOpen;
-      QcmdReplay: ev_kind = QevReplay;
-      default:    ev_kind = QevClose;
+      QcmdOpen:   ev_kind = QueueEventOpen;
+      QcmdReplay: ev_kind = QueueEventReplay;
+      default:    ev_kind = QueueEventClose;
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      qev_valid_o       <= 1'b0;
-      qcmd_done_valid_o <= 1'b0;
+      queue_event_valid_o <= 1'b0;
+      qcmd_done_valid_o   <= 1'b0;
     end else begin
-      qev_valid_o       <= state_q == StEvent;
-      qcmd_done_valid_o <= state_q == StDone;
+      queue_event_valid_o <= state_q == StEvent;
+      qcmd_done_valid_o   <= state_q == StDone;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (state_q == StEvent) begin
-      qev_o.kind <= ev_kind;
-      qev_o.qid  <= qid_q;
-      qev_o.cfg  <= cfg_q;
+      queue_event_o.kind <= ev_kind;
+      queue_event_o.qid  <= qid_q;
+      queue_event_o.cfg  <= cfg_q;
     end
     if (state_q == StDone) begin
       qcmd_done_status_o <= status_q;

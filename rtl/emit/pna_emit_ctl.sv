@@ -27,15 +27,15 @@ module pna_emit_ctl
     input  logic                      cmpl_valid_i,
     input  pna_acc_cmpl_t             cmpl_i,
     output logic                      cmpl_staged_o,
-    output logic                      rb_req_valid_o,
-    input  logic                      rb_req_ready_i,
-    output logic          [LineW-1:0] rb_req_line_o,
-    input  logic                      rb_rsp_valid_i,
-    input  logic          [DataW-1:0] rb_rsp_i,
+    output logic                      readback_req_valid_o,
+    input  logic                      readback_req_ready_i,
+    output logic          [LineW-1:0] readback_req_line_o,
+    input  logic                      readback_rsp_valid_i,
+    input  logic          [DataW-1:0] readback_rsp_i,
 
     // Queue state
-    input logic                 qev_valid_i,
-    input logic [     QidW-1:0] qev_qid_i,
+    input logic                 queue_event_valid_i,
+    input logic [     QidW-1:0] queue_event_qid_i,
     input logic [NumQueues-1:0] q_active_i,
 
     // Emit buffer and packer
@@ -67,8 +67,8 @@ module pna_emit_ctl
     output logic [      QidW-1:0] slot_free_qid_o,
     output logic                  agg_tx_busy_o,
     output logic [      QidW-1:0] agg_tx_qid_o,
-    output logic                  lagg_cancel_valid_o,
-    output logic [ResvLinesW-1:0] lagg_cancel_lines_o,
+    output logic                  local_aggregate_cancel_valid_o,
+    output logic [ResvLinesW-1:0] local_aggregate_cancel_lines_o,
     output logic                  drop_valid_o,
     output logic [      QidW-1:0] drop_qid_o
 );
@@ -76,11 +76,11 @@ module pna_emit_ctl
   `include "pna_assert.svh"
 
   typedef enum logic [1:0] {
-    RbIdle  = 2'd0,
-    RbMul   = 2'd1,  // slot times lines per slot
-    RbAdd   = 2'd2,  // plus the queue's line base
-    RbIssue = 2'd3
-  } rb_state_e;
+    ReadbackIdle  = 2'd0,
+    ReadbackMul   = 2'd1,  // slot times lines per slot
+    ReadbackAdd   = 2'd2,  // plus the queue's line base
+    ReadbackIssue = 2'd3
+  } readback_state_e;
 
   // ---------------------------------------------------------------------------
   // AGGREGATE STATE
@@ -115,7 +115,7 @@ module pna_emit_ctl
   // EVENTS
   // ---------------------------------------------------------------------------
   logic live;
-  logic qev_hit;
+  logic queue_event_hit;
   logic active;
   logic active_q;
   logic verdict_hit;
@@ -130,10 +130,10 @@ module pna_emit_ctl
   logic slot_free_now;
   logic settled;
   logic [BufIdxW-1:0] last_idx;
-  logic [BufIdxW-1:0] rb_rsp_cnt_q;
+  logic [BufIdxW-1:0] readback_rsp_cnt_q;
 
   assign live = alloc_q && !dropped_q;
-  assign qev_hit = qev_valid_i && alloc_q && (qev_qid_i == qid_q);
+  assign queue_event_hit = queue_event_valid_i && alloc_q && (queue_event_qid_i == qid_q);
   assign active = active_q;
   assign last_idx = BufIdxW'(HdrLines) + BufIdxW'(lines_q) - 1'b1;
 
@@ -150,7 +150,7 @@ module pna_emit_ctl
   assign len_bad = (len_known_q && !len_ok_q) || (verdict_hit && !verdict_ok_i) || cmpl_bad_q;
 
   // A read-back aggregate starts once every requested line is back
-  assign whole = (rb_rsp_cnt_q == last_idx + 1'b1);
+  assign whole = (readback_rsp_cnt_q == last_idx + 1'b1);
 
   // Before the verdict the contribution's beats may reach the accumulator with gaps; from the
   // verdict on they come back to back. A cut-through start therefore waits until every line issued
@@ -166,7 +166,7 @@ module pna_emit_ctl
   assign offer = live && !started_q && (dest_q == DestLocal) &&
       (held_q || (ready_q && active && !tail_q));
   assign hold = offer && !beat_take_i;
-  assign drop = live && !started_q && !offer && (!active || qev_hit || (cut_q && len_bad));
+  assign drop = live && !started_q && !offer && (!active || queue_event_hit || (cut_q && len_bad));
 
   // A queue event comes only after its queue has been inactive for the whole drain, so the start does
   // not need to compare it. The transmit state names one queue, so no aggregate starts or is offered
@@ -202,68 +202,68 @@ module pna_emit_ctl
   // ---------------------------------------------------------------------------
   // READ-BACK
   // ---------------------------------------------------------------------------
-  rb_state_e rb_state_q;
-  logic [LineW-1:0] rb_line_q;
-  logic [BufIdxW-1:0] rb_req_cnt_q;
-  logic rb_accept;
-  logic rb_last_req;
-  logic rb_quiet;
+  readback_state_e readback_state_q;
+  logic [LineW-1:0] readback_line_q;
+  logic [BufIdxW-1:0] readback_req_cnt_q;
+  logic readback_accept;
+  logic readback_last_req;
+  logic readback_quiet;
 
-  assign rb_req_valid_o = (rb_state_q == RbIssue);
-  assign rb_req_line_o = rb_line_q;
-  assign rb_accept = rb_req_valid_o && rb_req_ready_i;
-  assign rb_last_req = (rb_req_cnt_q == last_idx);
-  assign rb_quiet = (rb_state_q == RbIdle) && (rb_req_cnt_q == rb_rsp_cnt_q);
+  assign readback_req_valid_o = (readback_state_q == ReadbackIssue);
+  assign readback_req_line_o = readback_line_q;
+  assign readback_accept = readback_req_valid_o && readback_req_ready_i;
+  assign readback_last_req = (readback_req_cnt_q == last_idx);
+  assign readback_quiet = (readback_state_q == ReadbackIdle) && (readback_req_cnt_q == readback_rsp_cnt_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rb_state_q <= RbIdle;
-      rb_line_q <= '0;
-      rb_req_cnt_q <= '0;
-      rb_rsp_cnt_q <= '0;
+      readback_state_q <= ReadbackIdle;
+      readback_line_q <= '0;
+      readback_req_cnt_q <= '0;
+      readback_rsp_cnt_q <= '0;
     end else begin
       if (claim_valid_i) begin
-        rb_state_q   <= claim_i.cut ? RbIdle : RbMul;
-        rb_req_cnt_q <= '0;
-        rb_rsp_cnt_q <= '0;
+        readback_state_q   <= claim_i.cut ? ReadbackIdle : ReadbackMul;
+        readback_req_cnt_q <= '0;
+        readback_rsp_cnt_q <= '0;
       end else begin
-        unique case (rb_state_q)
+        unique case (readback_state_q)
           // Nothing is dropped in the cycle after the claim (asserted), so the add cycle checks first.
-          RbMul: begin
-            rb_line_q  <= LineW'(slot_q) * (LineW'(lines_q) + LineW'(HdrLines));
-            rb_state_q <= RbAdd;
+          ReadbackMul: begin
+            readback_line_q  <= LineW'(slot_q) * (LineW'(lines_q) + LineW'(HdrLines));
+            readback_state_q <= ReadbackAdd;
           end
-          RbAdd: begin
-            rb_line_q  <= rb_line_q + line_base_q;
-            rb_state_q <= (dropped_q || drop) ? RbIdle : RbIssue;
+          ReadbackAdd: begin
+            readback_line_q  <= readback_line_q + line_base_q;
+            readback_state_q <= (dropped_q || drop) ? ReadbackIdle : ReadbackIssue;
           end
-          RbIssue: begin
+          ReadbackIssue: begin
             // A request once offered stays until it is taken; a drop stops the ones after it.
-            if (rb_accept) begin
-              rb_line_q <= rb_line_q + 1'b1;
-              rb_req_cnt_q <= rb_req_cnt_q + 1'b1;
-              if (rb_last_req || dropped_q || drop) begin
-                rb_state_q <= RbIdle;
+            if (readback_accept) begin
+              readback_line_q <= readback_line_q + 1'b1;
+              readback_req_cnt_q <= readback_req_cnt_q + 1'b1;
+              if (readback_last_req || dropped_q || drop) begin
+                readback_state_q <= ReadbackIdle;
               end
             end
           end
           default: ;
         endcase
-        if (rb_rsp_valid_i) begin
-          rb_rsp_cnt_q <= rb_rsp_cnt_q + 1'b1;
+        if (readback_rsp_valid_i) begin
+          readback_rsp_cnt_q <= readback_rsp_cnt_q + 1'b1;
         end
       end
     end
   end
 
   // Response timing: exactly two cycles after acceptance
-  logic [1:0] rb_pipe_q;
+  logic [1:0] readback_pipe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rb_pipe_q <= '0;
+      readback_pipe_q <= '0;
     end else begin
-      rb_pipe_q <= {rb_pipe_q[0], rb_accept};
+      readback_pipe_q <= {readback_pipe_q[0], readback_accept};
     end
   end
 
@@ -291,17 +291,17 @@ module pna_emit_ctl
   // aggregate takes no forwarded line. The write index and data are therefore selected by the kind of
   // aggregate, a flop. The packer and the start rule see only the forwarded lines of the live aggregate,
   // because a read-back starts once every line is in. This keeps the response off the output handshake.
-  logic rb_wr;
+  logic readback_wr;
 
-  assign rb_wr = rb_rsp_valid_i && live && !cut_q;
+  assign readback_wr = readback_rsp_valid_i && live && !cut_q;
   assign store_wr_live_o = fwd_stream;
   assign store_wr_open_o = live;
   assign store_clear_o = claim_valid_i;
   // A forwarded line of the released slot cannot arrive in the claim cycle, one cycle after the
   // release, because forwarding takes four cycles (asserted), so the claim stays off the writes.
-  assign store_wr_valid_o = fwd_hit || rb_wr;
-  assign store_wr_idx_o = cut_q ? BufIdxW'(fwd_i.idx) : rb_rsp_cnt_q;
-  assign store_wr_data_o = cut_q ? fwd_i.data : rb_rsp_i;
+  assign store_wr_valid_o = fwd_hit || readback_wr;
+  assign store_wr_idx_o = cut_q ? BufIdxW'(fwd_i.idx) : readback_rsp_cnt_q;
+  assign store_wr_data_o = cut_q ? fwd_i.data : readback_rsp_i;
 
   // ---------------------------------------------------------------------------
   // OWNERSHIP
@@ -309,7 +309,7 @@ module pna_emit_ctl
   // A cut-through aggregate keeps the buffer until its completion is seen, so that completion is
   // never counted as a delayed slot; a read-back keeps it until every response is in.
   assign release_buf = alloc_q && (done_q || dropped_q) &&
-      (cut_q ? (cmpl_seen_q || cmpl_hit || qev_hit) : rb_quiet);
+      (cut_q ? (cmpl_seen_q || cmpl_hit || queue_event_hit) : readback_quiet);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,8 +415,8 @@ module pna_emit_ctl
       agg_tx_busy_o <= 1'b0;
       agg_tx_qid_o <= '0;
       tail_q <= 1'b0;
-      lagg_cancel_valid_o <= 1'b0;
-      lagg_cancel_lines_o <= '0;
+      local_aggregate_cancel_valid_o <= 1'b0;
+      local_aggregate_cancel_lines_o <= '0;
       drop_valid_o <= 1'b0;
       drop_qid_o <= '0;
     end else begin
@@ -430,8 +430,8 @@ module pna_emit_ctl
       end
       tail_q <= (tail_q || (finish && !local_o)) && !agg_sent_i;
       // The reservation assumed three header lines; a header of two returns one line at the start.
-      lagg_cancel_valid_o <= (dest_q == DestLocal) && (drop || (commit && (head_full_i == 2'd1)));
-      lagg_cancel_lines_o <= drop ? ResvLinesW'(lines_q) + ResvLinesW'(HdrLines) : ResvLinesW'(1);
+      local_aggregate_cancel_valid_o <= (dest_q == DestLocal) && (drop || (commit && (head_full_i == 2'd1)));
+      local_aggregate_cancel_lines_o <= drop ? ResvLinesW'(lines_q) + ResvLinesW'(HdrLines) : ResvLinesW'(1);
       drop_valid_o <= drop;
       drop_qid_o <= qid_q;
     end
@@ -442,35 +442,39 @@ module pna_emit_ctl
   // ---------------------------------------------------------------------------
   `PNA_ASSERT(claim_when_idle, claim_valid_i |-> !alloc_q)
   `PNA_ASSERT(live_write_in_store, store_wr_live_o |-> store_wr_valid_o)
-  `PNA_ASSERT(forward_or_response, !(fwd_hit && rb_wr))
+  `PNA_ASSERT(forward_or_response, !(fwd_hit && readback_wr))
   `PNA_ASSERT(no_forward_at_claim, !fwd_hit_claim)
   `PNA_ASSERT(go_drop_exclusive, !(go_o && drop))
-  `PNA_ASSERT(qev_after_inactive, (qev_hit && !started_q && !held_q) |-> !active)
+  `PNA_ASSERT(queue_event_after_inactive, (queue_event_hit && !started_q && !held_q) |-> !active)
   `PNA_ASSERT(commit_needs_go, commit |-> go_o)
-  `PNA_ASSERT(no_qev_on_started,
-              (qev_valid_i && alloc_q && started_q && !done_q) |-> (qev_qid_i != qid_q))
+  `PNA_ASSERT(
+      no_queue_event_on_started,
+      (queue_event_valid_i && alloc_q && started_q && !done_q) |-> (queue_event_qid_i != qid_q))
   `PNA_ASSERT(fwd_in_range, fwd_hit |-> (fwd_i.idx <= 6'(last_idx)))
   `PNA_ASSERT(fwd_last_matches, fwd_hit |-> (fwd_i.last == (fwd_i.idx == 6'(last_idx))))
   `PNA_ASSERT(fwd_line_once, fwd_hit |-> !present_i[fwd_i.idx])
   `PNA_ASSERT(stream_is_own,
               fwd_stream |-> (fwd_i.idx != '0) && (fwd_i.qid == qid_q) && (fwd_i.slot == slot_q))
   `PNA_ASSERT(cut_cmpl_ok_after_start, (cmpl_hit && started_q) |-> cmpl_i.ok)
-  `PNA_ASSERT(rb_rsp_expected, rb_rsp_valid_i |-> rb_pipe_q[1])
-  `PNA_ASSERT(rb_rsp_on_time, rb_pipe_q[1] |-> rb_rsp_valid_i)
-  `PNA_ASSERT(rb_req_stable, (rb_req_valid_o && !rb_req_ready_i) |=> (rb_req_valid_o && $stable
-                             (rb_req_line_o)))
-  `PNA_ASSERT(rb_rsp_bounded, rb_rsp_valid_i |-> (rb_rsp_cnt_q < rb_req_cnt_q))
+  `PNA_ASSERT(readback_rsp_expected, readback_rsp_valid_i |-> readback_pipe_q[1])
+  `PNA_ASSERT(readback_rsp_on_time, readback_pipe_q[1] |-> readback_rsp_valid_i)
+  `PNA_ASSERT(readback_req_stable,
+              (readback_req_valid_o && !readback_req_ready_i) |=> (readback_req_valid_o && $stable
+              (readback_req_line_o)))
+  `PNA_ASSERT(readback_rsp_bounded,
+              readback_rsp_valid_i |-> (readback_rsp_cnt_q < readback_req_cnt_q))
   `PNA_ASSERT(busy_matches,
               agg_tx_busy_o == ((alloc_q && (started_q || held_q) && !done_q) || tail_q))
   `PNA_ASSERT(sent_has_tail, agg_sent_i |-> tail_q)
   `PNA_ASSERT(one_tail, finish |-> !tail_q)
-  `PNA_ASSERT(no_qev_on_busy, (qev_valid_i && agg_tx_busy_o) |-> (qev_qid_i != agg_tx_qid_o))
+  `PNA_ASSERT(no_queue_event_on_busy,
+              (queue_event_valid_i && agg_tx_busy_o) |-> (queue_event_qid_i != agg_tx_qid_o))
   `PNA_ASSERT(offer_is_first_beat, offer |-> beat_valid_i && beat_first_i)
   `PNA_ASSERT(offer_after_ready, (offer && !held_q) |-> $past(beat_valid_i && beat_first_i))
   `PNA_ASSERT_KNOWN(claim_known, claim_valid_i)
   `PNA_ASSERT_KNOWN(fwd_known, fwd_valid_i)
-  `PNA_ASSERT_KNOWN(rb_ready_known, rb_req_ready_i)
-  `PNA_ASSERT_KNOWN(rb_rsp_known, rb_rsp_valid_i)
+  `PNA_ASSERT_KNOWN(readback_ready_known, readback_req_ready_i)
+  `PNA_ASSERT_KNOWN(readback_rsp_known, readback_rsp_valid_i)
   `PNA_COVER(cover_drop_cut, drop && cut_q)
   `PNA_COVER(cover_drop_readback, drop && !cut_q)
   // A cut-through aggregate never ends before its completion is seen, so there is no cover point for
@@ -478,7 +482,7 @@ module pna_emit_ctl
   // two cycles after that line at the earliest. The emit_ctl proof shows it.
   `PNA_ASSERT(cmpl_before_cut_done, (alloc_q && cut_q && done_q) |-> cmpl_seen_q)
   // The claim has just set the queue active, and a queue event comes only after the drain.
-  `PNA_ASSERT(no_drop_in_multiply, (rb_state_q == RbMul) |-> !drop)
+  `PNA_ASSERT(no_drop_in_multiply, (readback_state_q == ReadbackMul) |-> !drop)
   `PNA_COVER(cover_cut_start_before_last_line, commit && cut_q && !present_i[last_idx])
 
 endmodule

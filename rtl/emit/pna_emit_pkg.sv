@@ -28,9 +28,9 @@ package pna_emit_pkg;
   localparam int unsigned MaxSegLeft = 7;
 
   // Credit packet
-  localparam int unsigned CpktBytes = 94;
-  localparam int unsigned CpktPayloadLen = 40;  // SRH of 24 bytes and a 16-byte record
-  localparam int unsigned CpktHdrExtLen = 2;
+  localparam int unsigned CreditPacketBytes = 94;
+  localparam int unsigned CreditPacketPayloadLen = 40;  // SRH of 24 bytes and a 16-byte record
+  localparam int unsigned CreditPacketHdrExtLen = 2;
 
   // ---------------------------------------------------------------------------
   // TYPES

@@ -20,11 +20,11 @@ module pna_emit_sched
     input logic cmpl_staged_i,  // this completion belongs to the staged aggregate
 
     // Queue state
-    input logic                     qev_valid_i,
-    input pna_qev_t                 qev_i,
-    input logic     [NumQueues-1:0] q_active_i,
-    input logic     [NumQueues-1:0] pcred_avail_i,
-    input logic     [  ReplLineW:0] lagg_space_i,
+    input logic                             queue_event_valid_i,
+    input pna_queue_event_t                 queue_event_i,
+    input logic             [NumQueues-1:0] q_active_i,
+    input logic             [NumQueues-1:0] parent_credit_avail_i,
+    input logic             [  ReplLineW:0] local_aggregate_space_i,
 
     // Emit buffer
     input  logic                          buf_idle_i,
@@ -39,10 +39,10 @@ module pna_emit_sched
     output logic                          verdict_ok_o,
 
     // Credit and replica space taken at staging
-    output logic                  pcred_take_valid_o,
-    output logic [      QidW-1:0] pcred_take_qid_o,
-    output logic                  lagg_resv_valid_o,
-    output logic [ResvLinesW-1:0] lagg_resv_lines_o
+    output logic                  parent_credit_take_valid_o,
+    output logic [      QidW-1:0] parent_credit_take_qid_o,
+    output logic                  local_aggregate_resv_valid_o,
+    output logic [ResvLinesW-1:0] local_aggregate_resv_lines_o
 );
 
   `include "pna_assert.svh"
@@ -77,13 +77,13 @@ module pna_emit_sched
   logic [QIdxW-1:0] commit_q;
   logic ready_inc;
 
-  assign ev_q = qev_i.qid[QIdxW-1:0];
+  assign ev_q = queue_event_i.qid[QIdxW-1:0];
   assign cmpl_q = cmpl_qid_i[QIdxW-1:0];
   assign commit_q = commit_qid_i[QIdxW-1:0];
   assign ready_inc = cmpl_valid_i && cmpl_ok_i && !cmpl_staged_i;
 
   function automatic logic ev_hits(logic [QIdxW-1:0] qid);
-    return qev_valid_i && (ev_q == qid);
+    return queue_event_valid_i && (ev_q == qid);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -97,52 +97,52 @@ module pna_emit_sched
   // off the RAM address.
   logic             inc_hold_valid_q;
   logic [QIdxW-1:0] inc_hold_qid_q;
-  logic             cmt_hold_valid_q;
-  logic [QIdxW-1:0] cmt_hold_qid_q;
-  logic [SlotW-1:0] cmt_hold_next_q;
-  logic             cmt_hold_dec_q;
+  logic             commit_hold_valid_q;
+  logic [QIdxW-1:0] commit_hold_qid_q;
+  logic [SlotW-1:0] commit_hold_next_q;
+  logic             commit_hold_dec_q;
 
   logic             inc_valid;
   logic [QIdxW-1:0] inc_qid;
-  logic             cmt_valid;
-  logic [QIdxW-1:0] cmt_qid;
-  logic [SlotW-1:0] cmt_next;
-  logic             cmt_dec;
-  logic             issue_cmt;
+  logic             commit_valid;
+  logic [QIdxW-1:0] commit_qid;
+  logic [SlotW-1:0] commit_next;
+  logic             commit_dec;
+  logic             issue_commit;
   logic             issue_inc;
   logic             upd_issue;
   logic [QIdxW-1:0] upd_qid;
 
   assign inc_valid = inc_hold_valid_q ? !ev_hits(inc_hold_qid_q) : (ready_inc && !ev_hits(cmpl_q));
-  assign inc_qid   = inc_hold_valid_q ? inc_hold_qid_q : cmpl_q;
-  assign cmt_valid = cmt_hold_valid_q && !ev_hits(cmt_hold_qid_q);
-  assign cmt_qid   = cmt_hold_qid_q;
-  assign cmt_next  = cmt_hold_next_q;
-  assign cmt_dec   = cmt_hold_dec_q;
+  assign inc_qid = inc_hold_valid_q ? inc_hold_qid_q : cmpl_q;
+  assign commit_valid = commit_hold_valid_q && !ev_hits(commit_hold_qid_q);
+  assign commit_qid = commit_hold_qid_q;
+  assign commit_next = commit_hold_next_q;
+  assign commit_dec = commit_hold_dec_q;
 
-  assign issue_cmt = cmt_valid && !cmpl_rel_valid_i;
-  assign issue_inc = inc_valid && !cmpl_rel_valid_i && !cmt_valid;
-  assign upd_issue = issue_cmt || issue_inc;
-  assign upd_qid   = issue_cmt ? cmt_qid : inc_qid;
+  assign issue_commit = commit_valid && !cmpl_rel_valid_i;
+  assign issue_inc = inc_valid && !cmpl_rel_valid_i && !commit_valid;
+  assign upd_issue = issue_commit || issue_inc;
+  assign upd_qid = issue_commit ? commit_qid : inc_qid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_hold_valid_q <= 1'b0;
-      inc_hold_qid_q   <= '0;
-      cmt_hold_valid_q <= 1'b0;
-      cmt_hold_qid_q   <= '0;
-      cmt_hold_next_q  <= '0;
-      cmt_hold_dec_q   <= 1'b0;
+      inc_hold_qid_q <= '0;
+      commit_hold_valid_q <= 1'b0;
+      commit_hold_qid_q <= '0;
+      commit_hold_next_q <= '0;
+      commit_hold_dec_q <= 1'b0;
     end else begin
       inc_hold_valid_q <= inc_valid && !issue_inc;
       inc_hold_qid_q   <= inc_qid;
       if (commit_valid_i) begin
-        cmt_hold_valid_q <= !ev_hits(commit_q);
-        cmt_hold_qid_q   <= commit_q;
-        cmt_hold_next_q  <= commit_next_i;
-        cmt_hold_dec_q   <= commit_readback_i;
+        commit_hold_valid_q <= !ev_hits(commit_q);
+        commit_hold_qid_q   <= commit_q;
+        commit_hold_next_q  <= commit_next_i;
+        commit_hold_dec_q   <= commit_readback_i;
       end else begin
-        cmt_hold_valid_q <= cmt_valid && !issue_cmt;
+        commit_hold_valid_q <= commit_valid && !issue_commit;
       end
     end
   end
@@ -166,8 +166,8 @@ module pna_emit_sched
       if (upd_issue) begin
         upd_inc_q  <= issue_inc;
         upd_qid_q  <= upd_qid;
-        upd_next_q <= cmt_next;
-        upd_dec_q  <= cmt_dec;
+        upd_next_q <= commit_next;
+        upd_dec_q  <= commit_dec;
       end
     end
   end
@@ -248,8 +248,8 @@ module pna_emit_sched
   endfunction
 
   function automatic pna_dest_e dest_next(logic [QIdxW-1:0] qid);
-    if (ev_hits(qid) && (qev_i.kind == QevOpen)) begin
-      return qev_i.cfg.dest;
+    if (ev_hits(qid) && (queue_event_i.kind == QueueEventOpen)) begin
+      return queue_event_i.cfg.dest;
     end
     return dest_q[qid];
   endfunction
@@ -289,7 +289,7 @@ module pna_emit_sched
     if (!rst_ni) begin
       desc_we_q <= 1'b0;
     end else begin
-      desc_we_q <= qev_valid_i && (qev_i.kind == QevOpen);
+      desc_we_q <= queue_event_valid_i && (queue_event_i.kind == QueueEventOpen);
     end
   end
 
@@ -298,10 +298,10 @@ module pna_emit_sched
   always_ff @(posedge clk_i) begin
     desc_waddr_q <= ev_q;
     desc_wr_q <= '{
-        line_base: qev_i.cfg.line_base,
-        lines: qev_i.cfg.lines,
-        slots: qev_i.cfg.slots,
-        gid: qev_i.cfg.local_gid
+        line_base: queue_event_i.cfg.line_base,
+        lines: queue_event_i.cfg.lines,
+        slots: queue_event_i.cfg.slots,
+        gid: queue_event_i.cfg.local_gid
     };
   end
 
@@ -369,7 +369,7 @@ module pna_emit_sched
   // ---------------------------------------------------------------------------
   logic [NumQueues-1:0] eligible;
   logic [NumQueues-1:0] eligible_q;
-  logic lagg_room_max;
+  logic local_aggregate_room_max;
   logic pick_valid;
   logic [QIdxW-1:0] pick_idx;
   logic pick_take;
@@ -378,18 +378,18 @@ module pna_emit_sched
   logic rd_valid_q;
   logic rd_cut_q;
 
-  assign lagg_room_max = (lagg_space_i >= (ReplLineW + 1)'(AggMaxLines));
+  assign local_aggregate_room_max = (local_aggregate_space_i >= (ReplLineW + 1)'(AggMaxLines));
 
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
       logic has_credit;
       unique case (dest_q[q])
-        DestUp:    has_credit = pcred_avail_i[q];
-        DestLocal: has_credit = lagg_room_max;
+        DestUp:    has_credit = parent_credit_avail_i[q];
+        DestLocal: has_credit = local_aggregate_room_max;
         default:   has_credit = 1'b1;
       endcase
       eligible[q] = waiting_q[q] && q_active_i[q] && !failed_q[q] && has_credit &&
-          !(qev_valid_i && (ev_q == QIdxW'(q)));
+          !(queue_event_valid_i && (ev_q == QIdxW'(q)));
     end
   end
 
@@ -464,7 +464,7 @@ module pna_emit_sched
   // and equal the flops in the claim cycle. Activity and parent credit are inputs and are a cycle
   // older than the claim. A queue that falls inactive in the claim cycle can still be claimed, and
   // pna_emit_ctl drops the aggregate two cycles after the claim, long before the queue event that
-  // follows the drain. Only a take lowers a parent credit, and a take reaches pcred_avail_i by the read cycle of
+  // follows the drain. Only a take lowers a parent credit, and a take reaches parent_credit_avail_i by the read cycle of
   // the next claim.
   logic sel_active_q;
   logic sel_credit_q;
@@ -483,7 +483,7 @@ module pna_emit_sched
       sel_dest_q    <= DestSink;
     end else if (rd_en) begin
       sel_active_q  <= q_active_i[rd_addr] && !ev_hits(rd_addr);
-      sel_credit_q  <= pcred_avail_i[rd_addr];
+      sel_credit_q  <= parent_credit_avail_i[rd_addr];
       sel_waiting_q <= waiting_next(rd_addr);
       sel_failed_q  <= failed_next(rd_addr);
       sel_known_q   <= known_next(rd_addr);
@@ -499,7 +499,7 @@ module pna_emit_sched
   logic room_ok;
   logic credit_ok;
   logic queue_ok;
-  logic claim_qev;
+  logic claim_queue_event;
   logic len_known;
   logic len_ok;
   logic cut_ok;
@@ -514,8 +514,8 @@ module pna_emit_sched
 
   // A reservation is below 64 lines, so only the low six bits of the space are compared.
   assign resv_lines = ResvLinesW'(desc_rd.lines) + ResvLinesW'(HdrLines);
-  assign room_ok = (lagg_space_i[ReplLineW:ResvLinesW] != '0) ||
-      (lagg_space_i[ResvLinesW-1:0] >= resv_lines);
+  assign room_ok = (local_aggregate_space_i[ReplLineW:ResvLinesW] != '0) ||
+      (local_aggregate_space_i[ResvLinesW-1:0] >= resv_lines);
 
   always_comb begin
     unique case (sel_dest_q)
@@ -526,7 +526,7 @@ module pna_emit_sched
   end
 
   assign queue_ok = rd_valid_q && buf_idle_i && sel_active_q && !sel_failed_q;
-  assign claim_qev = qev_valid_i && (ev_q == rd_qid_q);
+  assign claim_queue_event = queue_event_valid_i && (ev_q == rd_qid_q);
 
   assign len_known = rel_len_known_q || (cmpl_len_valid_i && (len_cnt_q == rd_seq_q));
   assign len_ok = rel_len_known_q ? rel_len_ok_q : cmpl_len_ok_i;
@@ -537,8 +537,8 @@ module pna_emit_sched
   assign cut_ready = queue_ok && rd_cut_q && !rr_turn_q && (rd_slot_q == next_slot) &&
       !(rel_len_known_q && !rel_len_ok_q);
   assign back_ready = queue_ok && !rd_cut_q && sel_waiting_q;
-  assign cut_ok = cut_ready && credit_ok && !claim_qev;
-  assign back_ok = back_ready && credit_ok && !claim_qev;
+  assign cut_ok = cut_ready && credit_ok && !claim_queue_event;
+  assign back_ok = back_ready && credit_ok && !claim_queue_event;
 
   assign claim_valid_o = cut_ok || back_ok;
   assign claim_o = '{
@@ -558,20 +558,20 @@ module pna_emit_sched
 
   // The parent credit is taken one cycle after the claim, from a register, so the queue's flags do
   // not reach the credit unit's counters in one cycle. Another claim comes three cycles later at the
-  // earliest, and pcred_avail_i shows the take from its read cycle on.
+  // earliest, and parent_credit_avail_i shows the take from its read cycle on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pcred_take_valid_o <= 1'b0;
-      pcred_take_qid_o   <= '0;
+      parent_credit_take_valid_o <= 1'b0;
+      parent_credit_take_qid_o   <= '0;
     end else begin
-      pcred_take_valid_o <= claim_valid_o && (sel_dest_q == DestUp);
-      pcred_take_qid_o   <= QidW'(rd_qid_q);
+      parent_credit_take_valid_o <= claim_valid_o && (sel_dest_q == DestUp);
+      parent_credit_take_qid_o   <= QidW'(rd_qid_q);
     end
   end
 
-  assign lagg_resv_valid_o = (cut_ready || back_ready) && (sel_dest_q == DestLocal) && !claim_qev &&
+  assign local_aggregate_resv_valid_o = (cut_ready || back_ready) && (sel_dest_q == DestLocal) && !claim_queue_event &&
       room_ok;
-  assign lagg_resv_lines_o = resv_lines;
+  assign local_aggregate_resv_lines_o = resv_lines;
 
   // A pick that loses the buffer to a cut-through gets the next contest.
   logic rr_waiting;
@@ -602,7 +602,7 @@ module pna_emit_sched
   `PNA_ASSERT(ready_no_underflow,
               (upd_valid_q && !upd_inc_q && upd_dec_q) |-> (upd_old.ready != '0))
   `PNA_ASSERT(inc_hold_free, inc_hold_valid_q |-> !ready_inc)
-  `PNA_ASSERT(commit_hold_free, commit_valid_i |-> !cmt_hold_valid_q || issue_cmt)
+  `PNA_ASSERT(commit_hold_free, commit_valid_i |-> !commit_hold_valid_q || issue_commit)
   `PNA_ASSERT(releases_spaced, cmpl_rel_valid_i |=> !cmpl_rel_valid_i)
   `PNA_ASSERT(releases_spaced_two, cmpl_rel_valid_i |-> ##2 !cmpl_rel_valid_i)
   `PNA_ASSERT(completions_spaced, cmpl_valid_i |=> !cmpl_valid_i)
@@ -610,31 +610,35 @@ module pna_emit_sched
               (cmpl_valid_i && cmpl_ok_i) |-> ##2 !(cmpl_valid_i && cmpl_ok_i))
   `PNA_ASSERT(starts_spaced, commit_valid_i |=> !commit_valid_i)
   `PNA_ASSERT(starts_spaced_two, commit_valid_i |-> ##2 !commit_valid_i)
-  `PNA_ASSERT(claim_sees_start, claim_valid_o |-> !(cmt_valid && (cmt_qid == rd_qid_q)))
+  `PNA_ASSERT(claim_sees_start, claim_valid_o |-> !(commit_valid && (commit_qid == rd_qid_q)))
   `PNA_ASSERT(waiting_has_ready, (state_we && (upd_new.ready != '0)) |=> waiting_q[$past(upd_qid_q)
                                  ])
   `PNA_ASSERT(release_in_range, cmpl_rel_valid_i |-> (32'(cmpl_rel_i.qid) < NumQueues))
   `PNA_ASSERT(cmpl_in_range, cmpl_valid_i |-> (32'(cmpl_qid_i) < NumQueues))
   `PNA_ASSERT(commit_in_range, commit_valid_i |-> (32'(commit_qid_i) < NumQueues))
-  `PNA_ASSERT(qev_in_range, qev_valid_i |-> (32'(qev_i.qid) < NumQueues))
-  `PNA_ASSERT(take_has_credit, pcred_take_valid_o |-> pcred_avail_i[pcred_take_qid_o[QIdxW-1:0]])
-  `PNA_ASSERT(take_before_qev,
-              pcred_take_valid_o |-> !(qev_valid_i && (qev_i.qid == pcred_take_qid_o)))
+  `PNA_ASSERT(queue_event_in_range, queue_event_valid_i |-> (32'(queue_event_i.qid) < NumQueues))
+  `PNA_ASSERT(
+      take_has_credit,
+      parent_credit_take_valid_o |-> parent_credit_avail_i[parent_credit_take_qid_o[QIdxW-1:0]])
+  `PNA_ASSERT(
+      take_before_queue_event,
+      parent_credit_take_valid_o |-> !(queue_event_valid_i && (queue_event_i.qid == parent_credit_take_qid_o)))
   `PNA_ASSERT(no_release_after_open,
               (cmpl_rel_valid_i && desc_we_q) |-> (cmpl_rel_i.qid[QIdxW-1:0] != desc_waddr_q))
   `PNA_ASSERT(claims_three_apart, claim_valid_o |-> ##1 !claim_valid_o ##1 !claim_valid_o)
   `PNA_ASSERT(one_claim_per_idle, claim_valid_o |=> !claim_valid_o)
-  `PNA_ASSERT(local_claim_split, lagg_resv_valid_o == (claim_valid_o && (sel_dest_q == DestLocal)))
+  `PNA_ASSERT(local_claim_split,
+              local_aggregate_resv_valid_o == (claim_valid_o && (sel_dest_q == DestLocal)))
   `PNA_ASSERT_KNOWN(release_known, cmpl_rel_valid_i)
   `PNA_ASSERT_KNOWN(verdict_known, cmpl_len_valid_i)
   `PNA_ASSERT_KNOWN(cmpl_known, cmpl_valid_i)
-  `PNA_ASSERT_KNOWN(qev_known, qev_valid_i)
+  `PNA_ASSERT_KNOWN(queue_event_known, queue_event_valid_i)
   `PNA_COVER(cover_cut_claim, cut_ok)
   `PNA_COVER(cover_back_claim, back_ok)
   `PNA_COVER(cover_rr_turn, cut_ok && rr_waiting)
   `PNA_COVER(cover_update_forward, upd_valid_q && wr_prev_valid_q && (wr_prev_qid_q == upd_qid_q))
   `PNA_COVER(cover_claim_forward, rd_valid_q && wr_prev_valid_q && (wr_prev_qid_q == rd_qid_q))
-  `PNA_COVER(cover_commit_held, cmt_hold_valid_q)
+  `PNA_COVER(cover_commit_held, commit_hold_valid_q)
   `PNA_COVER(cover_inc_held, inc_hold_valid_q)
 
 endmodule

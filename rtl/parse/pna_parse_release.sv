@@ -50,8 +50,8 @@ module pna_parse_release
     output pna_rpl_beat_t rpl_o,
 
     // Credit intake
-    output logic     cin_valid_o,
-    output pna_cin_t cin_o,
+    output logic               credit_intake_valid_o,
+    output pna_credit_intake_t credit_intake_o,
 
     // Version retirement and statistics
     output logic         retire_valid_o,
@@ -337,14 +337,14 @@ module pna_parse_release
   logic [RecordW-1:0] record_q;
   logic [RecordW-1:0] record;
   logic               record_here;
-  logic               cin_fire;
+  logic               credit_intake_fire;
   logic [ EpochW-1:0] tag_q;
 
-  assign record_here = at_hdr_last || at_data_first;
+  assign record_here        = at_hdr_last || at_data_first;
   // A credit header ends in beat 1 or later, so the record and the credit's last beat never come
   // with the first beat, and their enables use fire_next
-  assign record      = record_here ? shifted[RecordW-1:0] : record_q;
-  assign cin_fire    = fire_next && last && (cur_steer_q == SteerCredit);
+  assign record             = record_here ? shifted[RecordW-1:0] : record_q;
+  assign credit_intake_fire = fire_next && last && (cur_steer_q == SteerCredit);
 
   always_ff @(posedge clk_i) begin
     if (fire_next && record_here) begin
@@ -361,21 +361,21 @@ module pna_parse_release
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cin_valid_o <= 1'b0;
+      credit_intake_valid_o <= 1'b0;
     end else begin
-      cin_valid_o <= cin_fire;
+      credit_intake_valid_o <= credit_intake_fire;
     end
   end
 
   // Record fields are big-endian: qid in bytes 0-1, epoch in 2-3, count in 4-7
   always_ff @(posedge clk_i) begin
-    if (cin_fire) begin
-      cin_o.qid       <= dec.qid;
-      cin_o.rec_qid   <= {record[7:0], record[15:8]};
-      cin_o.rec_epoch <= {record[23:16], record[31:24]};
-      cin_o.rec_count <= {record[39:32], record[47:40], record[55:48], record[63:56]};
-      cin_o.tag_ok    <= {record[23:16], record[31:24]} == tag_q;
-      cin_o.len_err   <= head_i.len_err;
+    if (credit_intake_fire) begin
+      credit_intake_o.qid       <= dec.qid;
+      credit_intake_o.rec_qid   <= {record[7:0], record[15:8]};
+      credit_intake_o.rec_epoch <= {record[23:16], record[31:24]};
+      credit_intake_o.rec_count <= {record[39:32], record[47:40], record[55:48], record[63:56]};
+      credit_intake_o.tag_ok    <= {record[23:16], record[31:24]} == tag_q;
+      credit_intake_o.len_err   <= head_i.len_err;
     end
   end
 

@@ -19,11 +19,11 @@ module pna_repl_grp
     output pna_grp_t            rd_o,
 
     // Local aggregate read in its version, from flops, data one cycle after the grant
-    input  logic                lagg_rd_valid_i,
-    output logic                lagg_rd_ready_o,
-    input  logic     [GidW-1:0] lagg_rd_gid_i,
-    input  logic                lagg_rd_ver_i,
-    output pna_grp_t            lagg_rd_o
+    input  logic                local_aggregate_rd_valid_i,
+    output logic                local_aggregate_rd_ready_o,
+    input  logic     [GidW-1:0] local_aggregate_rd_gid_i,
+    input  logic                local_aggregate_rd_ver_i,
+    output pna_grp_t            local_aggregate_rd_o
 );
 
   `include "pna_assert.svh"
@@ -137,12 +137,12 @@ module pna_repl_grp
   // Decision reads have fixed timing and always win. The write buffer goes next, and the local
   // aggregate read takes the cycles left. The walk writes both entries at once.
   logic rd_go;
-  logic lagg_go;
+  logic local_aggregate_go;
 
   assign wb_go = wb_valid_q && !rd_valid_i && !walk_q;
-  assign lagg_rd_ready_o = !walk_q && !rd_valid_i && !wb_valid_q;
-  assign lagg_go = lagg_rd_valid_i && lagg_rd_ready_o;
-  assign rd_go = rd_valid_i || lagg_go;
+  assign local_aggregate_rd_ready_o = !walk_q && !rd_valid_i && !wb_valid_q;
+  assign local_aggregate_go = local_aggregate_rd_valid_i && local_aggregate_rd_ready_o;
+  assign rd_go = rd_valid_i || local_aggregate_go;
 
   // ---------------------------------------------------------------------------
   // READ ENTRY
@@ -150,29 +150,29 @@ module pna_repl_grp
   // Both entries are read, and the one to answer with is chosen beside the access. A frame of the
   // previous version sees the entry that was live before the last commit, but only for groups that
   // the commit switched; every other group has one entry for both versions.
-  logic [GidW-1:0] lagg_gid;
-  logic lagg_entry;
+  logic [GidW-1:0] local_aggregate_gid;
+  logic local_aggregate_entry;
   logic rd_entry;
   logic entry_q;
   logic rd_sel;
   logic rd_changed;
-  logic lagg_sel;
-  logic lagg_changed;
+  logic local_aggregate_sel;
+  logic local_aggregate_changed;
 
-  assign lagg_gid = lagg_rd_gid_i;
+  assign local_aggregate_gid = local_aggregate_rd_gid_i;
   assign rd_sel = sel_now(rd_gid_i);
   assign rd_changed = changed_now(rd_gid_i);
-  assign lagg_sel = sel_now(lagg_gid);
-  assign lagg_changed = changed_now(lagg_gid);
+  assign local_aggregate_sel = sel_now(local_aggregate_gid);
+  assign local_aggregate_changed = changed_now(local_aggregate_gid);
 
   assign rd_entry = ((rd_ver_i == live_ver_i) || !rd_changed) ? rd_sel : !rd_sel;
-  assign lagg_entry = ((lagg_rd_ver_i == live_ver_i) || !lagg_changed) ? lagg_sel : !lagg_sel;
+  assign local_aggregate_entry = ((local_aggregate_rd_ver_i == live_ver_i) || !local_aggregate_changed) ? local_aggregate_sel : !local_aggregate_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= 1'b0;
     end else if (rd_go) begin
-      entry_q <= rd_valid_i ? rd_entry : lagg_entry;
+      entry_q <= rd_valid_i ? rd_entry : local_aggregate_entry;
     end
   end
 
@@ -191,7 +191,7 @@ module pna_repl_grp
     end else if (wb_valid_q) begin
       ram_addr = wb_gid_q;
     end else begin
-      ram_addr = lagg_gid;
+      ram_addr = local_aggregate_gid;
     end
   end
 
@@ -242,7 +242,7 @@ module pna_repl_grp
   end
 
   assign rd_o = rd_arrive_q ? fresh : hold_q;
-  assign lagg_rd_o = fresh;
+  assign local_aggregate_rd_o = fresh;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -253,7 +253,7 @@ module pna_repl_grp
   assign wb_pending = pending_now(wb_gid_q);
   assign wb_sel = sel_now(wb_gid_q);
 
-  `PNA_ASSERT(no_read_in_walk, walk_q |-> !(rd_valid_i || lagg_rd_valid_i))
+  `PNA_ASSERT(no_read_in_walk, walk_q |-> !(rd_valid_i || local_aggregate_rd_valid_i))
   `PNA_ASSERT(no_write_in_walk, walk_q |-> !(wr_valid_i || commit_i))
   `PNA_ASSERT(decision_reads_spaced, rd_valid_i |=> !rd_valid_i)
   `PNA_ASSERT(writes_spaced, wr_valid_i |=> !wr_valid_i)
@@ -261,14 +261,16 @@ module pna_repl_grp
   `PNA_ASSERT(no_write_at_commit, !(commit_i && wr_valid_i))
   `PNA_ASSERT(buffered_write_pending,
               (commit_i && wb_valid_q) |-> (wb_pending && (wb_entry_q != wb_sel)))
-  `PNA_ASSERT(lagg_hold, (lagg_rd_valid_i && !lagg_rd_ready_o) |=> (lagg_rd_valid_i && $stable
-                         (lagg_rd_gid_i) && $stable(lagg_rd_ver_i)))
+  `PNA_ASSERT(
+      local_aggregate_hold,
+      (local_aggregate_rd_valid_i && !local_aggregate_rd_ready_o) |=> (local_aggregate_rd_valid_i && $stable
+      (local_aggregate_rd_gid_i) && $stable(local_aggregate_rd_ver_i)))
   `PNA_ASSERT(count_in_range, wr_valid_i |-> (32'(wr_i.grp.count) <= MaxChildren))
   `PNA_ASSERT(children_in_range,
               wr_valid_i |-> ((32'(wr_i.grp.base) + 32'(wr_i.grp.count)) <= NumChildren))
   `PNA_ASSERT_KNOWN(rd_valid_known, rd_valid_i)
   `PNA_ASSERT_KNOWN(wr_valid_known, wr_valid_i)
   `PNA_ASSERT_KNOWN(commit_known, commit_i)
-  `PNA_ASSERT_KNOWN(lagg_rd_valid_known, lagg_rd_valid_i)
+  `PNA_ASSERT_KNOWN(local_aggregate_rd_valid_known, local_aggregate_rd_valid_i)
 
 endmodule

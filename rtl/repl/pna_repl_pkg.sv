@@ -41,8 +41,8 @@ package pna_repl_pkg;
   // Source allowed to start the next frame in the ring
   typedef enum logic [1:0] {
     GrantNone = 2'd0,
-    GrantRpl  = 2'd1,
-    GrantLagg = 2'd2
+    GrantRpl = 2'd1,
+    GrantLocalAggregate = 2'd2
   } pna_repl_grant_e;
 
   // Group entry of the local aggregate being written

@@ -17,17 +17,17 @@ module pna_repl_wr
     input  pna_rpl_beat_t rpl_i,
 
     // Local aggregates
-    output logic           [RingCntW-1:0] lagg_space_o,
-    input  logic                          lagg_resv_valid_i,
-    input  logic           [         5:0] lagg_resv_lines_i,
-    input  logic                          lagg_cancel_valid_i,
-    input  logic           [         5:0] lagg_cancel_lines_i,
-    input  logic                          lagg_valid_i,
-    output logic                          lagg_ready_o,
-    input  pna_lagg_beat_t                lagg_i,
-    input  logic                          live_ver_i,
-    output logic                          take_valid_o,
-    output logic                          take_ver_o,
+    output logic                      [RingCntW-1:0] local_aggregate_space_o,
+    input  logic                                     local_aggregate_resv_valid_i,
+    input  logic                      [         5:0] local_aggregate_resv_lines_i,
+    input  logic                                     local_aggregate_cancel_valid_i,
+    input  logic                      [         5:0] local_aggregate_cancel_lines_i,
+    input  logic                                     local_aggregate_valid_i,
+    output logic                                     local_aggregate_ready_o,
+    input  pna_local_aggregate_beat_t                local_aggregate_i,
+    input  logic                                     live_ver_i,
+    output logic                                     take_valid_o,
+    output logic                                     take_ver_o,
 
     // Group entry of a local aggregate in its version
     output logic                grp_rd_valid_o,
@@ -66,7 +66,7 @@ module pna_repl_wr
   // FRAME STATE
   // ---------------------------------------------------------------------------
   logic busy_q;
-  logic lagg_owner_q;  // frame in progress is a local aggregate
+  logic local_aggregate_owner_q;  // frame in progress is a local aggregate
   logic [RingLineW-1:0] head_q;  // next line to allocate
   logic [RingLineW-1:0] line_q;  // next line of the Replicate frame in progress
   logic [RingLineW-1:0] start_q;  // first line of that frame
@@ -78,18 +78,18 @@ module pna_repl_wr
   pna_grp_t grp_q;
 
   logic rpl_first;
-  logic lagg_first;
+  logic local_aggregate_first;
   logic rpl_over;
 
-  assign rpl_first  = !(busy_q && !lagg_owner_q);
-  assign lagg_first = !(busy_q && lagg_owner_q);
+  assign rpl_first = !(busy_q && !local_aggregate_owner_q);
+  assign local_aggregate_first = !(busy_q && local_aggregate_owner_q);
   // Beats past the stated length are taken but never written; the frame fails its length check.
-  assign rpl_over   = (beats_q >= (RingCntW + 1)'(lines_q));
+  assign rpl_over = (beats_q >= (RingCntW + 1)'(lines_q));
 
   // ---------------------------------------------------------------------------
   // SPACE HOLD
   // ---------------------------------------------------------------------------
-  // The first beat of a Replicate frame takes its lines out of lagg_space_o one cycle before the
+  // The first beat of a Replicate frame takes its lines out of local_aggregate_space_o one cycle before the
   // frame may start, so a reservation in the same cycle can never take the same lines.
   logic hold_q;
   logic [RingCntW-1:0] hold_lines_q;
@@ -106,7 +106,7 @@ module pna_repl_wr
   // Lines neither allocated nor reserved, and the same less the held frame, which may go negative
   // while that frame waits. Reservations and returned lines are registered at the port and counted
   // a cycle late, so the emitter's claim never runs on into these sums. Until then the Replicate
-  // start sees free_q less the pending reservation, and space_q (lagg_space_o) is spare_q less it.
+  // start sees free_q less the pending reservation, and space_q (local_aggregate_space_o) is spare_q less it.
   logic [RingCntW-1:0] free_q;
   logic signed [SumW-1:0] spare_q;
   logic [RingCntW-1:0] resv_q;
@@ -130,7 +130,7 @@ module pna_repl_wr
   // Frames are written one at a time. The source that may start next is registered, so that no
   // ready depends on the other source's valid; both valids are sticky, so a grant stays usable.
   pna_repl_grant_e grant_q;
-  logic lagg_turn_q;
+  logic local_aggregate_turn_q;
   logic bank_free_head;
   logic bank_free_line;
 
@@ -141,11 +141,11 @@ module pna_repl_wr
   // HANDSHAKES
   // ---------------------------------------------------------------------------
   logic rpl_fire;
-  logic lagg_fire;
+  logic local_aggregate_fire;
   logic rpl_start;
-  logic lagg_start;
+  logic local_aggregate_start;
   logic rpl_last;
-  logic lagg_last;
+  logic local_aggregate_last;
   logic discard;
 
   always_comb begin
@@ -158,30 +158,30 @@ module pna_repl_wr
   end
 
   always_comb begin
-    if (lagg_first) begin
-      lagg_ready_o = run_i && !busy_q && (grant_q == GrantLagg) && rec_ready_i && bank_free_head;
+    if (local_aggregate_first) begin
+      local_aggregate_ready_o = run_i && !busy_q && (grant_q == GrantLocalAggregate) && rec_ready_i && bank_free_head;
     end else begin
-      lagg_ready_o = bank_free_head && (grp_st_q != GrpWait);
+      local_aggregate_ready_o = bank_free_head && (grp_st_q != GrpWait);
     end
   end
 
   assign rpl_fire = rpl_valid_i && rpl_ready_o;
-  assign lagg_fire = lagg_valid_i && lagg_ready_o;
+  assign local_aggregate_fire = local_aggregate_valid_i && local_aggregate_ready_o;
   assign rpl_start = rpl_fire && rpl_first;
-  assign lagg_start = lagg_fire && lagg_first;
+  assign local_aggregate_start = local_aggregate_fire && local_aggregate_first;
   assign rpl_last = rpl_fire && rpl_i.beat.last;
-  assign lagg_last = lagg_fire && lagg_i.beat.last;
+  assign local_aggregate_last = local_aggregate_fire && local_aggregate_i.beat.last;
   assign discard = rpl_last && rpl_i.len_err;
 
   // ---------------------------------------------------------------------------
   // RING WRITE
   // ---------------------------------------------------------------------------
-  logic src_lagg;
+  logic src_local_aggregate;
 
-  assign src_lagg   = busy_q ? lagg_owner_q : (grant_q == GrantLagg);
-  assign wr_valid_o = lagg_fire || (rpl_fire && (rpl_first || !rpl_over) && !discard);
-  assign wr_line_o  = (src_lagg || rpl_first) ? head_q : line_q;
-  assign wr_data_o  = src_lagg ? lagg_i.beat.data : rpl_i.beat.data;
+  assign src_local_aggregate = busy_q ? local_aggregate_owner_q : (grant_q == GrantLocalAggregate);
+  assign wr_valid_o = local_aggregate_fire || (rpl_fire && (rpl_first || !rpl_over) && !discard);
+  assign wr_line_o = (src_local_aggregate || rpl_first) ? head_q : line_q;
+  assign wr_data_o = src_local_aggregate ? local_aggregate_i.beat.data : rpl_i.beat.data;
 
   // ---------------------------------------------------------------------------
   // GROUP OF A LOCAL AGGREGATE
@@ -192,10 +192,10 @@ module pna_repl_wr
   // the emitter's valid; later beats wait until the read has been granted.
   logic grp_grant;
 
-  assign take_valid_o = lagg_start;
+  assign take_valid_o = local_aggregate_start;
   assign take_ver_o = live_ver_i;
 
-  assign grp_rd_valid_o = busy_q && lagg_owner_q && (grp_st_q == GrpWait);
+  assign grp_rd_valid_o = busy_q && local_aggregate_owner_q && (grp_st_q == GrpWait);
   assign grp_rd_gid_o = gid_q;
   assign grp_rd_ver_o = ver_q;
   assign grp_grant = grp_rd_valid_o && grp_rd_ready_i;
@@ -203,23 +203,23 @@ module pna_repl_wr
   // ---------------------------------------------------------------------------
   // RECORDS
   // ---------------------------------------------------------------------------
-  logic [RingCntW-1:0] rb_lines;
-  logic [  RingCntW:0] lagg_beats;
+  logic [RingCntW-1:0] replicate_lines;
+  logic [  RingCntW:0] local_aggregate_beats;
 
-  assign rb_lines = rpl_first ? hold_lines_q : lines_q;
-  assign lagg_beats = lagg_first ? (RingCntW + 1)'(1) : beats_q + 1'b1;
+  assign replicate_lines = rpl_first ? hold_lines_q : lines_q;
+  assign local_aggregate_beats = local_aggregate_first ? (RingCntW + 1)'(1) : beats_q + 1'b1;
 
-  assign rec_valid_o = (rpl_last && !discard) || lagg_last;
+  assign rec_valid_o = (rpl_last && !discard) || local_aggregate_last;
 
   always_comb begin
     rec_o = '0;
-    if (src_lagg) begin
-      rec_o.beats_m1 = RingLineW'(lagg_beats - 1'b1);
-      rec_o.last_len_m1 = lagg_i.beat.len_m1;
+    if (src_local_aggregate) begin
+      rec_o.beats_m1 = RingLineW'(local_aggregate_beats - 1'b1);
+      rec_o.last_len_m1 = local_aggregate_i.beat.len_m1;
       rec_o.grp = (grp_st_q == GrpArrive) ? grp_rd_i : grp_q;
       rec_o.ver = ver_q;
     end else begin
-      rec_o.beats_m1 = RingLineW'(rb_lines - 1'b1);
+      rec_o.beats_m1 = RingLineW'(replicate_lines - 1'b1);
       rec_o.last_len_m1 = rpl_i.beat.len_m1;
       rec_o.grp = rpl_i.grp;
       rec_o.ver = rpl_i.ver;
@@ -240,11 +240,11 @@ module pna_repl_wr
   pna_repl_grant_e grant_d;
   logic busy_d;
   logic rpl_want;
-  logic lagg_want;
+  logic local_aggregate_want;
   logic hold_d;
   logic [RingCntW-1:0] hold_lines_d;
 
-  assign busy_d = (busy_q || rpl_start || lagg_start) && !(rpl_last || lagg_last);
+  assign busy_d = (busy_q || rpl_start || local_aggregate_start) && !(rpl_last || local_aggregate_last);
   assign hold_d = hold_set || (hold_q && !rpl_start);
   assign hold_lines_d = hold_set ? new_lines : hold_lines_q;
 
@@ -256,21 +256,21 @@ module pna_repl_wr
   logic signed [SumW-1:0] space_sum;
   logic [RingCntW-1:0] space_d;
 
-  assign cancel_lines = lagg_cancel_valid_i ? RingCntW'(lagg_cancel_lines_i) : '0;
-  assign resv_lines = lagg_resv_valid_i ? RingCntW'(lagg_resv_lines_i) : '0;
+  assign cancel_lines = local_aggregate_cancel_valid_i ? RingCntW'(local_aggregate_cancel_lines_i) : '0;
+  assign resv_lines = local_aggregate_resv_valid_i ? RingCntW'(local_aggregate_resv_lines_i) : '0;
 
   // The Replicate terms come last, because they follow the input handshake. A discard ends a frame
   // and a start or a hold begins one, so at most one of them is present.
   assign gain = ext(cancel_pend_q) + ext(freed_valid_i ? freed_lines_i : '0) - ext(resv_pend_q);
   assign free_base = ext(free_q) + gain;
   assign spare_base = spare_q + gain;
-  assign space_base = spare_base - ext(RingCntW'(lagg_resv_lines_i));
+  assign space_base = spare_base - ext(RingCntW'(local_aggregate_resv_lines_i));
 
   always_comb begin
     if (discard) begin
-      free_sum  = free_base + ext(rb_lines);
-      spare_sum = spare_base + ext(rb_lines);
-      space_sum = space_base + ext(rb_lines);
+      free_sum  = free_base + ext(replicate_lines);
+      spare_sum = spare_base + ext(replicate_lines);
+      space_sum = space_base + ext(replicate_lines);
     end else begin
       free_sum  = rpl_start ? free_base - ext(hold_lines_q) : free_base;
       spare_sum = hold_set ? spare_base - ext(new_lines) : spare_base;
@@ -280,53 +280,61 @@ module pna_repl_wr
 
   // The reservation's valid comes late from the emitter's claim, so it only picks the result.
   always_comb begin
-    if (lagg_resv_valid_i) begin
+    if (local_aggregate_resv_valid_i) begin
       space_d = space_sum[SumW-1] ? '0 : RingCntW'(space_sum);
     end else begin
       space_d = spare_sum[SumW-1] ? '0 : RingCntW'(spare_sum);
     end
   end
 
-  assign resv_sum = ext(resv_q) + ext(resv_pend_q) - ext(cancel_pend_q) - ext(RingCntW'(lagg_fire));
+  assign resv_sum = ext(
+      resv_q
+  ) + ext(
+      resv_pend_q
+  ) - ext(
+      cancel_pend_q
+  ) - ext(
+      RingCntW'(local_aggregate_fire)
+  );
 
   assign rpl_want = hold_d && (free_now >= ext(hold_lines_d)) && rec_ready_i;
-  assign lagg_want = lagg_valid_i && !lagg_fire && rec_ready_i;
+  assign local_aggregate_want = local_aggregate_valid_i && !local_aggregate_fire && rec_ready_i;
 
   always_comb begin
     grant_d = GrantNone;
     if (!busy_d) begin
-      if (rpl_want && lagg_want) begin
-        grant_d = lagg_turn_q ? GrantLagg : GrantRpl;
+      if (rpl_want && local_aggregate_want) begin
+        grant_d = local_aggregate_turn_q ? GrantLocalAggregate : GrantRpl;
       end else if (rpl_want) begin
         grant_d = GrantRpl;
-      end else if (lagg_want) begin
-        grant_d = GrantLagg;
+      end else if (local_aggregate_want) begin
+        grant_d = GrantLocalAggregate;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q        <= 1'b0;
-      lagg_owner_q  <= 1'b0;
-      head_q        <= '0;
-      line_q        <= '0;
-      start_q       <= '0;
-      lines_q       <= '0;
-      beats_q       <= '0;
-      gid_q         <= '0;
-      ver_q         <= 1'b0;
-      grp_st_q      <= GrpWait;
-      hold_q        <= 1'b0;
-      hold_lines_q  <= '0;
-      free_q        <= RingCntW'(RingLines);
-      spare_q       <= ext(RingCntW'(RingLines));
-      resv_q        <= '0;
-      resv_pend_q   <= '0;
-      cancel_pend_q <= '0;
-      space_q       <= RingCntW'(RingLines);
-      grant_q       <= GrantNone;
-      lagg_turn_q   <= 1'b0;
+      busy_q                  <= 1'b0;
+      local_aggregate_owner_q <= 1'b0;
+      head_q                  <= '0;
+      line_q                  <= '0;
+      start_q                 <= '0;
+      lines_q                 <= '0;
+      beats_q                 <= '0;
+      gid_q                   <= '0;
+      ver_q                   <= 1'b0;
+      grp_st_q                <= GrpWait;
+      hold_q                  <= 1'b0;
+      hold_lines_q            <= '0;
+      free_q                  <= RingCntW'(RingLines);
+      spare_q                 <= ext(RingCntW'(RingLines));
+      resv_q                  <= '0;
+      resv_pend_q             <= '0;
+      cancel_pend_q           <= '0;
+      space_q                 <= RingCntW'(RingLines);
+      grant_q                 <= GrantNone;
+      local_aggregate_turn_q  <= 1'b0;
     end else begin
       busy_q        <= busy_d;
       hold_q        <= hold_d;
@@ -341,13 +349,13 @@ module pna_repl_wr
 
       // Replicate frame
       if (rpl_start) begin
-        lagg_owner_q <= 1'b0;
-        start_q      <= head_q;
-        lines_q      <= hold_lines_q;
-        head_q       <= head_q + RingLineW'(hold_lines_q);
-        line_q       <= head_q + 1'b1;
-        beats_q      <= (RingCntW + 1)'(1);
-        lagg_turn_q  <= 1'b1;
+        local_aggregate_owner_q <= 1'b0;
+        start_q                 <= head_q;
+        lines_q                 <= hold_lines_q;
+        head_q                  <= head_q + RingLineW'(hold_lines_q);
+        line_q                  <= head_q + 1'b1;
+        beats_q                 <= (RingCntW + 1)'(1);
+        local_aggregate_turn_q  <= 1'b1;
       end else if (rpl_fire) begin
         line_q  <= line_q + 1'b1;
         beats_q <= (&beats_q) ? beats_q : beats_q + 1'b1;
@@ -357,19 +365,19 @@ module pna_repl_wr
       end
 
       // Local aggregate
-      if (lagg_fire) begin
+      if (local_aggregate_fire) begin
         head_q  <= head_q + 1'b1;
-        beats_q <= lagg_beats;
+        beats_q <= local_aggregate_beats;
       end
-      if (lagg_start) begin
-        lagg_owner_q <= 1'b1;
-        gid_q        <= lagg_i.gid;
-        ver_q        <= live_ver_i;
-        lagg_turn_q  <= 1'b0;
+      if (local_aggregate_start) begin
+        local_aggregate_owner_q <= 1'b1;
+        gid_q                   <= local_aggregate_i.gid;
+        ver_q                   <= live_ver_i;
+        local_aggregate_turn_q  <= 1'b0;
       end
       if (grp_grant) begin
         grp_st_q <= GrpArrive;
-      end else if (lagg_start) begin
+      end else if (local_aggregate_start) begin
         grp_st_q <= GrpWait;
       end else if (grp_st_q == GrpArrive) begin
         grp_st_q <= GrpHeld;
@@ -383,7 +391,7 @@ module pna_repl_wr
     end
   end
 
-  assign lagg_space_o = space_q;
+  assign local_aggregate_space_o = space_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -397,30 +405,38 @@ module pna_repl_wr
   `PNA_ASSERT(space_matches, space_q == (spare_pend[SumW-1] ? '0 : RingCntW'(spare_pend)))
   `PNA_ASSERT(spare_in_range, spare_sum <= ext(RingCntW'(RingLines)))
   `PNA_ASSERT(resv_no_underflow, resv_sum >= 0)
-  `PNA_ASSERT(resv_within_space,
-              lagg_resv_valid_i |-> (RingCntW'(lagg_resv_lines_i) <= lagg_space_o))
-  `PNA_ASSERT(lagg_beat_reserved, lagg_fire |-> ((resv_q != '0) || (resv_pend_q != '0)))
+  `PNA_ASSERT(
+      resv_within_space,
+      local_aggregate_resv_valid_i |-> (RingCntW'(local_aggregate_resv_lines_i) <= local_aggregate_space_o))
+  `PNA_ASSERT(local_aggregate_beat_reserved,
+              local_aggregate_fire |-> ((resv_q != '0) || (resv_pend_q != '0)))
   `PNA_ASSERT(one_space_event, !(discard && (rpl_start || hold_set)))
-  `PNA_ASSERT(one_source, !(rpl_fire && lagg_fire))
+  `PNA_ASSERT(one_source, !(rpl_fire && local_aggregate_fire))
   `PNA_ASSERT(one_start_pending, (hold_q && rpl_first && rpl_valid_i) |-> !hold_set)
   `PNA_ASSERT(rec_room, rec_valid_o |-> rec_ready_i)
   `PNA_ASSERT(frame_fits_buffer,
               (rpl_valid_i && rpl_first) |-> (32'(rpl_i.frame_bytes) <= RingLines * BeatBytes))
   `PNA_ASSERT(rpl_two_beats, rpl_start |-> !rpl_i.beat.last)
-  `PNA_ASSERT(lagg_two_beats, lagg_start |-> !lagg_i.beat.last)
-  `PNA_ASSERT(lagg_entry_before_last, (lagg_fire && !lagg_first) |-> (grp_st_q != GrpWait))
-  `PNA_ASSERT(lagg_fits_buffer,
-              lagg_fire |-> (lagg_first || (beats_q < (RingCntW + 1)'(RingLines))))
+  `PNA_ASSERT(local_aggregate_two_beats, local_aggregate_start |-> !local_aggregate_i.beat.last)
+  `PNA_ASSERT(local_aggregate_entry_before_last,
+              (local_aggregate_fire && !local_aggregate_first) |-> (grp_st_q != GrpWait))
+  `PNA_ASSERT(
+      local_aggregate_fits_buffer,
+      local_aggregate_fire |-> (local_aggregate_first || (beats_q < (RingCntW + 1)'(RingLines))))
   `PNA_ASSERT(
       rpl_length_checked,
       (rpl_last && !rpl_first && !rpl_i.len_err) |-> ((beats_q + 1'b1) == (RingCntW + 1)'(lines_q)))
   `PNA_ASSERT(rpl_hold, (rpl_valid_i && !rpl_ready_o) |=> (rpl_valid_i && $stable(rpl_i)))
-  `PNA_ASSERT(lagg_hold, (lagg_valid_i && !lagg_ready_o) |=> (lagg_valid_i && $stable(lagg_i)))
-  `PNA_ASSERT(grant_source_waits, (!busy_q && (grant_q == GrantLagg)) |-> lagg_valid_i)
+  `PNA_ASSERT(
+      local_aggregate_hold,
+      (local_aggregate_valid_i && !local_aggregate_ready_o) |=> (local_aggregate_valid_i && $stable
+      (local_aggregate_i)))
+  `PNA_ASSERT(grant_source_waits,
+              (!busy_q && (grant_q == GrantLocalAggregate)) |-> local_aggregate_valid_i)
   `PNA_ASSERT(write_bank_free, wr_valid_o |-> !(rd_busy_i && (rd_bank_i == wr_line_o[0])))
   `PNA_ASSERT_KNOWN(rpl_valid_known, rpl_valid_i)
-  `PNA_ASSERT_KNOWN(lagg_valid_known, lagg_valid_i)
-  `PNA_ASSERT_KNOWN(resv_valid_known, lagg_resv_valid_i)
-  `PNA_ASSERT_KNOWN(cancel_valid_known, lagg_cancel_valid_i)
+  `PNA_ASSERT_KNOWN(local_aggregate_valid_known, local_aggregate_valid_i)
+  `PNA_ASSERT_KNOWN(resv_valid_known, local_aggregate_resv_valid_i)
+  `PNA_ASSERT_KNOWN(cancel_valid_known, local_aggregate_cancel_valid_i)
 
 endmodule

@@ -1,17 +1,17 @@
 // Change of the bottom node of a path: new internal word, new bucket or new child node.
 module pna_sid_lpm_bottom #(
-    parameter  int unsigned KeyW     = 64,
-    parameter  int unsigned RootBits = 9,
-    parameter  int unsigned Stride   = 5,
-    parameter  int unsigned Levels   = 11,
-    parameter  int unsigned DataW    = 2,
-    parameter  int unsigned NPtrW    = 10,
-    parameter  int unsigned LPtrW    = 13,
-    localparam int unsigned FanW     = 1 << Stride,
-    localparam int unsigned NodeFmtW = 2 * FanW + NPtrW + LPtrW + DataW + 5,
-    localparam int unsigned PfxW     = KeyW + $clog2(KeyW + 1) + DataW,
-    localparam int unsigned LvlW     = $clog2(Levels + 2),
-    localparam int unsigned RbReqW   = NodeFmtW + 4 * FanW + LvlW + Stride + 3
+    parameter  int unsigned KeyW        = 64,
+    parameter  int unsigned RootBits    = 9,
+    parameter  int unsigned Stride      = 5,
+    parameter  int unsigned Levels      = 11,
+    parameter  int unsigned DataW       = 2,
+    parameter  int unsigned NPtrW       = 10,
+    parameter  int unsigned LPtrW       = 13,
+    localparam int unsigned FanW        = 1 << Stride,
+    localparam int unsigned NodeFmtW    = 2 * FanW + NPtrW + LPtrW + DataW + 5,
+    localparam int unsigned PfxW        = KeyW + $clog2(KeyW + 1) + DataW,
+    localparam int unsigned LvlW        = $clog2(Levels + 2),
+    localparam int unsigned RebuildReqW = NodeFmtW + 4 * FanW + LvlW + Stride + 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,11 +32,11 @@ module pna_sid_lpm_bottom #(
     output logic [NodeFmtW-1:0] node_o,
 
     // Block rebuild
-    output logic                rb_start_o,
-    output logic [  RbReqW-1:0] rb_req_o,
-    input  logic                rb_done_i,
-    input  logic                rb_fail_i,
-    input  logic [NodeFmtW-1:0] rb_cur_i,
+    output logic                   rebuild_start_o,
+    output logic [RebuildReqW-1:0] rebuild_req_o,
+    input  logic                   rebuild_done_i,
+    input  logic                   rebuild_fail_i,
+    input  logic [   NodeFmtW-1:0] rebuild_cur_i,
 
     // Subtree builder
     output logic                          mk_start_o,
@@ -56,8 +56,8 @@ module pna_sid_lpm_bottom #(
           node_t
       ) || PfxW != $bits(
           pfx_t
-      ) || LvlW != LevelW || RbReqW != $bits(
-          rb_req_t
+      ) || LvlW != LevelW || RebuildReqW != $bits(
+          rebuild_req_t
       )) begin : g_width_check
     $error("pna_sid_lpm_bottom: port widths do not match the word formats");
   end
@@ -88,21 +88,21 @@ module pna_sid_lpm_bottom #(
   state_e state_q, state_d;
   call_e call_q, call_d;
   logic root_q;  // the new node goes into the root entry
-  logic rb_start_q, rb_start_d;
+  logic rebuild_start_q, rebuild_start_d;
   logic mk_start_q, mk_start_d;
   node_t cur_q, cur_d;
 
   // SEQUENCER
   always_comb begin
-    state_d      = state_q;
-    call_d       = call_q;
-    cur_d        = cur_q;
-    rb_start_d   = 1'b0;
-    mk_start_d   = 1'b0;
-    done_o       = 1'b0;
-    fail_o       = 1'b0;
-    node_valid_o = 1'b0;
-    node_o       = cur_q;
+    state_d         = state_q;
+    call_d          = call_q;
+    cur_d           = cur_q;
+    rebuild_start_d = 1'b0;
+    mk_start_d      = 1'b0;
+    done_o          = 1'b0;
+    fail_o          = 1'b0;
+    node_valid_o    = 1'b0;
+    node_o          = cur_q;
 
     unique case (state_q)
       // The node is loaded while idle, so that the start does not reach its register
@@ -113,9 +113,9 @@ module pna_sid_lpm_bottom #(
             mk_start_d = 1'b1;
             state_d    = StBuild;
           end else begin
-            call_d     = (route == RouteInt) ? CallInt : CallBucket;
-            rb_start_d = 1'b1;
-            state_d    = StCall;
+            call_d          = (route == RouteInt) ? CallInt : CallBucket;
+            rebuild_start_d = 1'b1;
+            state_d         = StCall;
           end
         end
       end
@@ -135,15 +135,15 @@ module pna_sid_lpm_bottom #(
       end
 
       StLeaf: begin
-        call_d     = CallLeaf;
-        rb_start_d = 1'b1;
-        state_d    = StCall;
+        call_d          = CallLeaf;
+        rebuild_start_d = 1'b1;
+        state_d         = StCall;
       end
 
       StCall: begin
-        if (rb_done_i) begin
-          cur_d = node_t'(rb_cur_i);
-          if (rb_fail_i) begin
+        if (rebuild_done_i) begin
+          cur_d = node_t'(rebuild_cur_i);
+          if (rebuild_fail_i) begin
             done_o  = 1'b1;
             fail_o  = 1'b1;
             state_d = StIdle;
@@ -154,9 +154,9 @@ module pna_sid_lpm_bottom #(
       end
 
       StChild: begin
-        call_d     = CallChild;
-        rb_start_d = 1'b1;
-        state_d    = StCall;
+        call_d          = CallChild;
+        rebuild_start_d = 1'b1;
+        state_d         = StCall;
       end
 
       StDone: begin
@@ -173,11 +173,11 @@ module pna_sid_lpm_bottom #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= StIdle;
-      rb_start_q <= 1'b0;
+      rebuild_start_q <= 1'b0;
       mk_start_q <= 1'b0;
     end else begin
       state_q    <= state_d;
-      rb_start_q <= rb_start_d;
+      rebuild_start_q <= rebuild_start_d;
       mk_start_q <= mk_start_d;
     end
   end
@@ -192,29 +192,29 @@ module pna_sid_lpm_bottom #(
 
   // OUTPUTS
   // Everything but the current node and the call holds from the decision.
-  rb_req_t rb_req;
+  rebuild_req_t rebuild_req;
 
   always_comb begin
-    rb_req.leaf   = call_q == CallBucket || call_q == CallLeaf;
-    rb_req.level  = level_i;
-    rb_req.cur    = cur_q;
-    rb_req.old_hi = bot.hi;
-    rb_req.old_lo = bot.lo;
-    rb_req.new_hi = new_hi_i;
-    rb_req.new_lo = new_lo_i;
-    rb_req.tgt_v  = call_q == CallBucket || call_q == CallChild;
-    rb_req.tgt    = branch_i;
-    rb_req.wmode  = call_q == CallInt;
+    rebuild_req.leaf   = call_q == CallBucket || call_q == CallLeaf;
+    rebuild_req.level  = level_i;
+    rebuild_req.cur    = cur_q;
+    rebuild_req.old_hi = bot.hi;
+    rebuild_req.old_lo = bot.lo;
+    rebuild_req.new_hi = new_hi_i;
+    rebuild_req.new_lo = new_lo_i;
+    rebuild_req.tgt_v  = call_q == CallBucket || call_q == CallChild;
+    rebuild_req.tgt    = branch_i;
+    rebuild_req.wmode  = call_q == CallInt;
   end
 
-  assign rb_start_o = rb_start_q;
-  assign rb_req_o   = rb_req;
+  assign rebuild_start_o = rebuild_start_q;
+  assign rebuild_req_o = rebuild_req;
 
   assign mk_start_o = mk_start_q;
-  assign mk_top_o   = level_i + 1'b1;
-  assign mk_pfx_o   = mk_pfx_i;
-  assign mk_fb_v_o  = mk_fb_i[DataW];
-  assign mk_fb_d_o  = mk_fb_i[DataW-1:0];
+  assign mk_top_o = level_i + 1'b1;
+  assign mk_pfx_o = mk_pfx_i;
+  assign mk_fb_v_o = mk_fb_i[DataW];
+  assign mk_fb_d_o = mk_fb_i[DataW-1:0];
 
   // ASSERTIONS
   `PNA_ASSERT(start_when_idle, start_i |-> state_q == StIdle)

@@ -1,18 +1,18 @@
 // Copy of one node of the path above the change, with the changed branch in place.
 module pna_sid_lpm_pathcopy #(
-    parameter  int unsigned KeyW     = 64,
-    parameter  int unsigned RootBits = 9,
-    parameter  int unsigned Stride   = 5,
-    parameter  int unsigned Levels   = 11,
-    parameter  int unsigned DataW    = 2,
-    parameter  int unsigned NPtrW    = 10,
-    parameter  int unsigned LPtrW    = 13,
-    parameter  int unsigned BankW    = 4,
-    parameter  int unsigned AddrW    = 13,
-    localparam int unsigned FanW     = 1 << Stride,
-    localparam int unsigned NodeFmtW = 2 * FanW + NPtrW + LPtrW + DataW + 5,
-    localparam int unsigned LvlW     = $clog2(Levels + 2),
-    localparam int unsigned RbReqW   = NodeFmtW + 4 * FanW + LvlW + Stride + 3
+    parameter  int unsigned KeyW        = 64,
+    parameter  int unsigned RootBits    = 9,
+    parameter  int unsigned Stride      = 5,
+    parameter  int unsigned Levels      = 11,
+    parameter  int unsigned DataW       = 2,
+    parameter  int unsigned NPtrW       = 10,
+    parameter  int unsigned LPtrW       = 13,
+    parameter  int unsigned BankW       = 4,
+    parameter  int unsigned AddrW       = 13,
+    localparam int unsigned FanW        = 1 << Stride,
+    localparam int unsigned NodeFmtW    = 2 * FanW + NPtrW + LPtrW + DataW + 5,
+    localparam int unsigned LvlW        = $clog2(Levels + 2),
+    localparam int unsigned RebuildReqW = NodeFmtW + 4 * FanW + LvlW + Stride + 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,11 +32,11 @@ module pna_sid_lpm_pathcopy #(
     output logic [NodeFmtW-1:0] node_o,  // otherwise the copy replaces the branch above
 
     // Block rebuild
-    output logic                rb_start_o,
-    output logic [  RbReqW-1:0] rb_req_o,
-    input  logic                rb_done_i,
-    input  logic                rb_fail_i,
-    input  logic [NodeFmtW-1:0] rb_cur_i,
+    output logic                   rebuild_start_o,
+    output logic [RebuildReqW-1:0] rebuild_req_o,
+    input  logic                   rebuild_done_i,
+    input  logic                   rebuild_fail_i,
+    input  logic [   NodeFmtW-1:0] rebuild_cur_i,
 
     // Release of a node that lost its last content
     output logic             jnl_valid_o,
@@ -50,8 +50,8 @@ module pna_sid_lpm_pathcopy #(
 
   if (NodeFmtW != $bits(
           node_t
-      ) || LvlW != LevelW || RbReqW != $bits(
-          rb_req_t
+      ) || LvlW != LevelW || RebuildReqW != $bits(
+          rebuild_req_t
       )) begin : g_width_check
     $error("pna_sid_lpm_pathcopy: port widths do not match the word formats");
   end
@@ -77,7 +77,7 @@ module pna_sid_lpm_pathcopy #(
   node_t cur_q, cur_d;
   logic [Fan-1:0] old_hi_q, old_hi_d, old_lo_q, old_lo_d;
   logic [Fan-1:0] new_hi_q, new_hi_d, new_lo_q, new_lo_d;
-  logic rb_start_q, rb_start_d;
+  logic rebuild_start_q, rebuild_start_d;
   logic               chain_q;  // the node holds nothing but the child on the path
 
   rep_e               rep;
@@ -92,22 +92,22 @@ module pna_sid_lpm_pathcopy #(
 
   // SEQUENCER
   always_comb begin
-    state_d     = state_q;
-    call_d      = call_q;
-    cur_d       = cur_q;
-    old_hi_d    = old_hi_q;
-    old_lo_d    = old_lo_q;
-    new_hi_d    = new_hi_q;
-    new_lo_d    = new_lo_q;
-    rb_start_d  = 1'b0;
-    done_o      = 1'b0;
-    fail_o      = 1'b0;
-    root_o      = 1'b0;
-    removed_o   = 1'b0;
-    jnl_valid_o = 1'b0;
-    jnl_bank_o  = BankW'(level_i) + 1'b1;
-    jnl_ptr_o   = AddrW'(cur_q.cptr);
-    jnl_priv_o  = cur_q.cpriv;
+    state_d         = state_q;
+    call_d          = call_q;
+    cur_d           = cur_q;
+    old_hi_d        = old_hi_q;
+    old_lo_d        = old_lo_q;
+    new_hi_d        = new_hi_q;
+    new_lo_d        = new_lo_q;
+    rebuild_start_d = 1'b0;
+    done_o          = 1'b0;
+    fail_o          = 1'b0;
+    root_o          = 1'b0;
+    removed_o       = 1'b0;
+    jnl_valid_o     = 1'b0;
+    jnl_bank_o      = BankW'(level_i) + 1'b1;
+    jnl_ptr_o       = AddrW'(cur_q.cptr);
+    jnl_priv_o      = cur_q.cpriv;
 
     unique case (state_q)
       // The node one level up is registered in a cycle of its own
@@ -126,9 +126,9 @@ module pna_sid_lpm_pathcopy #(
           root_o  = 1'b1;
           state_d = StIdle;
         end else if (rep == RepNode) begin
-          call_d     = CallChild;
-          rb_start_d = 1'b1;
-          state_d    = StCall;
+          call_d          = CallChild;
+          rebuild_start_d = 1'b1;
+          state_d         = StCall;
         end else if (chain_q) begin
           // A node whose only content collapsed goes away too
           jnl_valid_o = 1'b1;
@@ -138,15 +138,15 @@ module pna_sid_lpm_pathcopy #(
         end else begin
           {new_hi_d[up_branch], new_lo_d[up_branch]} = rep_cnt_i;
           call_d                                     = CallDrop;
-          rb_start_d                                 = 1'b1;
+          rebuild_start_d                            = 1'b1;
           state_d                                    = StCall;
         end
       end
 
       StCall: begin
-        if (rb_done_i) begin
-          cur_d = node_t'(rb_cur_i);
-          if (rb_fail_i) begin
+        if (rebuild_done_i) begin
+          cur_d = node_t'(rebuild_cur_i);
+          if (rebuild_fail_i) begin
             done_o  = 1'b1;
             fail_o  = 1'b1;
             state_d = StIdle;
@@ -157,9 +157,9 @@ module pna_sid_lpm_pathcopy #(
       end
 
       StLeaf: begin
-        call_d     = CallBucket;
-        rb_start_d = 1'b1;
-        state_d    = StCall;
+        call_d          = CallBucket;
+        rebuild_start_d = 1'b1;
+        state_d         = StCall;
       end
 
       StDone: begin
@@ -180,10 +180,10 @@ module pna_sid_lpm_pathcopy #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= StIdle;
-      rb_start_q <= 1'b0;
+      rebuild_start_q <= 1'b0;
     end else begin
       state_q    <= state_d;
-      rb_start_q <= rb_start_d;
+      rebuild_start_q <= rebuild_start_d;
     end
   end
 
@@ -202,23 +202,23 @@ module pna_sid_lpm_pathcopy #(
 
   // OUTPUTS
   assign node_o = cur_q;
-  rb_req_t rb_req;
+  rebuild_req_t rebuild_req;
 
   always_comb begin
-    rb_req.leaf   = call_q == CallBucket;
-    rb_req.level  = level_i;
-    rb_req.cur    = cur_q;
-    rb_req.old_hi = old_hi_q;
-    rb_req.old_lo = old_lo_q;
-    rb_req.new_hi = new_hi_q;
-    rb_req.new_lo = new_lo_q;
-    rb_req.tgt_v  = call_q != CallDrop;
-    rb_req.tgt    = up_branch;
-    rb_req.wmode  = 1'b0;
+    rebuild_req.leaf   = call_q == CallBucket;
+    rebuild_req.level  = level_i;
+    rebuild_req.cur    = cur_q;
+    rebuild_req.old_hi = old_hi_q;
+    rebuild_req.old_lo = old_lo_q;
+    rebuild_req.new_hi = new_hi_q;
+    rebuild_req.new_lo = new_lo_q;
+    rebuild_req.tgt_v  = call_q != CallDrop;
+    rebuild_req.tgt    = up_branch;
+    rebuild_req.wmode  = 1'b0;
   end
 
-  assign rb_start_o = rb_start_q;
-  assign rb_req_o   = rb_req;
+  assign rebuild_start_o = rebuild_start_q;
+  assign rebuild_req_o   = rebuild_req;
 
   // ASSERTIONS
   `PNA_ASSERT(start_when_idle, start_i |-> state_q == StIdle || done_o)

@@ -107,7 +107,7 @@ typedef struct packed {
   logic              tgt_v;  // the branch gets new content
   logic [Stride-1:0] tgt;
   logic              wmode;  // the internal word changes
-} rb_req_t;
+} rebuild_req_t;
 
 // Bank word widths; sub-modules receive them as parameters and check them against these.
 // Not every module that includes the formats needs every width.

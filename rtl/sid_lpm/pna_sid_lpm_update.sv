@@ -58,24 +58,24 @@ module pna_sid_lpm_update #(
     input  logic [        1:0][   LeafW-1:0] wk_bucket_i,
 
     // Block rebuild
-    output logic                           rb_start_o,
-    output logic                           rb_leaf_o,
-    output logic [    LvlW-1:0]            rb_level_o,
-    output logic [NodeFmtW-1:0]            rb_cur_o,
-    output logic [    FanW-1:0]            rb_old_hi_o,
-    output logic [    FanW-1:0]            rb_old_lo_o,
-    output logic [    FanW-1:0]            rb_new_hi_o,
-    output logic [    FanW-1:0]            rb_new_lo_o,
-    output logic                           rb_tgt_v_o,
-    output logic [  Stride-1:0]            rb_tgt_o,
-    output logic [NodeFmtW-1:0]            rb_tgt_node_o,
-    output logic [         1:0][LeafW-1:0] rb_tgt_leaf_o,
-    output logic                           rb_wmode_o,
-    output logic                           rb_wnew_v_o,
-    output logic [ IntFmtW-1:0]            rb_wnew_o,
-    input  logic                           rb_done_i,
-    input  logic                           rb_fail_i,
-    input  logic [NodeFmtW-1:0]            rb_cur_i,
+    output logic                           rebuild_start_o,
+    output logic                           rebuild_leaf_o,
+    output logic [    LvlW-1:0]            rebuild_level_o,
+    output logic [NodeFmtW-1:0]            rebuild_cur_o,
+    output logic [    FanW-1:0]            rebuild_old_hi_o,
+    output logic [    FanW-1:0]            rebuild_old_lo_o,
+    output logic [    FanW-1:0]            rebuild_new_hi_o,
+    output logic [    FanW-1:0]            rebuild_new_lo_o,
+    output logic                           rebuild_tgt_v_o,
+    output logic [  Stride-1:0]            rebuild_tgt_o,
+    output logic [NodeFmtW-1:0]            rebuild_tgt_node_o,
+    output logic [         1:0][LeafW-1:0] rebuild_tgt_leaf_o,
+    output logic                           rebuild_wmode_o,
+    output logic                           rebuild_wnew_v_o,
+    output logic [ IntFmtW-1:0]            rebuild_wnew_o,
+    input  logic                           rebuild_done_i,
+    input  logic                           rebuild_fail_i,
+    input  logic [NodeFmtW-1:0]            rebuild_cur_i,
 
     // Subtree builder
     output logic                          mk_start_o,
@@ -256,9 +256,9 @@ module pna_sid_lpm_update #(
   );
 
   // Bottom node
-  logic bt_start, bt_done, bt_fail, bt_node_valid, bt_rb_start;
+  logic bt_start, bt_done, bt_fail, bt_node_valid, bt_rebuild_start;
   logic [NodeFmtW-1:0] bt_node;
-  rb_req_t bt_rb_req;
+  rebuild_req_t bt_rebuild_req;
 
   assign bt_start = dc_done && dc_route inside {RouteRootNode, RouteInt, RouteNewNode, RouteBucket};
 
@@ -271,34 +271,34 @@ module pna_sid_lpm_update #(
       .NPtrW   (NPtrW),
       .LPtrW   (LPtrW)
   ) u_bottom (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (bt_start),
-      .route_i     (dc_route_bits),
-      .level_i     (kb),
-      .bot_i       (dc_bot),
-      .branch_i    (dc_branch),
-      .new_hi_i    (dc_new_hi),
-      .new_lo_i    (dc_new_lo),
-      .mk_pfx_i    (dc_mk_pfx),
-      .mk_fb_i     (dc_mk_fb),
-      .done_o      (bt_done),
-      .fail_o      (bt_fail),
-      .node_valid_o(bt_node_valid),
-      .node_o      (bt_node),
-      .rb_start_o  (bt_rb_start),
-      .rb_req_o    (bt_rb_req),
-      .rb_done_i   (rb_done_i),
-      .rb_fail_i   (rb_fail_i),
-      .rb_cur_i    (rb_cur_i),
-      .mk_start_o  (mk_start_o),
-      .mk_top_o    (mk_top_o),
-      .mk_pfx_o    (mk_pfx_o),
-      .mk_fb_v_o   (mk_fb_v_o),
-      .mk_fb_d_o   (mk_fb_d_o),
-      .mk_done_i   (mk_done_i),
-      .mk_fail_i   (mk_fail_i),
-      .mk_node_i   (mk_node_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (bt_start),
+      .route_i        (dc_route_bits),
+      .level_i        (kb),
+      .bot_i          (dc_bot),
+      .branch_i       (dc_branch),
+      .new_hi_i       (dc_new_hi),
+      .new_lo_i       (dc_new_lo),
+      .mk_pfx_i       (dc_mk_pfx),
+      .mk_fb_i        (dc_mk_fb),
+      .done_o         (bt_done),
+      .fail_o         (bt_fail),
+      .node_valid_o   (bt_node_valid),
+      .node_o         (bt_node),
+      .rebuild_start_o(bt_rebuild_start),
+      .rebuild_req_o  (bt_rebuild_req),
+      .rebuild_done_i (rebuild_done_i),
+      .rebuild_fail_i (rebuild_fail_i),
+      .rebuild_cur_i  (rebuild_cur_i),
+      .mk_start_o     (mk_start_o),
+      .mk_top_o       (mk_top_o),
+      .mk_pfx_o       (mk_pfx_o),
+      .mk_fb_v_o      (mk_fb_v_o),
+      .mk_fb_d_o      (mk_fb_d_o),
+      .mk_done_i      (mk_done_i),
+      .mk_fail_i      (mk_fail_i),
+      .mk_node_i      (mk_node_i)
   );
 
   // Gather
@@ -350,9 +350,9 @@ module pna_sid_lpm_update #(
   );
 
   // Path copy
-  logic pc_start, pc_done, pc_fail, pc_root, pc_removed, pc_rb_start;
+  logic pc_start, pc_done, pc_fail, pc_root, pc_removed, pc_rebuild_start;
   logic [NodeFmtW-1:0] pc_node;
-  rb_req_t pc_rb_req;
+  rebuild_req_t pc_rebuild_req;
   logic pc_jnl_valid, pc_jnl_priv;
   logic [BankW-1:0] pc_jnl_bank;
   logic [AddrW-1:0] pc_jnl_ptr;
@@ -368,29 +368,29 @@ module pna_sid_lpm_update #(
       .BankW   (BankW),
       .AddrW   (AddrW)
   ) u_pathcopy (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (pc_start),
-      .level_i    (lvl_q),
-      .key_i      (pfx_q.key),
-      .path_i     (wk_path_i),
-      .path_priv_i(wk_path_priv_i),
-      .rep_i      (rep_q),
-      .rep_cnt_i  (rep_cnt_q),
-      .done_o     (pc_done),
-      .fail_o     (pc_fail),
-      .root_o     (pc_root),
-      .removed_o  (pc_removed),
-      .node_o     (pc_node),
-      .rb_start_o (pc_rb_start),
-      .rb_req_o   (pc_rb_req),
-      .rb_done_i  (rb_done_i),
-      .rb_fail_i  (rb_fail_i),
-      .rb_cur_i   (rb_cur_i),
-      .jnl_valid_o(pc_jnl_valid),
-      .jnl_bank_o (pc_jnl_bank),
-      .jnl_ptr_o  (pc_jnl_ptr),
-      .jnl_priv_o (pc_jnl_priv)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (pc_start),
+      .level_i        (lvl_q),
+      .key_i          (pfx_q.key),
+      .path_i         (wk_path_i),
+      .path_priv_i    (wk_path_priv_i),
+      .rep_i          (rep_q),
+      .rep_cnt_i      (rep_cnt_q),
+      .done_o         (pc_done),
+      .fail_o         (pc_fail),
+      .root_o         (pc_root),
+      .removed_o      (pc_removed),
+      .node_o         (pc_node),
+      .rebuild_start_o(pc_rebuild_start),
+      .rebuild_req_o  (pc_rebuild_req),
+      .rebuild_done_i (rebuild_done_i),
+      .rebuild_fail_i (rebuild_fail_i),
+      .rebuild_cur_i  (rebuild_cur_i),
+      .jnl_valid_o    (pc_jnl_valid),
+      .jnl_bank_o     (pc_jnl_bank),
+      .jnl_ptr_o      (pc_jnl_ptr),
+      .jnl_priv_o     (pc_jnl_priv)
   );
 
   // SEQUENCER
@@ -618,25 +618,25 @@ module pna_sid_lpm_update #(
   assign wk_ver_o = !live_ver_i;
 
   // The block rebuild serves the bottom node and the path copy, which call it one at a time
-  rb_req_t rb_req;
+  rebuild_req_t rebuild_req;
 
-  assign rb_req        = (state_q == StPathCopy) ? pc_rb_req : bt_rb_req;
-  assign rb_leaf_o     = rb_req.leaf;
-  assign rb_level_o    = rb_req.level;
-  assign rb_cur_o      = rb_req.cur;
-  assign rb_old_hi_o   = rb_req.old_hi;
-  assign rb_old_lo_o   = rb_req.old_lo;
-  assign rb_new_hi_o   = rb_req.new_hi;
-  assign rb_new_lo_o   = rb_req.new_lo;
-  assign rb_tgt_v_o    = rb_req.tgt_v;
-  assign rb_tgt_o      = rb_req.tgt;
-  assign rb_wmode_o    = rb_req.wmode;
+  assign rebuild_req        = (state_q == StPathCopy) ? pc_rebuild_req : bt_rebuild_req;
+  assign rebuild_leaf_o     = rebuild_req.leaf;
+  assign rebuild_level_o    = rebuild_req.level;
+  assign rebuild_cur_o      = rebuild_req.cur;
+  assign rebuild_old_hi_o   = rebuild_req.old_hi;
+  assign rebuild_old_lo_o   = rebuild_req.old_lo;
+  assign rebuild_new_hi_o   = rebuild_req.new_hi;
+  assign rebuild_new_lo_o   = rebuild_req.new_lo;
+  assign rebuild_tgt_v_o    = rebuild_req.tgt_v;
+  assign rebuild_tgt_o      = rebuild_req.tgt;
+  assign rebuild_wmode_o    = rebuild_req.wmode;
 
-  assign rb_start_o    = bt_rb_start || pc_rb_start;
-  assign rb_tgt_node_o = rep_node_q;
-  assign rb_tgt_leaf_o = {leaf_word(rep_pfx_q[1]), leaf_word(rep_pfx_q[0])};
-  assign rb_wnew_v_o   = dc_wnew.ibm != '0;
-  assign rb_wnew_o     = dc_wnew;
+  assign rebuild_start_o    = bt_rebuild_start || pc_rebuild_start;
+  assign rebuild_tgt_node_o = rep_node_q;
+  assign rebuild_tgt_leaf_o = {leaf_word(rep_pfx_q[1]), leaf_word(rep_pfx_q[0])};
+  assign rebuild_wnew_v_o   = dc_wnew.ibm != '0;
+  assign rebuild_wnew_o     = dc_wnew;
 
   // Journal entries of the gather and of the path copy
   always_comb begin
@@ -687,6 +687,6 @@ module pna_sid_lpm_update #(
   `PNA_ASSERT(bottom_done_expected, bt_done |-> state_q == StBottom)
   `PNA_ASSERT(gather_done_expected, ga_done |-> state_q == StGather)
   `PNA_ASSERT(path_copy_done_expected, pc_done |-> state_q == StPathCopy)
-  `PNA_ASSERT(one_rebuild_caller, !(bt_rb_start && pc_rb_start))
+  `PNA_ASSERT(one_rebuild_caller, !(bt_rebuild_start && pc_rebuild_start))
 
 endmodule

@@ -13,8 +13,8 @@ module pna_tblmgr_ver #(
     output logic        commit_busy_o,
     input  logic        issue_valid_i,
     input  logic        issue_ver_i,
-    input  logic        take_lagg_valid_i,
-    input  logic        take_lagg_ver_i,
+    input  logic        take_local_aggregate_valid_i,
+    input  logic        take_local_aggregate_ver_i,
     input  logic        retire_parse_valid_i,
     input  logic        retire_parse_ver_i,
     input  logic        retire_repl_valid_i,
@@ -62,7 +62,7 @@ module pna_tblmgr_ver #(
   always_comb begin
     for (int v = 0; v < 2; v++) begin
       issue_hit[v] = issue_valid_i && (issue_ver_i == 1'(v));
-      take_hit[v] = take_lagg_valid_i && (take_lagg_ver_i == 1'(v));
+      take_hit[v] = take_local_aggregate_valid_i && (take_local_aggregate_ver_i == 1'(v));
       enter_hits[v] = 2'(issue_hit[v]) + 2'(take_hit[v]);
       retire_hits[v] = 2'(retire_parse_valid_i && (retire_parse_ver_i == 1'(v)))
           + 2'(retire_repl_valid_i && (retire_repl_ver_i == 1'(v)))
@@ -169,12 +169,12 @@ module pna_tblmgr_ver #(
               (state_q == StDrain || reclaiming) |-> !(issue_valid_i && (issue_ver_i == old_ver)))
   `PNA_ASSERT(
       no_old_take,
-      (state_q == StDrain || reclaiming) |-> !(take_lagg_valid_i && (take_lagg_ver_i == old_ver)))
+      (state_q == StDrain || reclaiming) |-> !(take_local_aggregate_valid_i && (take_local_aggregate_ver_i == old_ver)))
   `PNA_ASSERT(start_when_idle, commit_start_i |-> (state_q == StIdle))
   `PNA_ASSERT(reclaim_after_drain, (reclaiming || commit_done_o) |-> (inflight_q[old_ver] == '0))
   `PNA_ASSERT(sid_reclaim_done_expected, sid_reclaim_done_i |-> reclaiming && !sid_done_q)
   `PNA_ASSERT(acl_reclaim_done_expected, acl_reclaim_done_i |-> reclaiming && !acl_done_q)
-  `PNA_ASSERT_KNOWN(take_lagg_known, take_lagg_valid_i)
+  `PNA_ASSERT_KNOWN(take_local_aggregate_known, take_local_aggregate_valid_i)
   `PNA_ASSERT_KNOWN(issue_known, issue_valid_i)
   `PNA_ASSERT_KNOWN(retire_parse_known, retire_parse_valid_i)
   `PNA_ASSERT_KNOWN(retire_repl_known, retire_repl_valid_i)

@@ -16,28 +16,28 @@ module pna_accum_bank_formal #(
     input logic             wr_i,
     input logic [AddrW-1:0] wr_addr_i,
     input logic [Width-1:0] wr_data_i,
-    input logic             rb_i,
-    input logic [AddrW-1:0] rb_addr_i
+    input logic             readback_i,
+    input logic [AddrW-1:0] readback_addr_i
 );
 
-  logic             rb_ready;
+  logic             readback_ready;
   logic [Width-1:0] rdata;
 
   pna_accum_bank #(
       .Depth(Depth),
       .Width(Width)
   ) u_bank (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .rd_i      (rd_i),
-      .rd_addr_i (rd_addr_i),
-      .wr_i      (wr_i),
-      .wr_addr_i (wr_addr_i),
-      .wr_data_i (wr_data_i),
-      .rb_i      (rb_i),
-      .rb_ready_o(rb_ready),
-      .rb_addr_i (rb_addr_i),
-      .rdata_o   (rdata)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rd_i            (rd_i),
+      .rd_addr_i       (rd_addr_i),
+      .wr_i            (wr_i),
+      .wr_addr_i       (wr_addr_i),
+      .wr_data_i       (wr_data_i),
+      .readback_i      (readback_i),
+      .readback_ready_o(readback_ready),
+      .readback_addr_i (readback_addr_i),
+      .rdata_o         (rdata)
   );
 
   // RULE OF USE
@@ -63,8 +63,8 @@ module pna_accum_bank_formal #(
     end
   end
 
-  assign read = rd_i || (rb_i && rb_ready);
-  assign read_addr = rd_i ? rd_addr_i : rb_addr_i;
+  assign read = rd_i || (readback_i && readback_ready);
+  assign read_addr = rd_i ? rd_addr_i : readback_addr_i;
 
   logic             exp_valid_q;
   logic             exp_known_q;

@@ -14,8 +14,8 @@ module pna_accum_miter
     input logic                                     rst_ni,
     input logic                                     acc_valid_i,
     input pna_acc_beat_t                            acc_i,
-    input logic                                     rb_req_valid_i,
-    input logic          [LineW-1:0]                rb_req_line_i,
+    input logic                                     readback_req_valid_i,
+    input logic          [LineW-1:0]                readback_req_line_i,
     input logic          [      1:0][    DataW-1:0] pool_oracle_i,
     input logic          [      1:0][CarryBits-1:0] guard_oracle_i
 );
@@ -29,9 +29,9 @@ module pna_accum_miter
   pna_acc_cmpl_t             gold_cmpl;
   logic                      gold_done_valid;
   pna_acc_done_t             gold_done;
-  logic                      gold_rb_req_ready;
-  logic                      gold_rb_rsp_valid;
-  logic          [DataW-1:0] gold_rb_rsp;
+  logic                      gold_readback_req_ready;
+  logic                      gold_readback_rsp_valid;
+  logic          [DataW-1:0] gold_readback_rsp;
 
   logic                      gate_fwd_valid;
   pna_acc_fwd_t              gate_fwd;
@@ -39,48 +39,48 @@ module pna_accum_miter
   pna_acc_cmpl_t             gate_cmpl;
   logic                      gate_done_valid;
   pna_acc_done_t             gate_done;
-  logic                      gate_rb_req_ready;
-  logic                      gate_rb_rsp_valid;
-  logic          [DataW-1:0] gate_rb_rsp;
+  logic                      gate_readback_req_ready;
+  logic                      gate_readback_rsp_valid;
+  logic          [DataW-1:0] gate_readback_rsp;
 
   pna_accum #(
       .PoolLines(PoolLines)
   ) u_gold (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .acc_valid_i   (acc_valid_i),
-      .acc_i         (acc_i),
-      .fwd_valid_o   (gold_fwd_valid),
-      .fwd_o         (gold_fwd),
-      .cmpl_valid_o  (gold_cmpl_valid),
-      .cmpl_o        (gold_cmpl),
-      .done_valid_o  (gold_done_valid),
-      .done_o        (gold_done),
-      .rb_req_valid_i(rb_req_valid_i),
-      .rb_req_ready_o(gold_rb_req_ready),
-      .rb_req_line_i (rb_req_line_i),
-      .rb_rsp_valid_o(gold_rb_rsp_valid),
-      .rb_rsp_o      (gold_rb_rsp)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .acc_valid_i         (acc_valid_i),
+      .acc_i               (acc_i),
+      .fwd_valid_o         (gold_fwd_valid),
+      .fwd_o               (gold_fwd),
+      .cmpl_valid_o        (gold_cmpl_valid),
+      .cmpl_o              (gold_cmpl),
+      .done_valid_o        (gold_done_valid),
+      .done_o              (gold_done),
+      .readback_req_valid_i(readback_req_valid_i),
+      .readback_req_ready_o(gold_readback_req_ready),
+      .readback_req_line_i (readback_req_line_i),
+      .readback_rsp_valid_o(gold_readback_rsp_valid),
+      .readback_rsp_o      (gold_readback_rsp)
   );
 
   pna_accum_mutant #(
       .PoolLines(PoolLines)
   ) u_gate (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .acc_valid_i   (acc_valid_i),
-      .acc_i         (acc_i),
-      .fwd_valid_o   (gate_fwd_valid),
-      .fwd_o         (gate_fwd),
-      .cmpl_valid_o  (gate_cmpl_valid),
-      .cmpl_o        (gate_cmpl),
-      .done_valid_o  (gate_done_valid),
-      .done_o        (gate_done),
-      .rb_req_valid_i(rb_req_valid_i),
-      .rb_req_ready_o(gate_rb_req_ready),
-      .rb_req_line_i (rb_req_line_i),
-      .rb_rsp_valid_o(gate_rb_rsp_valid),
-      .rb_rsp_o      (gate_rb_rsp)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .acc_valid_i         (acc_valid_i),
+      .acc_i               (acc_i),
+      .fwd_valid_o         (gate_fwd_valid),
+      .fwd_o               (gate_fwd),
+      .cmpl_valid_o        (gate_cmpl_valid),
+      .cmpl_o              (gate_cmpl),
+      .done_valid_o        (gate_done_valid),
+      .done_o              (gate_done),
+      .readback_req_valid_i(readback_req_valid_i),
+      .readback_req_ready_o(gate_readback_req_ready),
+      .readback_req_line_i (readback_req_line_i),
+      .readback_rsp_valid_o(gate_readback_rsp_valid),
+      .readback_rsp_o      (gate_readback_rsp)
   );
 
   // ---------------------------------------------------------------------------
@@ -117,9 +117,9 @@ module pna_accum_miter
   always_comb begin
     if (!started_q) begin
       assume ({u_gold.s1_q, u_gold.s2_q, u_gold.s3_q, u_gold.s4_q, u_gold.s3_pool_q,
-               u_gold.s3_carry_q, u_gold.rb1_line_q, u_gold.rb_rsp_q} ==
+               u_gold.s3_carry_q, u_gold.readback1_line_q, u_gold.readback_rsp_q} ==
               {u_gate.s1_q, u_gate.s2_q, u_gate.s3_q, u_gate.s4_q, u_gate.s3_pool_q,
-               u_gate.s3_carry_q, u_gate.rb1_line_q, u_gate.rb_rsp_q});
+               u_gate.s3_carry_q, u_gate.readback1_line_q, u_gate.readback_rsp_q});
       assume ({u_gold.u_alu.op_q, u_gold.u_alu.typ_q, u_gold.u_alu.sat_q, u_gold.u_alu.pass_q,
                u_gold.u_alu.final_q, u_gold.u_alu.wide_q} ==
               {u_gate.u_alu.op_q, u_gate.u_alu.typ_q, u_gate.u_alu.sat_q, u_gate.u_alu.pass_q,
@@ -209,7 +209,7 @@ module pna_accum_miter
   // valid bits and the deferred write of every bank. Everything else is reloaded before it is read.
   `PNA_MITER_ASSERT(
       same_stage_valids,
-      {u_gold.s1_valid_q, u_gold.s2_valid_q, u_gold.s3_valid_q, u_gold.s4_valid_q, u_gold.running_q, u_gold.rb1_valid_q, u_gold.rb_rsp_valid_q, u_gold.cmpl_valid_q, u_gold.done_valid_q} == {u_gate.s1_valid_q, u_gate.s2_valid_q, u_gate.s3_valid_q, u_gate.s4_valid_q, u_gate.running_q, u_gate.rb1_valid_q, u_gate.rb_rsp_valid_q, u_gate.cmpl_valid_q, u_gate.done_valid_q})
+      {u_gold.s1_valid_q, u_gold.s2_valid_q, u_gold.s3_valid_q, u_gold.s4_valid_q, u_gold.running_q, u_gold.readback1_valid_q, u_gold.readback_rsp_valid_q, u_gold.cmpl_valid_q, u_gold.done_valid_q} == {u_gate.s1_valid_q, u_gate.s2_valid_q, u_gate.s3_valid_q, u_gate.s4_valid_q, u_gate.running_q, u_gate.readback1_valid_q, u_gate.readback_rsp_valid_q, u_gate.cmpl_valid_q, u_gate.done_valid_q})
 
   for (genvar b = 0; b < 2; b++) begin : g_held
     `PNA_MITER_ASSERT(pool_same_deferred_valid,
@@ -239,8 +239,9 @@ module pna_accum_miter
       same_stages,
       {u_gold.s1_q, u_gold.s2_q, u_gold.s3_q, u_gold.s4_q} == {u_gate.s1_q, u_gate.s2_q, u_gate.s3_q, u_gate.s4_q})
   `PNA_MITER_ASSERT(same_pool_read, u_gold.s3_pool_q == u_gate.s3_pool_q)
-  `PNA_MITER_ASSERT(same_read_back,
-                    {u_gold.rb1_line_q, u_gold.rb_rsp_q} == {u_gate.rb1_line_q, u_gate.rb_rsp_q})
+  `PNA_MITER_ASSERT(
+      same_read_back,
+      {u_gold.readback1_line_q, u_gold.readback_rsp_q} == {u_gate.readback1_line_q, u_gate.readback_rsp_q})
   `PNA_MITER_ASSERT(same_carry_read, (u_gold.s3_valid_q && reads_guard(u_gold.s3_q
                     )) -> (u_gold.s3_carry_q == u_gate.s3_carry_q))
   `PNA_MITER_ASSERT(same_carry_now, (u_gold.s2_valid_q && reads_guard(u_gold.s2_q
@@ -297,8 +298,9 @@ module pna_accum_miter
   `PNA_MITER_ASSERT(same_cmpl, gold_cmpl_valid -> (gold_cmpl == gate_cmpl))
   `PNA_MITER_ASSERT(same_done_valid, gold_done_valid == gate_done_valid)
   `PNA_MITER_ASSERT(same_done, gold_done_valid -> (gold_done == gate_done))
-  `PNA_MITER_ASSERT(same_rb_req_ready, gold_rb_req_ready == gate_rb_req_ready)
-  `PNA_MITER_ASSERT(same_rb_rsp_valid, gold_rb_rsp_valid == gate_rb_rsp_valid)
-  `PNA_MITER_ASSERT(same_rb_rsp, gold_rb_rsp_valid -> (gold_rb_rsp == gate_rb_rsp))
+  `PNA_MITER_ASSERT(same_readback_req_ready, gold_readback_req_ready == gate_readback_req_ready)
+  `PNA_MITER_ASSERT(same_readback_rsp_valid, gold_readback_rsp_valid == gate_readback_rsp_valid)
+  `PNA_MITER_ASSERT(same_readback_rsp,
+                    gold_readback_rsp_valid -> (gold_readback_rsp == gate_readback_rsp))
 
 endmodule

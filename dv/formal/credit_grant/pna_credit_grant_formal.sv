@@ -14,15 +14,15 @@ module pna_credit_grant_formal
     parameter int unsigned Settle = 4,  // cycles without an update before G is compared
     localparam int unsigned QAddrW = (NumQueues > 1) ? $clog2(NumQueues) : 1
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  qev_valid_i,
-    input pna_qev_t              qev_i,
-    input logic                  slot_free_valid_i,
-    input logic     [  QidW-1:0] slot_free_qid_i,
-    input logic     [  QidW-1:0] g_rd_qid_i,
-    input logic                  take_valid_i,
-    input logic     [QAddrW-1:0] take_qid_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          queue_event_valid_i,
+    input pna_queue_event_t              queue_event_i,
+    input logic                          slot_free_valid_i,
+    input logic             [  QidW-1:0] slot_free_qid_i,
+    input logic             [  QidW-1:0] g_rd_qid_i,
+    input logic                          take_valid_i,
+    input logic             [QAddrW-1:0] take_qid_i
 );
 
   logic [  CreditW-1:0] g_rd;
@@ -34,20 +34,20 @@ module pna_credit_grant_formal
   pna_credit_grant #(
       .NumQueues(NumQueues)
   ) u_grant (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .qev_valid_i      (qev_valid_i),
-      .qev_i            (qev_i),
-      .slot_free_valid_i(slot_free_valid_i),
-      .slot_free_qid_i  (slot_free_qid_i),
-      .g_rd_qid_i       (g_rd_qid_i),
-      .g_rd_o           (g_rd),
-      .take_ready_o     (take_ready),
-      .take_valid_i     (take_valid_i),
-      .take_qid_i       (take_qid_i),
-      .take_batch_o     (take_batch),
-      .job_pending_o    (job_pending),
-      .open_o           (open)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .queue_event_valid_i(queue_event_valid_i),
+      .queue_event_i      (queue_event_i),
+      .slot_free_valid_i  (slot_free_valid_i),
+      .slot_free_qid_i    (slot_free_qid_i),
+      .g_rd_qid_i         (g_rd_qid_i),
+      .g_rd_o             (g_rd),
+      .take_ready_o       (take_ready),
+      .take_valid_i       (take_valid_i),
+      .take_qid_i         (take_qid_i),
+      .take_batch_o       (take_batch),
+      .job_pending_o      (job_pending),
+      .open_o             (open)
   );
 
   // ---------------------------------------------------------------------------
@@ -64,7 +64,7 @@ module pna_credit_grant_formal
   logic [NumQueues-1:0][SlotsW-1:0] m_owed_q;  // freed and not yet sent back to the producers
 
   function automatic logic ev_hits(int unsigned q);
-    return qev_valid_i && (32'(qev_i.qid) == q);
+    return queue_event_valid_i && (32'(queue_event_i.qid) == q);
   endfunction
 
   logic [NumQueues-1:0] m_free;
@@ -91,11 +91,11 @@ module pna_credit_grant_formal
     end else begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
         if (ev_hits(q)) begin
-          m_open_q[q]  <= (qev_i.kind != QevClose);
-          m_slots_q[q] <= qev_i.cfg.slots;
-          m_batch_q[q] <= qev_i.cfg.credit_batch;
+          m_open_q[q]  <= (queue_event_i.kind != QueueEventClose);
+          m_slots_q[q] <= queue_event_i.cfg.slots;
+          m_batch_q[q] <= queue_event_i.cfg.credit_batch;
           m_pend_q[q]  <= '0;
-          m_g_q[q]     <= CreditW'(qev_i.cfg.slots);
+          m_g_q[q]     <= CreditW'(queue_event_i.cfg.slots);
           m_jobs_q[q]  <= '0;
           m_owed_q[q]  <= '0;
         end else begin
@@ -117,10 +117,13 @@ module pna_credit_grant_formal
   // RULES OF USE
   // ---------------------------------------------------------------------------
   // One queue shape per proof, with credit_batch at most half the slots
-  `PNA_ASSUME(qev_in_range, qev_valid_i -> (32'(qev_i.qid) < NumQueues))
-  `PNA_ASSUME(qev_kind_known, qev_valid_i -> (qev_i.kind inside {QevOpen, QevReplay, QevClose}))
-  `PNA_ASSUME(qev_slots, qev_valid_i -> (32'(qev_i.cfg.slots) == Slots))
-  `PNA_ASSUME(qev_batch, qev_valid_i -> (32'(qev_i.cfg.credit_batch) == Batch))
+  `PNA_ASSUME(queue_event_in_range, queue_event_valid_i -> (32'(queue_event_i.qid) < NumQueues))
+  `PNA_ASSUME(
+      queue_event_kind_known,
+      queue_event_valid_i -> (queue_event_i.kind inside {QueueEventOpen, QueueEventReplay, QueueEventClose}))
+  `PNA_ASSUME(queue_event_slots, queue_event_valid_i -> (32'(queue_event_i.cfg.slots) == Slots))
+  `PNA_ASSUME(queue_event_batch,
+              queue_event_valid_i -> (32'(queue_event_i.cfg.credit_batch) == Batch))
 
   // A slot is freed only in an open queue, and the slots freed and not yet granted back to the
   // producers never exceed the queue's slots, because every filled slot used a credit.
@@ -181,7 +184,7 @@ module pna_credit_grant_formal
       rd_q    <= '0;
     end else begin
       rd_q <= QAddrW'(g_rd_qid_i);
-      if (qev_valid_i || slot_free_valid_i || take_valid_i) begin
+      if (queue_event_valid_i || slot_free_valid_i || take_valid_i) begin
         quiet_q <= '0;
       end else if (quiet_q != '1) begin
         quiet_q <= quiet_q + 3'd1;
@@ -189,7 +192,7 @@ module pna_credit_grant_formal
     end
   end
 
-  assign settled = (32'(quiet_q) >= Settle) && !qev_valid_i;
+  assign settled = (32'(quiet_q) >= Settle) && !queue_event_valid_i;
 
   `PNA_ASSERT(grant_g_exact, settled -> (g_rd == (m_open_q[rd_q] ? m_g_q[rd_q] : '0)))
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue_checks
@@ -229,20 +232,20 @@ module pna_credit_grant_formal
   // Last cycle's writes, for the registered reads of the G port
   logic              prev_write_q;
   logic [QAddrW-1:0] prev_write_qid_q;
-  logic              prev_qev_q;
-  logic [QAddrW-1:0] prev_qev_qid_q;
+  logic              prev_queue_event_q;
+  logic [QAddrW-1:0] prev_queue_event_qid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prev_write_q     <= 1'b0;
-      prev_write_qid_q <= '0;
-      prev_qev_q       <= 1'b0;
-      prev_qev_qid_q   <= '0;
+      prev_write_q           <= 1'b0;
+      prev_write_qid_q       <= '0;
+      prev_queue_event_q     <= 1'b0;
+      prev_queue_event_qid_q <= '0;
     end else begin
-      prev_write_q     <= u_grant.p1_write;
-      prev_write_qid_q <= u_grant.p1_qid_q;
-      prev_qev_q       <= qev_valid_i;
-      prev_qev_qid_q   <= QAddrW'(qev_i.qid);
+      prev_write_q           <= u_grant.p1_write;
+      prev_write_qid_q       <= u_grant.p1_qid_q;
+      prev_queue_event_q     <= queue_event_valid_i;
+      prev_queue_event_qid_q <= QAddrW'(queue_event_i.qid);
     end
   end
 
@@ -319,13 +322,13 @@ module pna_credit_grant_formal
       (u_grant.g_open_q && !u_grant.g_fresh_q && !(prev_write_q && (prev_write_qid_q == rd_q))) -> (u_grant.g_word == g_mem[rd_q]))
   `PNA_ASSERT(
       inv_g_slots_read,
-      (u_grant.g_open_q && u_grant.g_fresh_q && !(prev_qev_q && (prev_qev_qid_q == rd_q))) -> (u_grant.g_slots == slots_mem[rd_q]))
+      (u_grant.g_open_q && u_grant.g_fresh_q && !(prev_queue_event_q && (prev_queue_event_qid_q == rd_q))) -> (u_grant.g_slots == slots_mem[rd_q]))
   `PNA_ASSERT(
       inv_g_open_read,
-      !(prev_qev_q && (prev_qev_qid_q == rd_q)) -> (u_grant.g_open_q == u_grant.open_q[rd_q]))
+      !(prev_queue_event_q && (prev_queue_event_qid_q == rd_q)) -> (u_grant.g_open_q == u_grant.open_q[rd_q]))
   `PNA_ASSERT(
       inv_g_fresh_read,
-      !((prev_qev_q && (prev_qev_qid_q == rd_q)) || (prev_write_q && (prev_write_qid_q == rd_q))) -> (u_grant.g_fresh_q == u_grant.fresh_q[rd_q]))
+      !((prev_queue_event_q && (prev_queue_event_qid_q == rd_q)) || (prev_write_q && (prev_write_qid_q == rd_q))) -> (u_grant.g_fresh_q == u_grant.fresh_q[rd_q]))
 
   // Quiet cycles empty the pipeline
   `PNA_ASSERT(inv_quiet_f0, (quiet_q >= 3'd1) -> !u_grant.f0_valid_q)

@@ -21,9 +21,9 @@ module pna_ctx_credit_formal
     input logic rst_ni,
 
     // Queue events: open and replay restart a queue, close stops it
-    input logic                       qev_valid_i,
-    input pna_qev_kind_e              qev_kind_i,
-    input logic          [QAddrW-1:0] qev_qid_i,
+    input logic                               queue_event_valid_i,
+    input pna_queue_event_kind_e              queue_event_kind_i,
+    input logic                  [QAddrW-1:0] queue_event_qid_i,
 
     // The decision reads G of one queue every cycle and may decide a contribution of the queue
     // read in the previous cycle
@@ -43,26 +43,26 @@ module pna_ctx_credit_formal
   // ---------------------------------------------------------------------------
   // QUEUE EVENTS
   // ---------------------------------------------------------------------------
-  pna_qev_t qev;
+  pna_queue_event_t queue_event;
 
   always_comb begin
-    qev                  = '0;
-    qev.kind             = qev_kind_i;
-    qev.qid              = QidW'(qev_qid_i);
-    qev.cfg.slots        = SlotsW'(Slots);
-    qev.cfg.credit_batch = CbatchW'(Batch);
-    qev.cfg.fanin        = FaninW'(Producers);
+    queue_event                  = '0;
+    queue_event.kind             = queue_event_kind_i;
+    queue_event.qid              = QidW'(queue_event_qid_i);
+    queue_event.cfg.slots        = SlotsW'(Slots);
+    queue_event.cfg.credit_batch = CbatchW'(Batch);
+    queue_event.cfg.fanin        = FaninW'(Producers);
   end
 
-  logic qev_ok;
+  logic queue_event_ok;
 
-  assign qev_ok = qev_valid_i && (qev_kind_i inside {QevOpen, QevReplay, QevClose});
+  assign queue_event_ok = queue_event_valid_i && (queue_event_kind_i inside {QueueEventOpen, QueueEventReplay, QueueEventClose});
 
-  logic [NumQueues-1:0] qev_hit;
+  logic [NumQueues-1:0] queue_event_hit;
 
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      qev_hit[q] = qev_ok && (32'(qev_qid_i) == q);
+      queue_event_hit[q] = queue_event_ok && (32'(queue_event_qid_i) == q);
     end
   end
 
@@ -98,7 +98,7 @@ module pna_ctx_credit_formal
   logic [QAddrW-1:0] d2_qid_q;
   logic t1_valid_q;
   logic [QAddrW-1:0] t1_qid_q;
-  logic [1:0] recent_qev_q[NumQueues];
+  logic [1:0] recent_queue_event_q[NumQueues];
 
   logic free;
   logic take;
@@ -121,12 +121,12 @@ module pna_ctx_credit_formal
   end
 
   assign free = free_valid_i && (32'(free_qid_i) < NumQueues) && m_open_q[free_qid_i] &&
-      (m_unfreed_q[free_qid_i] != '0) && !qev_hit[free_qid_i];
+      (m_unfreed_q[free_qid_i] != '0) && !queue_event_hit[free_qid_i];
   assign take = take_valid_i && (32'(take_qid_i) < NumQueues) && take_ready &&
       job_pending[take_qid_i] && !(t1_valid_q && (t1_qid_q == take_qid_i)) &&
-      !qev_hit[take_qid_i];
+      !queue_event_hit[take_qid_i];
   assign dec = dec_valid_i && (32'(rd_qid_q) < NumQueues) && m_open_q[rd_qid_q] &&
-      (recent_qev_q[rd_qid_q] == '0) && !qev_hit[rd_qid_q] && (32'(dec_pid_i) < Producers) &&
+      (recent_queue_event_q[rd_qid_q] == '0) && !queue_event_hit[rd_qid_q] && (32'(dec_pid_i) < Producers) &&
       (m_used_q[rd_qid_q][dec_pid_i] != m_known[rd_qid_q] + 1'b1);
 
   // The decision's rule: a contribution is taken only while G minus the credits used is above zero
@@ -169,9 +169,9 @@ module pna_ctx_credit_formal
       t1_qid_q         <= '0;
       rd_qid_q         <= '0;
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        m_g_q[q]        <= CreditW'(Slots);
-        m_g_prev_q[q]   <= CreditW'(Slots);
-        recent_qev_q[q] <= '0;
+        m_g_q[q]                <= CreditW'(Slots);
+        m_g_prev_q[q]           <= CreditW'(Slots);
+        recent_queue_event_q[q] <= '0;
       end
     end else begin
       rd_qid_q         <= g_rd_qid_i;
@@ -181,12 +181,12 @@ module pna_ctx_credit_formal
       m_pend_prev_q    <= m_pend_q;
       d1_valid_q       <= free;
       d1_qid_q         <= free_qid_i;
-      d2_valid_q       <= d1_valid_q && !qev_hit[d1_qid_q];
+      d2_valid_q       <= d1_valid_q && !queue_event_hit[d1_qid_q];
       d2_qid_q         <= d1_qid_q;
       t1_valid_q       <= take;
       t1_qid_q         <= take_qid_i;
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        recent_qev_q[q] <= {recent_qev_q[q][0], qev_hit[q]};
+        recent_queue_event_q[q] <= {recent_queue_event_q[q][0], queue_event_hit[q]};
 
         // Producers and frees
         if (dec_accept && (32'(rd_qid_q) == q)) begin
@@ -209,7 +209,7 @@ module pna_ctx_credit_formal
         end
 
         // Grants, as they land
-        if (d2_valid_q && (32'(d2_qid_q) == q) && !qev_hit[q]) begin
+        if (d2_valid_q && (32'(d2_qid_q) == q) && !queue_event_hit[q]) begin
           m_granted_q[q] <= m_granted_q[q] + 1'b1;
           if (32'(m_pend_q[q]) + 1 == Batch) begin
             m_pend_q[q] <= '0;
@@ -218,14 +218,14 @@ module pna_ctx_credit_formal
           end else begin
             m_pend_q[q] <= m_pend_q[q] + 1'b1;
           end
-        end else if (t1_valid_q && (32'(t1_qid_q) == q) && !qev_hit[q]) begin
+        end else if (t1_valid_q && (32'(t1_qid_q) == q) && !queue_event_hit[q]) begin
           m_jobs_q[q]  <= m_jobs_q[q] - 1'b1;
           m_taken_q[q] <= m_taken_q[q] + 1'b1;
         end
 
-        if (qev_hit[q]) begin
-          m_open_q[q]    <= (qev_kind_i != QevClose);
-          m_ever_q[q]    <= m_ever_q[q] || (qev_kind_i != QevClose);
+        if (queue_event_hit[q]) begin
+          m_open_q[q]    <= (queue_event_kind_i != QueueEventClose);
+          m_ever_q[q]    <= m_ever_q[q] || (queue_event_kind_i != QueueEventClose);
           m_used_q[q]    <= '0;
           m_lead_q[q]    <= '0;
           m_unfreed_q[q] <= '0;
@@ -246,20 +246,20 @@ module pna_ctx_credit_formal
   pna_credit_grant #(
       .NumQueues(NumQueues)
   ) u_grant (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .qev_valid_i      (qev_ok),
-      .qev_i            (qev),
-      .slot_free_valid_i(free),
-      .slot_free_qid_i  (QidW'(free_qid_i)),
-      .g_rd_qid_i       (QidW'(g_rd_qid_i)),
-      .g_rd_o           (g_rd),
-      .take_ready_o     (take_ready),
-      .take_valid_i     (take),
-      .take_qid_i       (take_qid_i),
-      .take_batch_o     (take_batch),
-      .job_pending_o    (job_pending),
-      .open_o           (open)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .queue_event_valid_i(queue_event_ok),
+      .queue_event_i      (queue_event),
+      .slot_free_valid_i  (free),
+      .slot_free_qid_i    (QidW'(free_qid_i)),
+      .g_rd_qid_i         (QidW'(g_rd_qid_i)),
+      .g_rd_o             (g_rd),
+      .take_ready_o       (take_ready),
+      .take_valid_i       (take),
+      .take_qid_i         (take_qid_i),
+      .take_batch_o       (take_batch),
+      .job_pending_o      (job_pending),
+      .open_o             (open)
   );
 
   // FIRST CYCLE IN RESET
@@ -309,7 +309,7 @@ module pna_ctx_credit_formal
       `PNA_ASSERT(credit_no_overrun, 32'(CreditW'(m_used_q[q][p] - m_freed_q[q])) <= Slots)
     end
     `PNA_ASSERT(credit_open_exact, open[q] == m_open_q[q])
-    `PNA_ASSERT(credit_jobs_exact, !qev_hit[q] -> (job_pending[q] == (m_jobs_q[q] != '0)))
+    `PNA_ASSERT(credit_jobs_exact, !queue_event_hit[q] -> (job_pending[q] == (m_jobs_q[q] != '0)))
   end
   `PNA_ASSERT(credit_take_batch, t1_valid_q -> (32'(take_batch) == Batch))
 
@@ -349,7 +349,7 @@ module pna_ctx_credit_formal
     for (genvar p = 0; p < Producers; p++) begin : g_producer
       `PNA_ASSERT(inv_lead, 32'(m_lead_q[q][p]) + 32'(m_unfreed_q[q]) <= Slots)
       `PNA_ASSERT(inv_used_granted,
-                  (m_open_q[q] && !recent_qev_q[q][0]) ->
+                  (m_open_q[q] && !recent_queue_event_q[q][0]) ->
                                     (32'(CreditW'(m_g_prev_q[q] - m_used_q[q][p])) <= Slots))
       `PNA_ASSERT(inv_used_now, m_open_q[q] -> (32'(CreditW'(m_g_q[q] - m_used_q[q][p])) <= Slots))
       `PNA_ASSERT(inv_known, 32'(CreditW'(m_known[q] + 1'b1 - m_used_q[q][p])) <= Slots + 1)
@@ -364,7 +364,7 @@ module pna_ctx_credit_formal
     `PNA_ASSERT(inv_g_prev,
                 m_g_prev_q[q] + CreditW'(m_pend_prev_q[q]) == CreditW'(Slots) + m_granted_prev_q[q])
     `PNA_ASSERT(inv_step,
-                !recent_qev_q[q][0] ->
+                !recent_queue_event_q[q][0] ->
                           ((m_open_prev_q[q] == m_open_q[q]) &&
                            (((m_granted_q[q] == m_granted_prev_q[q]) &&
                              (m_pend_q[q] == m_pend_prev_q[q])) ||

@@ -32,15 +32,15 @@ module pna_emit_ctl_formal
     input logic             fwd_valid_i,
     input logic [QIdxW-1:0] fwd_qid_i,
     input logic             fwd_slot_i,
-    input logic             fwd_long_hdr_i,   // three header lines, else two
+    input logic             fwd_long_hdr_i,        // three header lines, else two
     input logic             fwd_two_lines_i,
     input logic             cmpl_ok_i,
-    input logic             rb_req_ready_i,
-    input logic             rb_long_hdr_i,
+    input logic             readback_req_ready_i,
+    input logic             readback_long_hdr_i,
 
     // Queue state and the sinks
-    input logic                 qev_valid_i,
-    input logic [    QIdxW-1:0] qev_qid_i,
+    input logic                 queue_event_valid_i,
+    input logic [    QIdxW-1:0] queue_event_qid_i,
     input logic [NumQueues-1:0] q_active_i,
     input logic                 sink_ready_i
 );
@@ -132,19 +132,19 @@ module pna_emit_ctl_formal
   end
 
   // Read-back responses come exactly two cycles after the request is taken
-  logic [1:0] rb_pipe_q;
-  logic rb_rsp_valid;
-  logic rb_req_valid;
+  logic [1:0] readback_pipe_q;
+  logic readback_rsp_valid;
+  logic readback_req_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rb_pipe_q <= '0;
+      readback_pipe_q <= '0;
     end else begin
-      rb_pipe_q <= {rb_pipe_q[0], rb_req_valid && rb_req_ready_i};
+      readback_pipe_q <= {readback_pipe_q[0], readback_req_valid && readback_req_ready_i};
     end
   end
 
-  assign rb_rsp_valid = rb_pipe_q[1];
+  assign readback_rsp_valid = readback_pipe_q[1];
 
   // ---------------------------------------------------------------------------
   // UNITS UNDER PROOF
@@ -153,7 +153,7 @@ module pna_emit_ctl_formal
   pna_emit_claim_t claim;
   pna_acc_fwd_t fwd;
   pna_acc_cmpl_t cmpl;
-  logic [DataW-1:0] rb_rsp;
+  logic [DataW-1:0] readback_rsp;
 
   always_comb begin
     claim = '0;
@@ -175,8 +175,8 @@ module pna_emit_ctl_formal
     cmpl.qid = QidW'(last_qid_q);
     cmpl.slot = SlotW'(last_slot_q);
     cmpl.ok = cmpl_ok_i;
-    rb_rsp = '0;
-    rb_rsp[8*HdrExtLenOffset+:8] = rb_long_hdr_i ? 8'd16 : 8'd2;
+    readback_rsp = '0;
+    readback_rsp[8*HdrExtLenOffset+:8] = readback_long_hdr_i ? 8'd16 : 8'd2;
   end
 
   logic buf_idle;
@@ -185,7 +185,7 @@ module pna_emit_ctl_formal
   logic [QidW-1:0] commit_qid;
   logic [SlotW-1:0] commit_next;
   logic cmpl_staged;
-  logic [LineW-1:0] rb_req_line;
+  logic [LineW-1:0] readback_req_line;
   logic store_clear;
   logic store_wr_valid;
   logic store_wr_live;
@@ -207,15 +207,15 @@ module pna_emit_ctl_formal
   logic beat_later_valid;
   logic beat_take;
   logic agg_local;
-  logic lagg_offer;
+  logic local_aggregate_offer;
   logic [QidW-1:0] agg_qid;
   logic [GidW-1:0] agg_gid;
   logic slot_free_valid;
   logic [QidW-1:0] slot_free_qid;
   logic agg_tx_busy;
   logic [QidW-1:0] agg_tx_qid;
-  logic lagg_cancel_valid;
-  logic [ResvLinesW-1:0] lagg_cancel_lines;
+  logic local_aggregate_cancel_valid;
+  logic [ResvLinesW-1:0] local_aggregate_cancel_lines;
   logic drop_valid;
   logic [QidW-1:0] drop_qid;
   logic rd_en;
@@ -228,59 +228,59 @@ module pna_emit_ctl_formal
   pna_emit_ctl #(
       .NumQueues(NumQueues)
   ) u_ctl (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .claim_valid_i      (claim_valid_i),
-      .claim_i            (claim),
-      .buf_idle_o         (buf_idle),
-      .verdict_valid_i    (verdict_valid_i),
-      .verdict_seq_i      (verdict_mine_i ? RelSeqW'(0) : RelSeqW'(1)),
-      .verdict_ok_i       (verdict_ok_i),
-      .commit_valid_o     (commit_valid),
-      .commit_readback_o  (commit_readback),
-      .commit_qid_o       (commit_qid),
-      .commit_next_o      (commit_next),
-      .fwd_valid_i        (fwd_valid_i),
-      .fwd_i              (fwd),
-      .cmpl_valid_i       (last_fwd_q),
-      .cmpl_i             (cmpl),
-      .cmpl_staged_o      (cmpl_staged),
-      .rb_req_valid_o     (rb_req_valid),
-      .rb_req_ready_i     (rb_req_ready_i),
-      .rb_req_line_o      (rb_req_line),
-      .rb_rsp_valid_i     (rb_rsp_valid),
-      .rb_rsp_i           (rb_rsp),
-      .qev_valid_i        (qev_valid_i),
-      .qev_qid_i          (QidW'(qev_qid_i)),
-      .q_active_i         (q_active_i),
-      .store_clear_o      (store_clear),
-      .store_wr_valid_o   (store_wr_valid),
-      .store_wr_live_o    (store_wr_live),
-      .store_wr_open_o    (store_wr_open),
-      .store_wr_idx_o     (store_wr_idx),
-      .store_wr_data_o    (store_wr_data),
-      .present_i          (present),
-      .head_full_i        (head_full),
-      .run_o              (run),
-      .go_o               (go),
-      .lines_o            (lines),
-      .beat_valid_i       (beat_valid),
-      .beat_take_i        (beat_take),
-      .beat_first_i       (beat_first),
-      .beat_last_i        (beat.last),
-      .agg_sent_i         (agg_sent),
-      .local_o            (agg_local),
-      .offer_o            (lagg_offer),
-      .qid_o              (agg_qid),
-      .gid_o              (agg_gid),
-      .slot_free_valid_o  (slot_free_valid),
-      .slot_free_qid_o    (slot_free_qid),
-      .agg_tx_busy_o      (agg_tx_busy),
-      .agg_tx_qid_o       (agg_tx_qid),
-      .lagg_cancel_valid_o(lagg_cancel_valid),
-      .lagg_cancel_lines_o(lagg_cancel_lines),
-      .drop_valid_o       (drop_valid),
-      .drop_qid_o         (drop_qid)
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .claim_valid_i                 (claim_valid_i),
+      .claim_i                       (claim),
+      .buf_idle_o                    (buf_idle),
+      .verdict_valid_i               (verdict_valid_i),
+      .verdict_seq_i                 (verdict_mine_i ? RelSeqW'(0) : RelSeqW'(1)),
+      .verdict_ok_i                  (verdict_ok_i),
+      .commit_valid_o                (commit_valid),
+      .commit_readback_o             (commit_readback),
+      .commit_qid_o                  (commit_qid),
+      .commit_next_o                 (commit_next),
+      .fwd_valid_i                   (fwd_valid_i),
+      .fwd_i                         (fwd),
+      .cmpl_valid_i                  (last_fwd_q),
+      .cmpl_i                        (cmpl),
+      .cmpl_staged_o                 (cmpl_staged),
+      .readback_req_valid_o          (readback_req_valid),
+      .readback_req_ready_i          (readback_req_ready_i),
+      .readback_req_line_o           (readback_req_line),
+      .readback_rsp_valid_i          (readback_rsp_valid),
+      .readback_rsp_i                (readback_rsp),
+      .queue_event_valid_i           (queue_event_valid_i),
+      .queue_event_qid_i             (QidW'(queue_event_qid_i)),
+      .q_active_i                    (q_active_i),
+      .store_clear_o                 (store_clear),
+      .store_wr_valid_o              (store_wr_valid),
+      .store_wr_live_o               (store_wr_live),
+      .store_wr_open_o               (store_wr_open),
+      .store_wr_idx_o                (store_wr_idx),
+      .store_wr_data_o               (store_wr_data),
+      .present_i                     (present),
+      .head_full_i                   (head_full),
+      .run_o                         (run),
+      .go_o                          (go),
+      .lines_o                       (lines),
+      .beat_valid_i                  (beat_valid),
+      .beat_take_i                   (beat_take),
+      .beat_first_i                  (beat_first),
+      .beat_last_i                   (beat.last),
+      .agg_sent_i                    (agg_sent),
+      .local_o                       (agg_local),
+      .offer_o                       (local_aggregate_offer),
+      .qid_o                         (agg_qid),
+      .gid_o                         (agg_gid),
+      .slot_free_valid_o             (slot_free_valid),
+      .slot_free_qid_o               (slot_free_qid),
+      .agg_tx_busy_o                 (agg_tx_busy),
+      .agg_tx_qid_o                  (agg_tx_qid),
+      .local_aggregate_cancel_valid_o(local_aggregate_cancel_valid),
+      .local_aggregate_cancel_lines_o(local_aggregate_cancel_lines),
+      .drop_valid_o                  (drop_valid),
+      .drop_qid_o                    (drop_qid)
   );
 
   pna_emit_store u_store (
@@ -331,9 +331,9 @@ module pna_emit_ctl_formal
 
   // The output arbiter or the replica buffer takes beats at any rate. The last beat of an aggregate
   // on m_axis then waits in the output stage until it is taken, at any later cycle.
-  assign beat_ready = agg_local ? (sink_ready_i && (!beat_first || lagg_offer)) : sink_ready_i;
-  assign beat_take  = beat_valid && beat_ready;
-  assign agg_sent   = tail_q && sink_ready_i;
+  assign beat_ready = agg_local ? (sink_ready_i && (!beat_first || local_aggregate_offer)) : sink_ready_i;
+  assign beat_take = beat_valid && beat_ready;
+  assign agg_sent = tail_q && sink_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -382,17 +382,17 @@ module pna_emit_ctl_formal
   end
 
   logic claim_ok;
-  logic qev_ok;
+  logic queue_event_ok;
 
   assign claim_ok = buf_idle && (claim_prev_q == '0) && (claim_dest_i != pna_dest_e'(2'd3)) &&
       (!claim_len_old_i || claim_len_known_i) && active_d1_q[claim_qid_i] &&
-      !(qev_valid_i && (qev_qid_i == claim_qid_i));
-  assign qev_ok = !q_active_i[qev_qid_i] && !active_d1_q[qev_qid_i] && !active_d2_q[qev_qid_i] &&
-      !(gen_busy_q && (gen_qid_q == qev_qid_i)) && !(pend_q && (pend_qid_q == qev_qid_i)) &&
-      !(agg_tx_busy && (agg_tx_qid == QidW'(qev_qid_i)));
+      !(queue_event_valid_i && (queue_event_qid_i == claim_qid_i));
+  assign queue_event_ok = !q_active_i[queue_event_qid_i] && !active_d1_q[queue_event_qid_i] && !active_d2_q[queue_event_qid_i] &&
+      !(gen_busy_q && (gen_qid_q == queue_event_qid_i)) && !(pend_q && (pend_qid_q == queue_event_qid_i)) &&
+      !(agg_tx_busy && (agg_tx_qid == QidW'(queue_event_qid_i)));
 
   `PNA_ASSUME(claim_allowed, claim_valid_i -> claim_ok)
-  `PNA_ASSUME(qev_after_drain, qev_valid_i -> qev_ok)
+  `PNA_ASSUME(queue_event_after_drain, queue_event_valid_i -> queue_event_ok)
 
   // ---------------------------------------------------------------------------
   // PROPERTIES
@@ -406,7 +406,7 @@ module pna_emit_ctl_formal
 
   // No read-back aggregate is dropped in its multiply cycle, the cycle after its claim: the claim
   // sets the queue active, and no queue event can come yet.
-  `PNA_ASSERT(ctl_no_drop_in_multiply, (u_ctl.rb_state_q == 2'd1) -> !u_ctl.drop)
+  `PNA_ASSERT(ctl_no_drop_in_multiply, (u_ctl.readback_state_q == 2'd1) -> !u_ctl.drop)
 
   // The transmit state follows the aggregate until its last beat has left the output stage
   `PNA_ASSERT(ctl_tail_tracked, u_ctl.tail_q == tail_q)
@@ -422,7 +422,7 @@ module pna_emit_ctl_formal
   `PNA_COVER(ctl_reach_cut_done_three_lines,
              u_ctl.alloc_q && u_ctl.cut_q && u_ctl.done_q && (head_full == 2'd2))
   `PNA_COVER(ctl_reach_back_done, u_ctl.alloc_q && !u_ctl.cut_q && u_ctl.done_q)
-  `PNA_COVER(ctl_reach_multiply, u_ctl.alloc_q && (u_ctl.rb_state_q == 2'd1))
+  `PNA_COVER(ctl_reach_multiply, u_ctl.alloc_q && (u_ctl.readback_state_q == 2'd1))
   `PNA_COVER(ctl_reach_drop_cut, u_ctl.drop && u_ctl.cut_q)
   `PNA_COVER(ctl_reach_drop_back, u_ctl.drop && !u_ctl.cut_q)
   `PNA_COVER(ctl_reach_last_beat_after_cmpl,

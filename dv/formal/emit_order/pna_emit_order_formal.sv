@@ -34,7 +34,7 @@ module pna_emit_order_formal
     input logic fwd_valid_i,
 
     // Read-back port of the pool
-    input logic rb_ready_i,
+    input logic readback_ready_i,
 
     // Packer and output: beat 0 offered once the aggregate may start, later beats, readiness
     input logic first_valid_i,
@@ -43,7 +43,7 @@ module pna_emit_order_formal
     input logic beat_ready_i,
 
     // Parent credits, and a queue stopped by an error
-    input logic [NumQueues-1:0] pcred_i,
+    input logic [NumQueues-1:0] parent_credit_i,
     input logic                 latch_valid_i,
     input logic [   QAddrW-1:0] latch_qid_i,
 
@@ -57,71 +57,71 @@ module pna_emit_order_formal
   // ---------------------------------------------------------------------------
   // UNITS
   // ---------------------------------------------------------------------------
-  logic                             cmpl_rel_valid;
-  pna_cmpl_rel_t                    cmpl_rel;
-  logic                             cmpl_len_valid;
-  logic                             cmpl_len_ok;
-  logic                             cmpl_valid;
-  pna_acc_cmpl_t                    cmpl;
-  logic                             cmpl_staged;
-  logic                             qev_valid;
-  pna_qev_t                         qev;
-  logic            [ NumQueues-1:0] q_active;
-  logic            [ NumQueues-1:0] pcred_avail;
-  logic                             buf_idle;
-  logic                             claim_valid;
-  pna_emit_claim_t                  claim;
-  logic                             commit_valid;
-  logic                             commit_readback;
-  logic            [      QidW-1:0] commit_qid;
-  logic            [     SlotW-1:0] commit_next;
-  logic                             verdict_valid;
-  logic            [   RelSeqW-1:0] verdict_seq;
-  logic                             verdict_ok;
-  logic                             pcred_take_valid;
-  logic            [      QidW-1:0] pcred_take_qid;
-  logic                             lagg_resv_valid;
-  logic            [ResvLinesW-1:0] lagg_resv_lines;
+  logic                              cmpl_rel_valid;
+  pna_cmpl_rel_t                     cmpl_rel;
+  logic                              cmpl_len_valid;
+  logic                              cmpl_len_ok;
+  logic                              cmpl_valid;
+  pna_acc_cmpl_t                     cmpl;
+  logic                              cmpl_staged;
+  logic                              queue_event_valid;
+  pna_queue_event_t                  queue_event;
+  logic             [ NumQueues-1:0] q_active;
+  logic             [ NumQueues-1:0] parent_credit_avail;
+  logic                              buf_idle;
+  logic                              claim_valid;
+  pna_emit_claim_t                   claim;
+  logic                              commit_valid;
+  logic                              commit_readback;
+  logic             [      QidW-1:0] commit_qid;
+  logic             [     SlotW-1:0] commit_next;
+  logic                              verdict_valid;
+  logic             [   RelSeqW-1:0] verdict_seq;
+  logic                              verdict_ok;
+  logic                              parent_credit_take_valid;
+  logic             [      QidW-1:0] parent_credit_take_qid;
+  logic                              local_aggregate_resv_valid;
+  logic             [ResvLinesW-1:0] local_aggregate_resv_lines;
 
   pna_emit_sched #(
       .NumQueues(NumQueues)
   ) u_sched (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cmpl_rel_valid_i  (cmpl_rel_valid),
-      .cmpl_rel_i        (cmpl_rel),
-      .cmpl_len_valid_i  (cmpl_len_valid),
-      .cmpl_len_ok_i     (cmpl_len_ok),
-      .cmpl_valid_i      (cmpl_valid),
-      .cmpl_qid_i        (cmpl.qid),
-      .cmpl_ok_i         (cmpl.ok),
-      .cmpl_staged_i     (cmpl_staged),
-      .qev_valid_i       (qev_valid),
-      .qev_i             (qev),
-      .q_active_i        (q_active),
-      .pcred_avail_i     (pcred_avail),
-      .lagg_space_i      ('1),
-      .buf_idle_i        (buf_idle),
-      .claim_valid_o     (claim_valid),
-      .claim_o           (claim),
-      .commit_valid_i    (commit_valid),
-      .commit_readback_i (commit_readback),
-      .commit_qid_i      (commit_qid),
-      .commit_next_i     (commit_next),
-      .verdict_valid_o   (verdict_valid),
-      .verdict_seq_o     (verdict_seq),
-      .verdict_ok_o      (verdict_ok),
-      .pcred_take_valid_o(pcred_take_valid),
-      .pcred_take_qid_o  (pcred_take_qid),
-      .lagg_resv_valid_o (lagg_resv_valid),
-      .lagg_resv_lines_o (lagg_resv_lines)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .cmpl_rel_valid_i            (cmpl_rel_valid),
+      .cmpl_rel_i                  (cmpl_rel),
+      .cmpl_len_valid_i            (cmpl_len_valid),
+      .cmpl_len_ok_i               (cmpl_len_ok),
+      .cmpl_valid_i                (cmpl_valid),
+      .cmpl_qid_i                  (cmpl.qid),
+      .cmpl_ok_i                   (cmpl.ok),
+      .cmpl_staged_i               (cmpl_staged),
+      .queue_event_valid_i         (queue_event_valid),
+      .queue_event_i               (queue_event),
+      .q_active_i                  (q_active),
+      .parent_credit_avail_i       (parent_credit_avail),
+      .local_aggregate_space_i     ('1),
+      .buf_idle_i                  (buf_idle),
+      .claim_valid_o               (claim_valid),
+      .claim_o                     (claim),
+      .commit_valid_i              (commit_valid),
+      .commit_readback_i           (commit_readback),
+      .commit_qid_i                (commit_qid),
+      .commit_next_i               (commit_next),
+      .verdict_valid_o             (verdict_valid),
+      .verdict_seq_o               (verdict_seq),
+      .verdict_ok_o                (verdict_ok),
+      .parent_credit_take_valid_o  (parent_credit_take_valid),
+      .parent_credit_take_qid_o    (parent_credit_take_qid),
+      .local_aggregate_resv_valid_o(local_aggregate_resv_valid),
+      .local_aggregate_resv_lines_o(local_aggregate_resv_lines)
   );
 
   logic                           fwd_valid;
   pna_acc_fwd_t                   fwd;
-  logic                           rb_req_valid;
-  logic         [      LineW-1:0] rb_req_line;
-  logic                           rb_rsp_valid;
+  logic                           readback_req_valid;
+  logic         [      LineW-1:0] readback_req_line;
+  logic                           readback_rsp_valid;
   logic                           store_clear;
   logic                           store_wr_valid;
   logic                           store_wr_live;
@@ -137,7 +137,7 @@ module pna_emit_order_formal
   logic                           beat_first;
   logic                           beat_last;
   logic                           agg_local;
-  logic                           lagg_offer;
+  logic                           local_aggregate_offer;
   logic         [       QidW-1:0] agg_qid;
   logic         [       GidW-1:0] agg_gid;
   logic                           slot_free_valid;
@@ -146,67 +146,67 @@ module pna_emit_order_formal
   logic         [       QidW-1:0] agg_tx_qid;
   logic                           tail_q;
   logic                           agg_sent;
-  logic                           lagg_cancel_valid;
-  logic         [ ResvLinesW-1:0] lagg_cancel_lines;
+  logic                           local_aggregate_cancel_valid;
+  logic         [ ResvLinesW-1:0] local_aggregate_cancel_lines;
   logic                           drop_valid;
   logic         [       QidW-1:0] drop_qid;
 
   pna_emit_ctl #(
       .NumQueues(NumQueues)
   ) u_ctl (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .claim_valid_i      (claim_valid),
-      .claim_i            (claim),
-      .buf_idle_o         (buf_idle),
-      .verdict_valid_i    (verdict_valid),
-      .verdict_seq_i      (verdict_seq),
-      .verdict_ok_i       (verdict_ok),
-      .commit_valid_o     (commit_valid),
-      .commit_readback_o  (commit_readback),
-      .commit_qid_o       (commit_qid),
-      .commit_next_o      (commit_next),
-      .fwd_valid_i        (fwd_valid),
-      .fwd_i              (fwd),
-      .cmpl_valid_i       (cmpl_valid),
-      .cmpl_i             (cmpl),
-      .cmpl_staged_o      (cmpl_staged),
-      .rb_req_valid_o     (rb_req_valid),
-      .rb_req_ready_i     (rb_ready_i),
-      .rb_req_line_o      (rb_req_line),
-      .rb_rsp_valid_i     (rb_rsp_valid),
-      .rb_rsp_i           ('0),
-      .qev_valid_i        (qev_valid),
-      .qev_qid_i          (qev.qid),
-      .q_active_i         (q_active),
-      .store_clear_o      (store_clear),
-      .store_wr_valid_o   (store_wr_valid),
-      .store_wr_live_o    (store_wr_live),
-      .store_wr_open_o    (store_wr_open),
-      .store_wr_idx_o     (store_wr_idx),
-      .store_wr_data_o    (store_wr_data),
-      .present_i          (present_q),
-      .head_full_i        (2'd2),
-      .run_o              (run),
-      .go_o               (go),
-      .lines_o            (lines),
-      .beat_valid_i       (beat_valid),
-      .beat_take_i        (beat_take),
-      .beat_first_i       (beat_first),
-      .beat_last_i        (beat_last),
-      .agg_sent_i         (agg_sent),
-      .local_o            (agg_local),
-      .offer_o            (lagg_offer),
-      .qid_o              (agg_qid),
-      .gid_o              (agg_gid),
-      .slot_free_valid_o  (slot_free_valid),
-      .slot_free_qid_o    (slot_free_qid),
-      .agg_tx_busy_o      (agg_tx_busy),
-      .agg_tx_qid_o       (agg_tx_qid),
-      .lagg_cancel_valid_o(lagg_cancel_valid),
-      .lagg_cancel_lines_o(lagg_cancel_lines),
-      .drop_valid_o       (drop_valid),
-      .drop_qid_o         (drop_qid)
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .claim_valid_i                 (claim_valid),
+      .claim_i                       (claim),
+      .buf_idle_o                    (buf_idle),
+      .verdict_valid_i               (verdict_valid),
+      .verdict_seq_i                 (verdict_seq),
+      .verdict_ok_i                  (verdict_ok),
+      .commit_valid_o                (commit_valid),
+      .commit_readback_o             (commit_readback),
+      .commit_qid_o                  (commit_qid),
+      .commit_next_o                 (commit_next),
+      .fwd_valid_i                   (fwd_valid),
+      .fwd_i                         (fwd),
+      .cmpl_valid_i                  (cmpl_valid),
+      .cmpl_i                        (cmpl),
+      .cmpl_staged_o                 (cmpl_staged),
+      .readback_req_valid_o          (readback_req_valid),
+      .readback_req_ready_i          (readback_ready_i),
+      .readback_req_line_o           (readback_req_line),
+      .readback_rsp_valid_i          (readback_rsp_valid),
+      .readback_rsp_i                ('0),
+      .queue_event_valid_i           (queue_event_valid),
+      .queue_event_qid_i             (queue_event.qid),
+      .q_active_i                    (q_active),
+      .store_clear_o                 (store_clear),
+      .store_wr_valid_o              (store_wr_valid),
+      .store_wr_live_o               (store_wr_live),
+      .store_wr_open_o               (store_wr_open),
+      .store_wr_idx_o                (store_wr_idx),
+      .store_wr_data_o               (store_wr_data),
+      .present_i                     (present_q),
+      .head_full_i                   (2'd2),
+      .run_o                         (run),
+      .go_o                          (go),
+      .lines_o                       (lines),
+      .beat_valid_i                  (beat_valid),
+      .beat_take_i                   (beat_take),
+      .beat_first_i                  (beat_first),
+      .beat_last_i                   (beat_last),
+      .agg_sent_i                    (agg_sent),
+      .local_o                       (agg_local),
+      .offer_o                       (local_aggregate_offer),
+      .qid_o                         (agg_qid),
+      .gid_o                         (agg_gid),
+      .slot_free_valid_o             (slot_free_valid),
+      .slot_free_qid_o               (slot_free_qid),
+      .agg_tx_busy_o                 (agg_tx_busy),
+      .agg_tx_qid_o                  (agg_tx_qid),
+      .local_aggregate_cancel_valid_o(local_aggregate_cancel_valid),
+      .local_aggregate_cancel_lines_o(local_aggregate_cancel_lines),
+      .drop_valid_o                  (drop_valid),
+      .drop_qid_o                    (drop_qid)
   );
 
   // ---------------------------------------------------------------------------
@@ -235,21 +235,21 @@ module pna_emit_order_formal
                                   (open_q[cmd_qid_i] && (cmd_kind_i inside {QcmdReplay, QcmdClose})));
   assign cmd_go = cmd_busy_q && (32'(idle_q[cmd_qid_q]) == DrainCycles) && !active_q[cmd_qid_q] &&
       !in_flight[cmd_qid_q] && !(agg_tx_busy && (QAddrW'(agg_tx_qid) == cmd_qid_q)) &&
-      !(pcred_take_valid && (QAddrW'(pcred_take_qid) == cmd_qid_q));
+      !(parent_credit_take_valid && (QAddrW'(parent_credit_take_qid) == cmd_qid_q));
 
   always_comb begin
-    qev = '0;
-    qev.kind     = (cmd_kind_q == QcmdOpen) ? QevOpen :
-                   ((cmd_kind_q == QcmdReplay) ? QevReplay : QevClose);
-    qev.qid = QidW'(cmd_qid_q);
-    qev.cfg.dest = cmd_up_q ? DestUp : DestSink;
-    qev.cfg.slots = SlotsW'(Slots);
-    qev.cfg.lines = LinesW'(Lines);
-    qev.cfg.line_base = LineW'(32'(cmd_qid_q) * Slots * (HdrLines + Lines));
+    queue_event = '0;
+    queue_event.kind     = (cmd_kind_q == QcmdOpen) ? QueueEventOpen :
+                   ((cmd_kind_q == QcmdReplay) ? QueueEventReplay : QueueEventClose);
+    queue_event.qid = QidW'(cmd_qid_q);
+    queue_event.cfg.dest = cmd_up_q ? DestUp : DestSink;
+    queue_event.cfg.slots = SlotsW'(Slots);
+    queue_event.cfg.lines = LinesW'(Lines);
+    queue_event.cfg.line_base = LineW'(32'(cmd_qid_q) * Slots * (HdrLines + Lines));
   end
 
-  assign qev_valid = cmd_go;
-  assign q_active  = active_q;
+  assign queue_event_valid = cmd_go;
+  assign q_active = active_q;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_inactive
     assign inactive_q[q] = (idle_q[q] != '0);
@@ -296,9 +296,9 @@ module pna_emit_order_formal
 
   // A parent credit taken after a claim is still there in the cycle of the take
   always_comb begin
-    pcred_avail = pcred_i;
-    if (pcred_take_valid) begin
-      pcred_avail[QAddrW'(pcred_take_qid)] = 1'b1;
+    parent_credit_avail = parent_credit_i;
+    if (parent_credit_take_valid) begin
+      parent_credit_avail[QAddrW'(parent_credit_take_qid)] = 1'b1;
     end
   end
 
@@ -453,7 +453,7 @@ module pna_emit_order_formal
         if (!rel_ok_i) failed_q[rel_qid_i] <= 1'b1;
       end
       ent_q <= ent_d;
-      if (qev_valid) begin
+      if (queue_event_valid) begin
         comp_next_q[cmd_qid_q] <= '0;
         failed_q[cmd_qid_q]    <= 1'b0;
       end
@@ -466,11 +466,11 @@ module pna_emit_order_formal
   // A read-back answers exactly two cycles after it is taken. The buffer marks the lines written
   // since the claim. The packer offers beat 0 only while the aggregate may start, and its later
   // beats until the last one is taken, which needs the last line in the buffer.
-  logic [1:0] rb_pipe_q;
+  logic [1:0] readback_pipe_q;
   logic       pk_started_q;
   logic       pk_done_q;
 
-  assign rb_rsp_valid = rb_pipe_q[1];
+  assign readback_rsp_valid = readback_pipe_q[1];
   assign beat_first = !pk_started_q;
   assign beat_valid = run && !pk_done_q && (pk_started_q ? beat_valid_i : (first_valid_i && go));
   assign beat_last = pk_started_q && beat_last_i && present_q[LastIdx];
@@ -489,7 +489,7 @@ module pna_emit_order_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rb_pipe_q    <= '0;
+      readback_pipe_q    <= '0;
       present_q    <= '0;
       pk_started_q <= 1'b0;
       pk_done_q    <= 1'b0;
@@ -497,7 +497,7 @@ module pna_emit_order_formal
       logic [AggMaxLines-1:0] onehot;
       onehot = '0;
       if (store_wr_valid) onehot[store_wr_idx] = 1'b1;
-      rb_pipe_q <= {rb_pipe_q[0], rb_req_valid && rb_ready_i};
+      readback_pipe_q <= {readback_pipe_q[0], readback_req_valid && readback_ready_i};
       present_q <= store_clear ? onehot : (present_q | onehot);
       if (store_clear) begin
         pk_started_q <= 1'b0;
@@ -568,7 +568,7 @@ module pna_emit_order_formal
       if (slot_free_valid) begin
         m_freed_q[free_q] <= m_freed_q[free_q] + 1'b1;
       end
-      if (qev_valid) begin
+      if (queue_event_valid) begin
         m_rel_q[cmd_qid_q]   <= '0;
         m_good_q[cmd_qid_q]  <= '0;
         m_start_q[cmd_qid_q] <= '0;
@@ -621,9 +621,9 @@ module pna_emit_order_formal
   // The emit buffer is used as its own assertions require: a queue event finds a staged aggregate
   // already seen inactive, no read-back is dropped in its multiply cycle, and no cut-through
   // aggregate ends before its completion.
-  `PNA_ASSERT(ctl_qev_after_inactive,
-              (u_ctl.qev_hit && !u_ctl.started_q && !u_ctl.held_q) -> !u_ctl.active)
-  `PNA_ASSERT(ctl_no_drop_in_multiply, (u_ctl.rb_state_q == 2'd1) -> !u_ctl.drop)
+  `PNA_ASSERT(ctl_queue_event_after_inactive,
+              (u_ctl.queue_event_hit && !u_ctl.started_q && !u_ctl.held_q) -> !u_ctl.active)
+  `PNA_ASSERT(ctl_no_drop_in_multiply, (u_ctl.readback_state_q == 2'd1) -> !u_ctl.drop)
   `PNA_ASSERT(ctl_cmpl_before_cut_done,
               (u_ctl.alloc_q && u_ctl.cut_q && u_ctl.done_q) -> u_ctl.cmpl_seen_q)
 
@@ -670,8 +670,8 @@ module pna_emit_order_formal
     logic [CntW-1:0] good_unsent;
     logic [CntW-1:0] unfreed;
     logic [CntW-1:0] sending;
-    logic upd_cmt;
-    logic hold_cmt;
+    logic upd_commit;
+    logic hold_commit;
     logic [SlotW-1:0] eff_next;
     int eff_ready;
     int flying;
@@ -688,14 +688,14 @@ module pna_emit_order_formal
     assign unfreed = m_start_q[q] - m_freed_q[q];
     assign sending = CntW'(u_ctl.alloc_q && (QAddrW'(u_ctl.qid_q) == Q) && u_ctl.started_q &&
                            !u_ctl.freed_q) + CntW'(slot_free_valid && (free_q == Q));
-    assign upd_cmt = u_sched.upd_valid_q && !u_sched.upd_inc_q && (u_sched.upd_qid_q == Q);
-    assign hold_cmt = u_sched.cmt_hold_valid_q && (u_sched.cmt_hold_qid_q == Q);
-    assign eff_next = upd_cmt ? u_sched.upd_next_q :
-        (hold_cmt ? u_sched.cmt_hold_next_q : (u_sched.known_q[q] ? state_mem[q].next : '0));
+    assign upd_commit = u_sched.upd_valid_q && !u_sched.upd_inc_q && (u_sched.upd_qid_q == Q);
+    assign hold_commit = u_sched.commit_hold_valid_q && (u_sched.commit_hold_qid_q == Q);
+    assign eff_next = upd_commit ? u_sched.upd_next_q :
+        (hold_commit ? u_sched.commit_hold_next_q : (u_sched.known_q[q] ? state_mem[q].next : '0));
     assign eff_ready = int'(u_sched.known_q[q] ? state_mem[q].ready : '0) +
         int'(u_sched.inc_hold_valid_q && (u_sched.inc_hold_qid_q == Q)) +
         int'(u_sched.upd_valid_q && u_sched.upd_inc_q && (u_sched.upd_qid_q == Q)) -
-        int'(hold_cmt && u_sched.cmt_hold_dec_q) - int'(upd_cmt && u_sched.upd_dec_q);
+        int'(hold_commit && u_sched.commit_hold_dec_q) - int'(upd_commit && u_sched.upd_dec_q);
 
     `PNA_ASSERT(inv_idle, 32'(idle_q[q]) <= DrainCycles)
 
@@ -746,7 +746,7 @@ module pna_emit_order_formal
     `PNA_ASSERT(inv_sched_next, open_q[q] -> (eff_next == SlotW'(m_next_q[q])))
     `PNA_ASSERT(inv_sched_ready, open_q[q] -> (eff_ready == int'(m_ready_q[q])))
     `PNA_ASSERT(inv_sched_dec,
-                (((hold_cmt && u_sched.cmt_hold_dec_q) || (upd_cmt && u_sched.upd_dec_q)) ||
+                (((hold_commit && u_sched.commit_hold_dec_q) || (upd_commit && u_sched.upd_dec_q)) ||
                                 (commit_valid && commit_readback && (start_q == Q))) ->
                                (u_sched.known_q[q] && (state_mem[q].ready != '0)))
     `PNA_ASSERT(inv_sched_failed, u_sched.failed_q[q] == m_bad_q[q])
@@ -758,8 +758,8 @@ module pna_emit_order_formal
                                               (desc_mem[q].slots == SlotsW'(Slots))))
     `PNA_ASSERT(inv_sched_waiting,
                 u_sched.waiting_q[q] ->
-                                   ((m_ready_q[q] != '0) || (hold_cmt && u_sched.cmt_hold_dec_q) ||
-                                    (upd_cmt && u_sched.upd_dec_q)))
+                                   ((m_ready_q[q] != '0) || (hold_commit && u_sched.commit_hold_dec_q) ||
+                                    (upd_commit && u_sched.upd_dec_q)))
 
     // Emit buffer: the started aggregate not yet freed
     `PNA_ASSERT(inv_sending, unfreed == sending)
@@ -875,29 +875,30 @@ module pna_emit_order_formal
   // before the next of their kind, and the memory word read for an update or a claim is current
   // unless the previous write is forwarded.
   logic [1:0] inc_age_q;  // cycles the completion update has waited
-  logic [1:0] cmt_age_q;  // cycles the start update has waited
+  logic [1:0] commit_age_q;  // cycles the start update has waited
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_age_q <= '0;
-      cmt_age_q <= '0;
+      commit_age_q <= '0;
     end else begin
       inc_age_q <= (u_sched.inc_valid && !u_sched.issue_inc) ? inc_age_q + 2'd1 : '0;
-      cmt_age_q <= (u_sched.cmt_valid && !u_sched.issue_cmt) ? cmt_age_q + 2'd1 : '0;
+      commit_age_q <= (u_sched.commit_valid && !u_sched.issue_commit) ? commit_age_q + 2'd1 : '0;
     end
   end
 
   `PNA_ASSERT(
       inv_hold_age,
-      (u_sched.inc_hold_valid_q == (inc_age_q != '0)) && (inc_age_q <= 2'd2) && ((cmt_age_q != '0) -> u_sched.cmt_hold_valid_q) && (cmt_age_q <= 2'd1) && ((inc_age_q == 2'd2) -> (rel_prev_q[0] || u_sched.upd_valid_q)) && ((cmt_age_q == 2'd1) -> rel_prev_q[0]))
-  `PNA_ASSERT(inv_cmt_hold, u_sched.cmt_hold_valid_q -> (u_ctl.alloc_q && u_ctl.started_q))
+      (u_sched.inc_hold_valid_q == (inc_age_q != '0)) && (inc_age_q <= 2'd2) && ((commit_age_q != '0) -> u_sched.commit_hold_valid_q) && (commit_age_q <= 2'd1) && ((inc_age_q == 2'd2) -> (rel_prev_q[0] || u_sched.upd_valid_q)) && ((commit_age_q == 2'd1) -> rel_prev_q[0]))
+  `PNA_ASSERT(inv_commit_hold, u_sched.commit_hold_valid_q -> (u_ctl.alloc_q && u_ctl.started_q))
   `PNA_ASSERT(
       inv_upd_holds,
-      ((u_sched.upd_valid_q && !u_sched.upd_inc_q) -> !u_sched.cmt_hold_valid_q) && ((u_sched.upd_valid_q && u_sched.upd_inc_q) -> !u_sched.inc_hold_valid_q))
+      ((u_sched.upd_valid_q && !u_sched.upd_inc_q) -> !u_sched.commit_hold_valid_q) && ((u_sched.upd_valid_q && u_sched.upd_inc_q) -> !u_sched.inc_hold_valid_q))
   `PNA_ASSERT(
       inv_hold_free,
-      (u_sched.inc_hold_valid_q -> !u_sched.ready_inc) && (commit_valid -> (!u_sched.cmt_hold_valid_q || u_sched.issue_cmt)))
-  `PNA_ASSERT(inv_claim_sees_start, claim_valid -> !(u_sched.cmt_valid && (u_sched.cmt_qid == rq)))
+      (u_sched.inc_hold_valid_q -> !u_sched.ready_inc) && (commit_valid -> (!u_sched.commit_hold_valid_q || u_sched.issue_commit)))
+  `PNA_ASSERT(inv_claim_sees_start,
+              claim_valid -> !(u_sched.commit_valid && (u_sched.commit_qid == rq)))
   `PNA_ASSERT(
       inv_wr_prev,
       u_sched.wr_prev_valid_q -> (state_mem[QAddrW'(u_sched.wr_prev_qid_q)] == u_sched.wr_prev_q))
@@ -909,7 +910,7 @@ module pna_emit_order_formal
       (u_sched.rd_valid_q && u_sched.known_q[rq]) -> ((u_sched.wr_prev_valid_q && (QAddrW'(u_sched.wr_prev_qid_q) == rq)) || (u_sched.state_rd == state_mem[rq])))
   `PNA_ASSERT(
       inv_updates_open,
-      (u_sched.cmt_hold_valid_q -> open_q[QAddrW'(u_sched.cmt_hold_qid_q)]) && (u_sched.inc_hold_valid_q -> open_q[QAddrW'(u_sched.inc_hold_qid_q)]) && (u_sched.upd_valid_q -> open_q[uq]))
+      (u_sched.commit_hold_valid_q -> open_q[QAddrW'(u_sched.commit_hold_qid_q)]) && (u_sched.inc_hold_valid_q -> open_q[QAddrW'(u_sched.inc_hold_qid_q)]) && (u_sched.upd_valid_q -> open_q[uq]))
   for (genvar q = 0; q < NumQueues; q++) begin : g_state
     `PNA_ASSERT(inv_state_closed, !open_q[q] -> !u_sched.known_q[q])
     `PNA_ASSERT(inv_state_word,
@@ -932,20 +933,20 @@ module pna_emit_order_formal
       inv_alloc_flags,
       (u_ctl.freed_q -> u_ctl.started_q) && (u_ctl.done_q -> u_ctl.started_q) && !(u_ctl.started_q && u_ctl.dropped_q))
   `PNA_ASSERT(
-      inv_rb_pipe,
-      (u_ctl.rb_pipe_q == rb_pipe_q) && (32'(u_ctl.rb_req_cnt_q - u_ctl.rb_rsp_cnt_q) == 32'(rb_pipe_q[0]) + 32'(rb_pipe_q[1])))
+      inv_readback_pipe,
+      (u_ctl.readback_pipe_q == readback_pipe_q) && (32'(u_ctl.readback_req_cnt_q - u_ctl.readback_rsp_cnt_q) == 32'(readback_pipe_q[0]) + 32'(readback_pipe_q[1])))
   `PNA_ASSERT(
-      inv_rb_idle,
-      (!u_ctl.alloc_q || u_ctl.cut_q) -> ((u_ctl.rb_state_q == '0) && (u_ctl.rb_req_cnt_q == u_ctl.rb_rsp_cnt_q) && (rb_pipe_q == '0)))
+      inv_readback_idle,
+      (!u_ctl.alloc_q || u_ctl.cut_q) -> ((u_ctl.readback_state_q == '0) && (u_ctl.readback_req_cnt_q == u_ctl.readback_rsp_cnt_q) && (readback_pipe_q == '0)))
   `PNA_ASSERT(
       inv_alloc_cmpl,
       (u_ctl.alloc_q && u_ctl.cut_q) -> (u_ctl.cmpl_seen_q ? (u_ctl.freed_q || !staged_flying) : staged_flying))
   `PNA_ASSERT(
-      inv_rb_counts,
-      (32'(u_ctl.rb_req_cnt_q) <= LastIdx + 1) && ((u_ctl.rb_state_q == 2'd3) -> (32'(u_ctl.rb_req_cnt_q) <= LastIdx)) && ((u_ctl.rb_state_q inside {2'd1, 2'd2}) -> (u_ctl.rb_req_cnt_q == '0)))
+      inv_readback_counts,
+      (32'(u_ctl.readback_req_cnt_q) <= LastIdx + 1) && ((u_ctl.readback_state_q == 2'd3) -> (32'(u_ctl.readback_req_cnt_q) <= LastIdx)) && ((u_ctl.readback_state_q inside {2'd1, 2'd2}) -> (u_ctl.readback_req_cnt_q == '0)))
   `PNA_ASSERT(
       inv_present_back,
-      (u_ctl.alloc_q && !u_ctl.cut_q && !u_ctl.dropped_q) -> ((32'(u_ctl.rb_rsp_cnt_q) <= LastIdx + 1) && (present_q == AggMaxLines'((64'(1) << u_ctl.rb_rsp_cnt_q) - 1))))
+      (u_ctl.alloc_q && !u_ctl.cut_q && !u_ctl.dropped_q) -> ((32'(u_ctl.readback_rsp_cnt_q) <= LastIdx + 1) && (present_q == AggMaxLines'((64'(1) << u_ctl.readback_rsp_cnt_q) - 1))))
   `PNA_ASSERT(
       inv_present_cut,
       (u_ctl.alloc_q && u_ctl.cut_q && !u_ctl.dropped_q) -> (present_q == AggMaxLines'((64'(1) << (u_ctl.cmpl_seen_q ? LastIdx + 1 : staged_sent)) - 1)))
@@ -975,8 +976,8 @@ module pna_emit_order_formal
 
   `PNA_ASSERT(
       inv_claim_prev,
-      claim_prev_q -> (u_ctl.alloc_q && !u_ctl.started_q && !u_ctl.dropped_q && !u_ctl.done_q && !u_ctl.freed_q && !u_ctl.cmpl_seen_q && !u_ctl.stream_q && (u_ctl.rb_req_cnt_q == '0) && (u_ctl.rb_rsp_cnt_q == '0) && (present_q == '0) && (u_ctl.rb_state_q == (u_ctl.cut_q ? 2'd0 : 2'd1))))
-  `PNA_ASSERT(inv_rb_multiply, (u_ctl.rb_state_q == 2'd1) -> claim_prev_q)
+      claim_prev_q -> (u_ctl.alloc_q && !u_ctl.started_q && !u_ctl.dropped_q && !u_ctl.done_q && !u_ctl.freed_q && !u_ctl.cmpl_seen_q && !u_ctl.stream_q && (u_ctl.readback_req_cnt_q == '0) && (u_ctl.readback_rsp_cnt_q == '0) && (present_q == '0) && (u_ctl.readback_state_q == (u_ctl.cut_q ? 2'd0 : 2'd1))))
+  `PNA_ASSERT(inv_readback_multiply, (u_ctl.readback_state_q == 2'd1) -> claim_prev_q)
 
   // The claim sets the buffer's activity flag, which otherwise follows the queue a cycle late
   `PNA_ASSERT(inv_ctl_active, u_ctl.active_q == (claim_prev_q || !inactive_q[aq]))

@@ -23,11 +23,11 @@ module pna_emit_sched_formal
     input logic [QidW-1:0] cmpl_qid_i,
     input logic cmpl_ok_i,
     input logic cmpl_staged_i,
-    input logic qev_valid_i,
-    input pna_qev_t qev_i,
+    input logic queue_event_valid_i,
+    input pna_queue_event_t queue_event_i,
     input logic [NumQueues-1:0] q_active_i,
-    input logic [NumQueues-1:0] pcred_avail_i,
-    input logic [ReplLineW:0] lagg_space_i,
+    input logic [NumQueues-1:0] parent_credit_avail_i,
+    input logic [ReplLineW:0] local_aggregate_space_i,
     input logic release_i,  // the emit buffer lets its aggregate go
     input logic commit_valid_i,
     input logic commit_readback_i,
@@ -41,43 +41,43 @@ module pna_emit_sched_formal
   logic                             verdict_valid;
   logic            [   RelSeqW-1:0] verdict_seq;
   logic                             verdict_ok;
-  logic                             pcred_take_valid;
-  logic            [      QidW-1:0] pcred_take_qid;
-  logic                             lagg_resv_valid;
-  logic            [ResvLinesW-1:0] lagg_resv_lines;
+  logic                             parent_credit_take_valid;
+  logic            [      QidW-1:0] parent_credit_take_qid;
+  logic                             local_aggregate_resv_valid;
+  logic            [ResvLinesW-1:0] local_aggregate_resv_lines;
 
   pna_emit_sched #(
       .NumQueues(NumQueues)
   ) u_sched (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cmpl_rel_valid_i  (cmpl_rel_valid_i),
-      .cmpl_rel_i        (cmpl_rel_i),
-      .cmpl_len_valid_i  (cmpl_len_valid_i),
-      .cmpl_len_ok_i     (cmpl_len_ok_i),
-      .cmpl_valid_i      (cmpl_valid_i),
-      .cmpl_qid_i        (cmpl_qid_i),
-      .cmpl_ok_i         (cmpl_ok_i),
-      .cmpl_staged_i     (cmpl_staged_i),
-      .qev_valid_i       (qev_valid_i),
-      .qev_i             (qev_i),
-      .q_active_i        (q_active_i),
-      .pcred_avail_i     (pcred_avail_i),
-      .lagg_space_i      (lagg_space_i),
-      .buf_idle_i        (buf_idle),
-      .claim_valid_o     (claim_valid),
-      .claim_o           (claim),
-      .commit_valid_i    (commit_valid_i),
-      .commit_readback_i (commit_readback_i),
-      .commit_qid_i      (commit_qid_i),
-      .commit_next_i     (commit_next_i),
-      .verdict_valid_o   (verdict_valid),
-      .verdict_seq_o     (verdict_seq),
-      .verdict_ok_o      (verdict_ok),
-      .pcred_take_valid_o(pcred_take_valid),
-      .pcred_take_qid_o  (pcred_take_qid),
-      .lagg_resv_valid_o (lagg_resv_valid),
-      .lagg_resv_lines_o (lagg_resv_lines)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .cmpl_rel_valid_i            (cmpl_rel_valid_i),
+      .cmpl_rel_i                  (cmpl_rel_i),
+      .cmpl_len_valid_i            (cmpl_len_valid_i),
+      .cmpl_len_ok_i               (cmpl_len_ok_i),
+      .cmpl_valid_i                (cmpl_valid_i),
+      .cmpl_qid_i                  (cmpl_qid_i),
+      .cmpl_ok_i                   (cmpl_ok_i),
+      .cmpl_staged_i               (cmpl_staged_i),
+      .queue_event_valid_i         (queue_event_valid_i),
+      .queue_event_i               (queue_event_i),
+      .q_active_i                  (q_active_i),
+      .parent_credit_avail_i       (parent_credit_avail_i),
+      .local_aggregate_space_i     (local_aggregate_space_i),
+      .buf_idle_i                  (buf_idle),
+      .claim_valid_o               (claim_valid),
+      .claim_o                     (claim),
+      .commit_valid_i              (commit_valid_i),
+      .commit_readback_i           (commit_readback_i),
+      .commit_qid_i                (commit_qid_i),
+      .commit_next_i               (commit_next_i),
+      .verdict_valid_o             (verdict_valid),
+      .verdict_seq_o               (verdict_seq),
+      .verdict_ok_o                (verdict_ok),
+      .parent_credit_take_valid_o  (parent_credit_take_valid),
+      .parent_credit_take_qid_o    (parent_credit_take_qid),
+      .local_aggregate_resv_valid_o(local_aggregate_resv_valid),
+      .local_aggregate_resv_lines_o(local_aggregate_resv_lines)
   );
 
   // ---------------------------------------------------------------------------
@@ -94,7 +94,7 @@ module pna_emit_sched_formal
 
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      m_event[q] = qev_valid_i && (32'(qev_i.qid) == q);
+      m_event[q] = queue_event_valid_i && (32'(queue_event_i.qid) == q);
       m_inc[q]   = cmpl_valid_i && cmpl_ok_i && !cmpl_staged_i && (32'(cmpl_qid_i) == q);
       m_start[q] = commit_valid_i && (32'(commit_qid_i) == q);
       m_dec[q]   = m_start[q] && commit_readback_i;
@@ -151,8 +151,10 @@ module pna_emit_sched_formal
   `PNA_ASSUME(release_in_range, cmpl_rel_valid_i -> (32'(cmpl_rel_i.qid) < NumQueues))
   `PNA_ASSUME(cmpl_in_range, cmpl_valid_i -> (32'(cmpl_qid_i) < NumQueues))
   `PNA_ASSUME(commit_in_range, commit_valid_i -> (32'(commit_qid_i) < NumQueues))
-  `PNA_ASSUME(qev_in_range, qev_valid_i -> (32'(qev_i.qid) < NumQueues))
-  `PNA_ASSUME(qev_kind_known, qev_valid_i -> (qev_i.kind inside {QevOpen, QevReplay, QevClose}))
+  `PNA_ASSUME(queue_event_in_range, queue_event_valid_i -> (32'(queue_event_i.qid) < NumQueues))
+  `PNA_ASSUME(
+      queue_event_kind_known,
+      queue_event_valid_i -> (queue_event_i.kind inside {QueueEventOpen, QueueEventReplay, QueueEventClose}))
 
   // A release comes two cycles after its queue's open at the earliest, as in the engine, where the
   // first decision of a new queue follows its open by many cycles.
@@ -164,8 +166,8 @@ module pna_emit_sched_formal
       opened_q     <= 1'b0;
       opened_qid_q <= '0;
     end else begin
-      opened_q     <= qev_valid_i && (qev_i.kind == QevOpen);
-      opened_qid_q <= qev_i.qid;
+      opened_q     <= queue_event_valid_i && (queue_event_i.kind == QueueEventOpen);
+      opened_qid_q <= queue_event_i.qid;
     end
   end
 
@@ -199,7 +201,7 @@ module pna_emit_sched_formal
   logic alloc_event;
 
   assign buf_idle = !alloc_q;
-  assign alloc_event = qev_valid_i && (qev_i.qid == alloc_qid_q);
+  assign alloc_event = queue_event_valid_i && (queue_event_i.qid == alloc_qid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,11 +268,11 @@ module pna_emit_sched_formal
   // The holds of the update port are always free again in time, as the unit's comments claim
   `PNA_ASSERT(sched_inc_hold_free, u_sched.inc_hold_valid_q -> !u_sched.ready_inc)
   `PNA_ASSERT(sched_commit_hold_free,
-              commit_valid_i -> (!u_sched.cmt_hold_valid_q || u_sched.issue_cmt))
+              commit_valid_i -> (!u_sched.commit_hold_valid_q || u_sched.issue_commit))
 
   // A claim never reads a queue whose start is still waiting for the update port
   `PNA_ASSERT(sched_claim_sees_start,
-              claim_valid -> !(u_sched.cmt_valid && (u_sched.cmt_qid == u_sched.rd_qid_q)))
+              claim_valid -> !(u_sched.commit_valid && (u_sched.commit_qid == u_sched.rd_qid_q)))
 
   // Claims come at least three cycles apart
   logic [1:0] claim_prev_q;
@@ -303,14 +305,14 @@ module pna_emit_sched_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_q <= '0;
-    end else if (qev_valid_i || cmpl_valid_i || commit_valid_i) begin
+    end else if (queue_event_valid_i || cmpl_valid_i || commit_valid_i) begin
       quiet_q <= '0;
     end else if (quiet_q != '1) begin
       quiet_q <= quiet_q + 3'd1;
     end
   end
 
-  assign settled = (32'(quiet_q) >= Settle) && !qev_valid_i && !cmpl_valid_i && !commit_valid_i;
+  assign settled = (32'(quiet_q) >= Settle) && !queue_event_valid_i && !cmpl_valid_i && !commit_valid_i;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_checks
     `PNA_ASSERT(sched_waiting_exact, settled -> (u_sched.waiting_q[q] == (m_ready_q[q] != '0)))

@@ -17,12 +17,12 @@ module pna_repl_ring_formal
     input logic rst_ni,
     input logic rpl_valid_i,
     input pna_rpl_beat_t rpl_i,
-    input logic lagg_resv_valid_i,
-    input logic [5:0] lagg_resv_lines_i,
-    input logic lagg_cancel_valid_i,
-    input logic [5:0] lagg_cancel_lines_i,
-    input logic lagg_valid_i,
-    input pna_lagg_beat_t lagg_i,
+    input logic local_aggregate_resv_valid_i,
+    input logic [5:0] local_aggregate_resv_lines_i,
+    input logic local_aggregate_cancel_valid_i,
+    input logic [5:0] local_aggregate_cancel_lines_i,
+    input logic local_aggregate_valid_i,
+    input pna_local_aggregate_beat_t local_aggregate_i,
     input logic live_ver_i,
     input logic grp_rd_ready_i,
     input pna_grp_t grp_rd_i,
@@ -49,8 +49,8 @@ module pna_repl_ring_formal
   end
 
   logic                          rpl_ready;
-  logic          [ RingCntW-1:0] lagg_space;
-  logic                          lagg_ready;
+  logic          [ RingCntW-1:0] local_aggregate_space;
+  logic                          local_aggregate_ready;
   logic                          take_valid;
   logic                          take_ver;
   logic                          grp_rd_valid;
@@ -84,41 +84,41 @@ module pna_repl_ring_formal
   pna_repl_wr #(
       .RingLineW(RingLineW)
   ) u_wr (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .run_i              (run_q),
-      .rpl_valid_i        (rpl_valid_i),
-      .rpl_ready_o        (rpl_ready),
-      .rpl_i              (rpl_i),
-      .lagg_space_o       (lagg_space),
-      .lagg_resv_valid_i  (lagg_resv_valid_i),
-      .lagg_resv_lines_i  (lagg_resv_lines_i),
-      .lagg_cancel_valid_i(lagg_cancel_valid_i),
-      .lagg_cancel_lines_i(lagg_cancel_lines_i),
-      .lagg_valid_i       (lagg_valid_i),
-      .lagg_ready_o       (lagg_ready),
-      .lagg_i             (lagg_i),
-      .live_ver_i         (live_ver_i),
-      .take_valid_o       (take_valid),
-      .take_ver_o         (take_ver),
-      .grp_rd_valid_o     (grp_rd_valid),
-      .grp_rd_ready_i     (grp_rd_ready_i),
-      .grp_rd_gid_o       (grp_rd_gid),
-      .grp_rd_ver_o       (grp_rd_ver),
-      .grp_rd_i           (grp_rd_i),
-      .rd_busy_i          (rd_valid),
-      .rd_bank_i          (rd_line[0]),
-      .wr_valid_o         (wr_valid),
-      .wr_line_o          (wr_line),
-      .wr_data_o          (wr_data),
-      .rec_ready_i        (rec_in_ready),
-      .rec_valid_o        (rec_in_valid),
-      .rec_o              (rec_in),
-      .freed_valid_i      (freed_valid),
-      .freed_lines_i      (freed_lines),
-      .accept_o           (accept),
-      .discard_o          (discard),
-      .discard_ver_o      (discard_ver)
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .run_i                         (run_q),
+      .rpl_valid_i                   (rpl_valid_i),
+      .rpl_ready_o                   (rpl_ready),
+      .rpl_i                         (rpl_i),
+      .local_aggregate_space_o       (local_aggregate_space),
+      .local_aggregate_resv_valid_i  (local_aggregate_resv_valid_i),
+      .local_aggregate_resv_lines_i  (local_aggregate_resv_lines_i),
+      .local_aggregate_cancel_valid_i(local_aggregate_cancel_valid_i),
+      .local_aggregate_cancel_lines_i(local_aggregate_cancel_lines_i),
+      .local_aggregate_valid_i       (local_aggregate_valid_i),
+      .local_aggregate_ready_o       (local_aggregate_ready),
+      .local_aggregate_i             (local_aggregate_i),
+      .live_ver_i                    (live_ver_i),
+      .take_valid_o                  (take_valid),
+      .take_ver_o                    (take_ver),
+      .grp_rd_valid_o                (grp_rd_valid),
+      .grp_rd_ready_i                (grp_rd_ready_i),
+      .grp_rd_gid_o                  (grp_rd_gid),
+      .grp_rd_ver_o                  (grp_rd_ver),
+      .grp_rd_i                      (grp_rd_i),
+      .rd_busy_i                     (rd_valid),
+      .rd_bank_i                     (rd_line[0]),
+      .wr_valid_o                    (wr_valid),
+      .wr_line_o                     (wr_line),
+      .wr_data_o                     (wr_data),
+      .rec_ready_i                   (rec_in_ready),
+      .rec_valid_o                   (rec_in_valid),
+      .rec_o                         (rec_in),
+      .freed_valid_i                 (freed_valid),
+      .freed_lines_i                 (freed_lines),
+      .accept_o                      (accept),
+      .discard_o                     (discard),
+      .discard_ver_o                 (discard_ver)
   );
 
   pna_fifo #(
@@ -168,37 +168,37 @@ module pna_repl_ring_formal
   // ---------------------------------------------------------------------------
   // pna_parse and pna_emit hold a beat until it is taken. A Replicate frame fits the buffer, has
   // two beats or more, and ends with a length error unless its beats match its stated length.
-  // The emitter reserves no more than lagg_space_o, writes a local aggregate of two to AggMaxLines
+  // The emitter reserves no more than local_aggregate_space_o, writes a local aggregate of two to AggMaxLines
   // beats into its reservations and returns only lines still reserved.
   logic                rpl_stall_q;
-  logic                lagg_stall_q;
+  logic                local_aggregate_stall_q;
   logic                rpl_busy_q;
   logic [RingCntW-1:0] rpl_lines_q;
   logic [  RingCntW:0] rpl_beats_q;  // saturating, as over-long frames may be endless
-  logic                lagg_busy_q;
-  logic [RingCntW-1:0] lagg_beats_q;
+  logic                local_aggregate_busy_q;
+  logic [RingCntW-1:0] local_aggregate_beats_q;
   logic [  CountW-1:0] resv_q;  // reserved and not yet written or returned
   logic [RingCntW-1:0] rpl_new_lines;
   logic                rpl_fire;
-  logic                lagg_fire;
+  logic                local_aggregate_fire;
 
   assign rpl_fire = rpl_valid_i && rpl_ready;
-  assign lagg_fire = lagg_valid_i && lagg_ready;
+  assign local_aggregate_fire = local_aggregate_valid_i && local_aggregate_ready;
   assign rpl_new_lines = RingCntW'(rpl_i.frame_bytes[LenW-1:BeatBytesW]) +
       RingCntW'(|rpl_i.frame_bytes[BeatBytesW-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rpl_stall_q  <= 1'b0;
-      lagg_stall_q <= 1'b0;
-      rpl_busy_q   <= 1'b0;
-      rpl_lines_q  <= '0;
-      rpl_beats_q  <= '0;
-      lagg_busy_q  <= 1'b0;
-      lagg_beats_q <= '0;
+      rpl_stall_q <= 1'b0;
+      local_aggregate_stall_q <= 1'b0;
+      rpl_busy_q <= 1'b0;
+      rpl_lines_q <= '0;
+      rpl_beats_q <= '0;
+      local_aggregate_busy_q <= 1'b0;
+      local_aggregate_beats_q <= '0;
     end else begin
-      rpl_stall_q  <= rpl_valid_i && !rpl_ready;
-      lagg_stall_q <= lagg_valid_i && !lagg_ready;
+      rpl_stall_q <= rpl_valid_i && !rpl_ready;
+      local_aggregate_stall_q <= local_aggregate_valid_i && !local_aggregate_ready;
       if (rpl_fire) begin
         rpl_busy_q <= !rpl_i.beat.last;
         rpl_beats_q <= !rpl_busy_q ? (RingCntW + 1)'(1) :
@@ -207,9 +207,9 @@ module pna_repl_ring_formal
           rpl_lines_q <= rpl_new_lines;
         end
       end
-      if (lagg_fire) begin
-        lagg_busy_q  <= !lagg_i.beat.last;
-        lagg_beats_q <= lagg_busy_q ? lagg_beats_q + 1'b1 : RingCntW'(1);
+      if (local_aggregate_fire) begin
+        local_aggregate_busy_q <= !local_aggregate_i.beat.last;
+        local_aggregate_beats_q <= local_aggregate_busy_q ? local_aggregate_beats_q + 1'b1 : RingCntW'(1);
       end
     end
   end
@@ -225,7 +225,7 @@ module pna_repl_ring_formal
 
   rpl_fields_t rpl_fields;
   rpl_fields_t rpl_held_q;
-  logic        lagg_held_q;
+  logic        local_aggregate_held_q;
 
   assign rpl_fields = '{
           last: rpl_i.beat.last,
@@ -236,12 +236,14 @@ module pna_repl_ring_formal
       };
 
   always_ff @(posedge clk_i) begin
-    rpl_held_q  <= rpl_fields;
-    lagg_held_q <= lagg_i.beat.last;
+    rpl_held_q <= rpl_fields;
+    local_aggregate_held_q <= local_aggregate_i.beat.last;
   end
 
   `PNA_ASSUME(rpl_held, rpl_stall_q -> (rpl_valid_i && (rpl_fields == rpl_held_q)))
-  `PNA_ASSUME(lagg_held, lagg_stall_q -> (lagg_valid_i && (lagg_i.beat.last == lagg_held_q)))
+  `PNA_ASSUME(
+      local_aggregate_held,
+      local_aggregate_stall_q -> (local_aggregate_valid_i && (local_aggregate_i.beat.last == local_aggregate_held_q)))
   `PNA_ASSUME(
       rpl_fits,
       (rpl_valid_i && !rpl_busy_q) -> ((32'(rpl_i.frame_bytes) <= Lines * BeatBytes) && (rpl_i.frame_bytes > LenW'(BeatBytes))))
@@ -249,10 +251,11 @@ module pna_repl_ring_formal
       rpl_length_checked,
       (rpl_valid_i && rpl_i.beat.last && !rpl_i.len_err) -> (rpl_busy_q && ((rpl_beats_q + 1'b1) == (RingCntW + 1)'(rpl_lines_q))))
   `PNA_ASSUME(rpl_two_beats, (rpl_valid_i && !rpl_busy_q) -> !rpl_i.beat.last)
-  `PNA_ASSUME(lagg_two_beats, (lagg_valid_i && !lagg_busy_q) -> !lagg_i.beat.last)
+  `PNA_ASSUME(local_aggregate_two_beats,
+              (local_aggregate_valid_i && !local_aggregate_busy_q) -> !local_aggregate_i.beat.last)
   `PNA_ASSUME(
-      lagg_fits,
-      (lagg_valid_i && lagg_busy_q && (32'(lagg_beats_q) + 1 >= AggMaxLines)) -> lagg_i.beat.last)
+      local_aggregate_fits,
+      (local_aggregate_valid_i && local_aggregate_busy_q && (32'(local_aggregate_beats_q) + 1 >= AggMaxLines)) -> local_aggregate_i.beat.last)
   `PNA_ASSUME(grp_in_range, 32'(grp_rd_i.count) <= Children)
   `PNA_ASSUME(rpl_grp_in_range, 32'(rpl_i.grp.count) <= Children)
 
@@ -261,19 +264,21 @@ module pna_repl_ring_formal
   logic [CountW-1:0] resv_in;
   logic [CountW-1:0] cancel_in;
 
-  assign resv_in   = lagg_resv_valid_i ? CountW'(lagg_resv_lines_i) : '0;
-  assign cancel_in = lagg_cancel_valid_i ? CountW'(lagg_cancel_lines_i) : '0;
+  assign resv_in   = local_aggregate_resv_valid_i ? CountW'(local_aggregate_resv_lines_i) : '0;
+  assign cancel_in = local_aggregate_cancel_valid_i ? CountW'(local_aggregate_cancel_lines_i) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resv_q <= '0;
     end else begin
-      resv_q <= resv_q + resv_in - cancel_in - CountW'(lagg_fire);
+      resv_q <= resv_q + resv_in - cancel_in - CountW'(local_aggregate_fire);
     end
   end
 
-  `PNA_ASSUME(resv_within_space, lagg_resv_valid_i -> (32'(lagg_resv_lines_i) <= 32'(lagg_space)))
-  `PNA_ASSUME(use_reserved, (cancel_in + CountW'(lagg_valid_i)) <= resv_q)
+  `PNA_ASSUME(
+      resv_within_space,
+      local_aggregate_resv_valid_i -> (32'(local_aggregate_resv_lines_i) <= 32'(local_aggregate_space)))
+  `PNA_ASSUME(use_reserved, (cancel_in + CountW'(local_aggregate_valid_i)) <= resv_q)
 
   // FIRST CYCLE IN RESET
 `ifdef FORMAL
@@ -315,7 +320,7 @@ module pna_repl_ring_formal
   logic [CountW-1:0] m_alloc_out;
 
   assign m_alloc_in = ((rpl_fire && !rpl_busy_q) ? CountW'(rpl_new_lines) : '0) +
-      CountW'(lagg_fire);
+      CountW'(local_aggregate_fire);
   assign m_alloc_out = (discard ? (rpl_busy_q ? CountW'(rpl_lines_q) : CountW'(rpl_new_lines)) :
       '0) + (m_pop ? CountW'(freed_lines) : '0);
 
@@ -457,7 +462,7 @@ module pna_repl_ring_formal
   assign freeing = freed_valid;
   assign freeing_lines = freed_valid ? freed_lines : '0;
   assign occupied = m_alloc_q - CountW'(freeing_lines);
-  assign writing = !u_wr.busy_q ? '0 : u_wr.lagg_owner_q ? CountW'(u_wr.beats_q) :
+  assign writing = !u_wr.busy_q ? '0 : u_wr.local_aggregate_owner_q ? CountW'(u_wr.beats_q) :
       CountW'(u_wr.lines_q);
   assign frame_start = m_tail_q + RingLineW'(m_wait_q);
 
@@ -538,21 +543,23 @@ module pna_repl_ring_formal
   `PNA_ASSERT(inv_head, u_wr.head_q == frame_start + RingLineW'(writing))
 
   // The frame in writing
-  `PNA_ASSERT(inv_rpl_frame, rpl_busy_q == (u_wr.busy_q && !u_wr.lagg_owner_q))
-  `PNA_ASSERT(inv_lagg_frame, lagg_busy_q == (u_wr.busy_q && u_wr.lagg_owner_q))
+  `PNA_ASSERT(inv_rpl_frame, rpl_busy_q == (u_wr.busy_q && !u_wr.local_aggregate_owner_q))
+  `PNA_ASSERT(inv_local_aggregate_frame,
+              local_aggregate_busy_q == (u_wr.busy_q && u_wr.local_aggregate_owner_q))
   `PNA_ASSERT(
       inv_rpl_lines,
       rpl_busy_q -> ((rpl_lines_q == u_wr.lines_q) && (rpl_beats_q == u_wr.beats_q) && (u_wr.start_q == frame_start) && ((rpl_beats_q >= (RingCntW + 1)'(u_wr.lines_q)) || (u_wr.line_q == u_wr.start_q + RingLineW'(rpl_beats_q))) && (u_wr.lines_q >= RingCntW'(2)) && (32'(u_wr.lines_q) <= Lines) && (32'(m_wait_q) + 32'(u_wr.lines_q) <= Lines)))
   `PNA_ASSERT(
-      inv_lagg_beats,
-      lagg_busy_q -> ((lagg_beats_q == RingCntW'(u_wr.beats_q)) && (u_wr.beats_q != '0) && (32'(u_wr.beats_q) < AggMaxLines)))
+      inv_local_aggregate_beats,
+      local_aggregate_busy_q -> ((local_aggregate_beats_q == RingCntW'(u_wr.beats_q)) && (u_wr.beats_q != '0) && (32'(u_wr.beats_q) < AggMaxLines)))
   `PNA_ASSERT(inv_written, w_open_q == u_wr.busy_q)
   `PNA_ASSERT(inv_record_room, u_wr.busy_q -> (32'(u_rec_fifo.count_q) < Records))
   `PNA_ASSERT(
       inv_written_rpl,
       rpl_busy_q -> ((32'(w_count_q) == ((rpl_beats_q < (RingCntW + 1)'(rpl_lines_q)) ? 32'(rpl_beats_q) : 32'(rpl_lines_q))) && (w_last_q == u_wr.start_q + RingLineW'(w_count_q) - 1'b1)))
-  `PNA_ASSERT(inv_written_lagg,
-              lagg_busy_q -> ((w_count_q == lagg_beats_q) && (w_last_q == u_wr.head_q - 1'b1)))
+  `PNA_ASSERT(
+      inv_written_local_aggregate,
+      local_aggregate_busy_q -> ((w_count_q == local_aggregate_beats_q) && (w_last_q == u_wr.head_q - 1'b1)))
 
   // Space and reservations
   `PNA_ASSERT(
@@ -569,7 +576,7 @@ module pna_repl_ring_formal
 
   `PNA_ASSERT(
       inv_states,
-      (u_wr.grp_st_q inside {GrpWait, GrpArrive, GrpHeld}) && (u_wr.grant_q inside {GrantNone, GrantRpl, GrantLagg}))
+      (u_wr.grp_st_q inside {GrpWait, GrpArrive, GrpHeld}) && (u_wr.grant_q inside {GrantNone, GrantRpl, GrantLocalAggregate}))
   `PNA_ASSERT(inv_group_held, (u_wr.grp_st_q == GrpHeld) -> (32'(u_wr.grp_q.count) <= Children))
 
   // The copy engine reads its frame from its tail, and has made copy_q copies of it

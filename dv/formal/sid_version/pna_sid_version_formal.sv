@@ -147,28 +147,28 @@ module pna_sid_version_formal #(
       .InflightW(InflightW),
       .FlipGuard(FlipGuard)
   ) u_ver (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .commit_start_i      (commit_start_i),
-      .commit_done_o       (commit_done),
-      .live_ver_o          (live_ver),
-      .commit_o            (commit),
-      .version_o           (version),
-      .commit_busy_o       (commit_busy),
-      .issue_valid_i       (lkup_valid_i),
-      .issue_ver_i         (lkup_ver_i),
-      .take_lagg_valid_i   (1'b0),
-      .take_lagg_ver_i     (1'b0),
-      .retire_parse_valid_i(retire_valid_i),
-      .retire_parse_ver_i  (retire_ver_i),
-      .retire_repl_valid_i (1'b0),
-      .retire_repl_ver_i   (1'b0),
-      .retire_emit_valid_i (1'b0),
-      .retire_emit_ver_i   (1'b0),
-      .sid_reclaim_o       (sid_reclaim),
-      .sid_reclaim_done_i  (sid_reclaim_done),
-      .acl_reclaim_o       (acl_reclaim),
-      .acl_reclaim_done_i  (acl_reclaim_done_i)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .commit_start_i              (commit_start_i),
+      .commit_done_o               (commit_done),
+      .live_ver_o                  (live_ver),
+      .commit_o                    (commit),
+      .version_o                   (version),
+      .commit_busy_o               (commit_busy),
+      .issue_valid_i               (lkup_valid_i),
+      .issue_ver_i                 (lkup_ver_i),
+      .take_local_aggregate_valid_i(1'b0),
+      .take_local_aggregate_ver_i  (1'b0),
+      .retire_parse_valid_i        (retire_valid_i),
+      .retire_parse_ver_i          (retire_ver_i),
+      .retire_repl_valid_i         (1'b0),
+      .retire_repl_ver_i           (1'b0),
+      .retire_emit_valid_i         (1'b0),
+      .retire_emit_ver_i           (1'b0),
+      .sid_reclaim_o               (sid_reclaim),
+      .sid_reclaim_done_i          (sid_reclaim_done),
+      .acl_reclaim_o               (acl_reclaim),
+      .acl_reclaim_done_i          (acl_reclaim_done_i)
   );
 
   // Free values into the stand-ins, which only the proof reads
@@ -489,16 +489,16 @@ module pna_sid_version_formal #(
   logic [2:0] ver_state;
   logic [3:0] rt_state;
   logic [2:0] rl_state;
-  logic [3:0] rb_state;
+  logic [3:0] rebuild_state;
   logic [3:0] mk_state;
   logic       in_command;
 
-  assign up_state   = u_trie.u_update.state_q;
-  assign ver_state  = u_ver.state_q;
-  assign rt_state   = u_trie.u_root.state_q;
-  assign rl_state   = u_trie.u_release.state_q;
-  assign rb_state   = u_trie.u_rebuild.state_q;
-  assign mk_state   = u_trie.u_mknode.state_q;
+  assign up_state = u_trie.u_update.state_q;
+  assign ver_state = u_ver.state_q;
+  assign rt_state = u_trie.u_root.state_q;
+  assign rl_state = u_trie.u_release.state_q;
+  assign rebuild_state = u_trie.u_rebuild.state_q;
+  assign mk_state = u_trie.u_mknode.state_q;
   assign in_command = (up_state >= UpWalk) && (up_state <= UpDone);
 
   // Lookup cadence in the pipeline model
@@ -538,20 +538,20 @@ module pna_sid_version_formal #(
       (rl_state inside {RlPopRd, RlPopCap} || (rl_state == 3'd3 && u_trie.u_release.after_q == RlPopRd)) -> (up_state == UpRcFree))
   `PNA_ASSERT(inv_release_after,
               (rl_state == 3'd3) -> (u_trie.u_release.after_q inside {3'd1, RlPopRd}))
-  `PNA_ASSERT(inv_rebuild_caller, (rb_state != '0) -> (up_state inside {UpBottom, UpPathCopy}))
+  `PNA_ASSERT(inv_rebuild_caller, (rebuild_state != '0) -> (up_state inside {UpBottom, UpPathCopy}))
   `PNA_ASSERT(inv_mknode_caller, (mk_state != '0) -> (up_state == UpBottom))
 
 
   // Steps of a command against the sequencer
   logic [2:0] bt_state;
   logic [2:0] pc_state;
-  logic       rb_active;
+  logic       rebuild_active;
   logic       mk_active;
 
   assign bt_state = u_trie.u_update.u_bottom.state_q;
   assign pc_state = u_trie.u_update.u_pathcopy.state_q;
-  assign rb_active = (rb_state != '0) || u_trie.u_update.u_bottom.rb_start_q ||
-      u_trie.u_update.u_pathcopy.rb_start_q;
+  assign rebuild_active = (rebuild_state != '0) || u_trie.u_update.u_bottom.rebuild_start_q ||
+      u_trie.u_update.u_pathcopy.rebuild_start_q;
   assign mk_active = (mk_state != '0) || u_trie.u_update.u_bottom.mk_start_q;
 
   `PNA_ASSERT(inv_walk_step, (u_trie.u_walk.state_q != '0) -> (up_state == UpWalk))
@@ -560,11 +560,11 @@ module pna_sid_version_formal #(
   `PNA_ASSERT(inv_bottom_step, (bt_state != '0) -> (up_state == UpBottom))
   `PNA_ASSERT(inv_pathcopy_step, (pc_state != '0) -> (up_state == UpPathCopy))
   `PNA_ASSERT(
-      inv_rb_call,
-      rb_active == (((bt_state == 3'd3) && (up_state == UpBottom)) || ((pc_state == 3'd3) && (up_state == UpPathCopy))))
+      inv_rebuild_call,
+      rebuild_active == (((bt_state == 3'd3) && (up_state == UpBottom)) || ((pc_state == 3'd3) && (up_state == UpPathCopy))))
   `PNA_ASSERT(
-      inv_rb_start_once,
-      (3'(rb_state != '0) + 3'(u_trie.u_update.u_bottom.rb_start_q) + 3'(u_trie.u_update.u_pathcopy.rb_start_q)) <= 3'd1)
+      inv_rebuild_start_once,
+      (3'(rebuild_state != '0) + 3'(u_trie.u_update.u_bottom.rebuild_start_q) + 3'(u_trie.u_update.u_pathcopy.rebuild_start_q)) <= 3'd1)
   `PNA_ASSERT(inv_mk_call, mk_active == (bt_state == 3'd1))
   `PNA_ASSERT(inv_mk_start_once, !((mk_state != '0) && u_trie.u_update.u_bottom.mk_start_q))
 
@@ -581,59 +581,62 @@ module pna_sid_version_formal #(
       (in_command && (up_state != UpWalk)) -> (u_trie.u_update.u_decide.kb_q == u_trie.u_walk.lvl_q))
 
   // Allocator requests against their callers
-  logic rb_wait;
+  logic rebuild_wait;
   logic mk_wait;
   logic rt_wait;
   logic rl_wait;
 
-  assign rb_wait = rb_state == 4'd3;
+  assign rebuild_wait = rebuild_state == 4'd3;
   assign mk_wait = mk_state inside {4'd3, 4'd6, 4'd9};
   assign rt_wait = rt_state == 4'd4;
   assign rl_wait = rl_state == 3'd3;
 
-  `PNA_ASSERT(inv_alloc_open, alloc_open_q == (rb_wait || mk_wait || rt_wait))
+  `PNA_ASSERT(inv_alloc_open, alloc_open_q == (rebuild_wait || mk_wait || rt_wait))
 
   // The stand-in allocator's request registers, in the proof only
 `ifdef FORMAL
-  `PNA_ASSERT(inv_alloc_busy, u_trie.u_alloc.busy_q == (rb_wait || mk_wait || rt_wait || rl_wait))
+  `PNA_ASSERT(inv_alloc_busy,
+              u_trie.u_alloc.busy_q == (rebuild_wait || mk_wait || rt_wait || rl_wait))
   `PNA_ASSERT(inv_alloc_kind, u_trie.u_alloc.busy_q -> (u_trie.u_alloc.free_q == rl_wait))
-  `PNA_ASSERT(inv_alloc_one_caller, (3'(rb_wait) + 3'(mk_wait) + 3'(rt_wait) + 3'(rl_wait)) <= 3'd1)
+  `PNA_ASSERT(inv_alloc_one_caller,
+              (3'(rebuild_wait) + 3'(mk_wait) + 3'(rt_wait) + 3'(rl_wait)) <= 3'd1)
   `PNA_ASSERT(
       inv_alloc_latched,
       alloc_open_q -> ((u_trie.u_alloc.bank_q == alloc_bank_q) && (u_trie.u_alloc.cls_q == alloc_cls_q)))
 `endif
 
   // Block rebuild: the new block is the one taken, and every word it writes lies inside it
-  logic       rb_after_alloc;
-  logic [2:0] rb_cls;
+  logic       rebuild_after_alloc;
+  logic [2:0] rebuild_cls;
 
-  assign rb_after_alloc = rb_state inside {[4'd4 : 4'd12]};
-  assign rb_cls = u_trie.u_rebuild.new_cls_q;
+  assign rebuild_after_alloc = rebuild_state inside {[4'd4 : 4'd12]};
+  assign rebuild_cls = u_trie.u_rebuild.new_cls_q;
 
   `PNA_ASSERT(
-      inv_rb_geometry,
-      (rb_state inside {[4'd2 : 4'd12]}) -> ((u_trie.u_rebuild.new_size_q == u_trie.u_rebuild.new_size) && (u_trie.u_rebuild.new_nch_q == u_trie.u_rebuild.new_nch) && (u_trie.u_rebuild.new_cls_q == u_trie.u_rebuild.class_of(
+      inv_rebuild_geometry,
+      (rebuild_state inside {[4'd2 : 4'd12]}) -> ((u_trie.u_rebuild.new_size_q == u_trie.u_rebuild.new_size) && (u_trie.u_rebuild.new_nch_q == u_trie.u_rebuild.new_nch) && (u_trie.u_rebuild.new_cls_q == u_trie.u_rebuild.class_of(
       u_trie.u_rebuild.new_size_q))))
   `PNA_ASSERT(
-      inv_rb_wait,
-      rb_wait -> ((alloc_bank_q == u_trie.u_rebuild.bank_q) && (alloc_cls_q == rb_cls) && (u_trie.u_rebuild.new_size_q != '0)))
+      inv_rebuild_wait,
+      rebuild_wait -> ((alloc_bank_q == u_trie.u_rebuild.bank_q) && (alloc_cls_q == rebuild_cls) && (u_trie.u_rebuild.new_size_q != '0)))
   `PNA_ASSERT(
-      inv_rb_owned,
-      rb_after_alloc -> ((u_trie.u_rebuild.new_size_q != '0) && ((u_trie.u_rebuild.base_q & ((AddrW'(1) << rb_cls) - 1'b1)) == '0) && (((AddrW + 1)'(u_trie.u_rebuild.base_q) + ((AddrW + 1)'(1) << rb_cls)) <= bank_depth(
-      u_trie.u_rebuild.bank_q)) && (covers(u_trie.u_rebuild.bank_q, u_trie.u_rebuild.base_q, rb_cls
-      ) -> pending_q)))
+      inv_rebuild_owned,
+      rebuild_after_alloc -> ((u_trie.u_rebuild.new_size_q != '0) && ((u_trie.u_rebuild.base_q & ((AddrW'(1) << rebuild_cls) - 1'b1)) == '0) && (((AddrW + 1)'(u_trie.u_rebuild.base_q) + ((AddrW + 1)'(1) << rebuild_cls)) <= bank_depth(
+      u_trie.u_rebuild.bank_q)) && (covers(u_trie.u_rebuild.bank_q, u_trie.u_rebuild.base_q,
+                                           rebuild_cls) -> pending_q)))
   `PNA_ASSERT(
-      inv_rb_rem,
-      (rb_state inside {[4'd3 : 4'd8]}) -> ((u_trie.u_rebuild.rem_q & ~(u_trie.u_rebuild.leaf_q ? (u_trie.u_rebuild.new_hi_q ^ u_trie.u_rebuild.new_lo_q) : u_trie.u_rebuild.new_child)) == '0))
+      inv_rebuild_rem,
+      (rebuild_state inside {[4'd3 : 4'd8]}) -> ((u_trie.u_rebuild.rem_q & ~(u_trie.u_rebuild.leaf_q ? (u_trie.u_rebuild.new_hi_q ^ u_trie.u_rebuild.new_lo_q) : u_trie.u_rebuild.new_child)) == '0))
   `PNA_ASSERT(
-      inv_rb_branch,
-      (rb_state inside {[4'd5 : 4'd8]}) -> (u_trie.u_rebuild.rem_q[u_trie.u_rebuild.bb_q] && (u_trie.u_rebuild.sub_q -> (u_trie.u_rebuild.leaf_q && u_trie.u_rebuild.bb_two))))
-  `PNA_ASSERT(inv_rb_next, (rb_state inside {4'd3, 4'd4}) -> !u_trie.u_rebuild.sub_q)
-  `PNA_ASSERT(inv_rb_dst,
-              (rb_state inside {[4'd6 : 4'd8]}) -> (u_trie.u_rebuild.dst_q == u_trie.u_rebuild.dst))
+      inv_rebuild_branch,
+      (rebuild_state inside {[4'd5 : 4'd8]}) -> (u_trie.u_rebuild.rem_q[u_trie.u_rebuild.bb_q] && (u_trie.u_rebuild.sub_q -> (u_trie.u_rebuild.leaf_q && u_trie.u_rebuild.bb_two))))
+  `PNA_ASSERT(inv_rebuild_next, (rebuild_state inside {4'd3, 4'd4}) -> !u_trie.u_rebuild.sub_q)
   `PNA_ASSERT(
-      inv_rb_tail,
-      (rb_state inside {[4'd10 : 4'd12]}) -> (!u_trie.u_rebuild.leaf_q && u_trie.u_rebuild.new_iv))
+      inv_rebuild_dst,
+      (rebuild_state inside {[4'd6 : 4'd8]}) -> (u_trie.u_rebuild.dst_q == u_trie.u_rebuild.dst))
+  `PNA_ASSERT(
+      inv_rebuild_tail,
+      (rebuild_state inside {[4'd10 : 4'd12]}) -> (!u_trie.u_rebuild.leaf_q && u_trie.u_rebuild.new_iv))
 
   // Subtree builder: each block is written only after it is taken, and inside it
   logic [      2:0] mk_leaf_cls;

@@ -17,8 +17,8 @@ module pna_tbl_version_formal
     input logic                        commit_start_i,
     input logic                        issue_valid_i,
     input logic                        issue_ver_i,
-    input logic                        take_lagg_valid_i,
-    input logic                        take_lagg_ver_i,
+    input logic                        take_local_aggregate_valid_i,
+    input logic                        take_local_aggregate_ver_i,
     input logic                        retire_parse_valid_i,
     input logic                        retire_parse_ver_i,
     input logic                        retire_repl_valid_i,
@@ -26,8 +26,8 @@ module pna_tbl_version_formal
     input logic                        sid_reclaim_done_i,
     input logic                        cmd_valid_i,
     input pna_acl_cmd_t                cmd_i,
-    input logic         [   RuleW-1:0] rule_i,                // the watched rule
-    input logic         [LocFuncW-1:0] key_sa_i,              // the key of every lookup
+    input logic         [   RuleW-1:0] rule_i,                        // the watched rule
+    input logic         [LocFuncW-1:0] key_sa_i,                      // the key of every lookup
     input logic         [    QidW-1:0] key_qid_i,
     input logic         [    PidW-1:0] key_pid_i
 );
@@ -50,28 +50,28 @@ module pna_tbl_version_formal
       .InflightW(InflightW),
       .FlipGuard(FlipGuard)
   ) u_ver (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .commit_start_i      (commit_start_i),
-      .commit_done_o       (commit_done),
-      .live_ver_o          (live_ver),
-      .commit_o            (commit),
-      .version_o           (version),
-      .commit_busy_o       (commit_busy),
-      .issue_valid_i       (issue_valid_i),
-      .issue_ver_i         (issue_ver_i),
-      .take_lagg_valid_i   (take_lagg_valid_i),
-      .take_lagg_ver_i     (take_lagg_ver_i),
-      .retire_parse_valid_i(retire_parse_valid_i),
-      .retire_parse_ver_i  (retire_parse_ver_i),
-      .retire_repl_valid_i (retire_repl_valid_i),
-      .retire_repl_ver_i   (retire_repl_ver_i),
-      .retire_emit_valid_i (1'b0),
-      .retire_emit_ver_i   (1'b0),
-      .sid_reclaim_o       (sid_reclaim),
-      .sid_reclaim_done_i  (sid_reclaim_done_i),
-      .acl_reclaim_o       (acl_reclaim),
-      .acl_reclaim_done_i  (acl_reclaim_done)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .commit_start_i              (commit_start_i),
+      .commit_done_o               (commit_done),
+      .live_ver_o                  (live_ver),
+      .commit_o                    (commit),
+      .version_o                   (version),
+      .commit_busy_o               (commit_busy),
+      .issue_valid_i               (issue_valid_i),
+      .issue_ver_i                 (issue_ver_i),
+      .take_local_aggregate_valid_i(take_local_aggregate_valid_i),
+      .take_local_aggregate_ver_i  (take_local_aggregate_ver_i),
+      .retire_parse_valid_i        (retire_parse_valid_i),
+      .retire_parse_ver_i          (retire_parse_ver_i),
+      .retire_repl_valid_i         (retire_repl_valid_i),
+      .retire_repl_ver_i           (retire_repl_ver_i),
+      .retire_emit_valid_i         (1'b0),
+      .retire_emit_ver_i           (1'b0),
+      .sid_reclaim_o               (sid_reclaim),
+      .sid_reclaim_done_i          (sid_reclaim_done_i),
+      .acl_reclaim_o               (acl_reclaim),
+      .acl_reclaim_done_i          (acl_reclaim_done)
   );
 
   pna_lkup_req_t lkup;
@@ -129,10 +129,10 @@ module pna_tbl_version_formal
   always_comb begin
     for (int v = 0; v < 2; v++) begin
       m_enter[v] = ModelW'(issue_valid_i && (issue_ver_i == 1'(v))) +
-          ModelW'(take_lagg_valid_i && (take_lagg_ver_i == 1'(v)));
+          ModelW'(take_local_aggregate_valid_i && (take_local_aggregate_ver_i == 1'(v)));
       m_retire[v] = ModelW'(retire_parse_valid_i && (retire_parse_ver_i == 1'(v))) +
           ModelW'(retire_repl_valid_i && (retire_repl_ver_i == 1'(v)));
-      m_ready[v] = ModelW'(take_lagg_valid_i && (take_lagg_ver_i == 1'(v))) +
+      m_ready[v] = ModelW'(take_local_aggregate_valid_i && (take_local_aggregate_ver_i == 1'(v))) +
           ModelW'(pipe_valid_q[Stages-1] && (pipe_ver_q[Stages-1] == 1'(v)));
       m_piped[v] = '0;
       for (int s = 0; s < Stages; s++) begin
@@ -179,13 +179,13 @@ module pna_tbl_version_formal
   end
 
   `PNA_ASSUME(issue_live_tag, (issue_valid_i && (issue_ver_i != live_ver)) -> (window_q != '0))
-  `PNA_ASSUME(take_live_tag,
-              (take_lagg_valid_i && (take_lagg_ver_i != live_ver)) -> (window_q != '0))
+  `PNA_ASSUME(
+      take_live_tag,
+      (take_local_aggregate_valid_i && (take_local_aggregate_ver_i != live_ver)) -> (window_q != '0))
   `PNA_ASSUME(issue_cadence, issue_valid_i -> (!pipe_valid_q[0] && !init_busy))
   for (genvar v = 0; v < 2; v++) begin : g_count_rules
-    `PNA_ASSUME(
-        retire_after_result,
-        m_retire[v] <= m_done_q[v] + ModelW'(take_lagg_valid_i && (take_lagg_ver_i == 1'(v))))
+    `PNA_ASSUME(retire_after_result,
+                m_retire[v] <= m_done_q[v] + ModelW'(take_local_aggregate_valid_i && (take_local_aggregate_ver_i == 1'(v))))
     `PNA_ASSUME(count_in_range, (m_cnt_q[v] + m_enter[v]) <= ModelW'((1 << InflightW) - 3))
   end
 

@@ -15,8 +15,8 @@ module pna_tblmgr_ver_formal #(
     input logic commit_start_i,
     input logic issue_valid_i,
     input logic issue_ver_i,
-    input logic take_lagg_valid_i,
-    input logic take_lagg_ver_i,
+    input logic take_local_aggregate_valid_i,
+    input logic take_local_aggregate_ver_i,
     input logic retire_parse_valid_i,
     input logic retire_parse_ver_i,
     input logic retire_repl_valid_i,
@@ -41,28 +41,28 @@ module pna_tblmgr_ver_formal #(
       .InflightW(InflightW),
       .FlipGuard(FlipGuard)
   ) u_ver (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .commit_start_i      (commit_start_i),
-      .commit_done_o       (commit_done),
-      .live_ver_o          (live_ver),
-      .commit_o            (commit),
-      .version_o           (version),
-      .commit_busy_o       (commit_busy),
-      .issue_valid_i       (issue_valid_i),
-      .issue_ver_i         (issue_ver_i),
-      .take_lagg_valid_i   (take_lagg_valid_i),
-      .take_lagg_ver_i     (take_lagg_ver_i),
-      .retire_parse_valid_i(retire_parse_valid_i),
-      .retire_parse_ver_i  (retire_parse_ver_i),
-      .retire_repl_valid_i (retire_repl_valid_i),
-      .retire_repl_ver_i   (retire_repl_ver_i),
-      .retire_emit_valid_i (retire_emit_valid_i),
-      .retire_emit_ver_i   (retire_emit_ver_i),
-      .sid_reclaim_o       (sid_reclaim),
-      .sid_reclaim_done_i  (sid_reclaim_done_i),
-      .acl_reclaim_o       (acl_reclaim),
-      .acl_reclaim_done_i  (acl_reclaim_done_i)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .commit_start_i              (commit_start_i),
+      .commit_done_o               (commit_done),
+      .live_ver_o                  (live_ver),
+      .commit_o                    (commit),
+      .version_o                   (version),
+      .commit_busy_o               (commit_busy),
+      .issue_valid_i               (issue_valid_i),
+      .issue_ver_i                 (issue_ver_i),
+      .take_local_aggregate_valid_i(take_local_aggregate_valid_i),
+      .take_local_aggregate_ver_i  (take_local_aggregate_ver_i),
+      .retire_parse_valid_i        (retire_parse_valid_i),
+      .retire_parse_ver_i          (retire_parse_ver_i),
+      .retire_repl_valid_i         (retire_repl_valid_i),
+      .retire_repl_ver_i           (retire_repl_ver_i),
+      .retire_emit_valid_i         (retire_emit_valid_i),
+      .retire_emit_ver_i           (retire_emit_ver_i),
+      .sid_reclaim_o               (sid_reclaim),
+      .sid_reclaim_done_i          (sid_reclaim_done_i),
+      .acl_reclaim_o               (acl_reclaim),
+      .acl_reclaim_done_i          (acl_reclaim_done_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -75,7 +75,7 @@ module pna_tblmgr_ver_formal #(
   always_comb begin
     for (int v = 0; v < 2; v++) begin
       model_enter[v] = ModelW'(issue_valid_i && (issue_ver_i == 1'(v))) +
-          ModelW'(take_lagg_valid_i && (take_lagg_ver_i == 1'(v)));
+          ModelW'(take_local_aggregate_valid_i && (take_local_aggregate_ver_i == 1'(v)));
       model_retire[v] = ModelW'(retire_parse_valid_i && (retire_parse_ver_i == 1'(v))) +
           ModelW'(retire_repl_valid_i && (retire_repl_ver_i == 1'(v))) +
           ModelW'(retire_emit_valid_i && (retire_emit_ver_i == 1'(v)));
@@ -110,8 +110,9 @@ module pna_tblmgr_ver_formal #(
 
   `PNA_ASSUME(start_when_idle, commit_start_i -> !commit_busy)
   `PNA_ASSUME(issue_live_tag, (issue_valid_i && (issue_ver_i != live_ver)) -> (window_q != '0))
-  `PNA_ASSUME(take_live_tag,
-              (take_lagg_valid_i && (take_lagg_ver_i != live_ver)) -> (window_q != '0))
+  `PNA_ASSUME(
+      take_live_tag,
+      (take_local_aggregate_valid_i && (take_local_aggregate_ver_i != live_ver)) -> (window_q != '0))
 
   // Only frames in flight retire, and the counts stay below the counter's limit.
   for (genvar v = 0; v < 2; v++) begin : g_count_rules

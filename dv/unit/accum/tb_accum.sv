@@ -4,7 +4,7 @@ module tb_accum;
   import tb_accum_pkg::*;
 
   localparam int unsigned PoolLines = 1024;
-  localparam int RbMaxWait = 400;  // cycles a read-back may wait for a free bank cycle
+  localparam int ReadbackMaxWait = 400;  // cycles a read-back may wait for a free bank cycle
   localparam int FwdLatency = 4;  // acc beat in to its forwarded line out
   localparam int FwdLatencyLimit = 6;
 
@@ -21,30 +21,30 @@ module tb_accum;
   pna_acc_cmpl_t             cmpl;
   logic                      done_valid;
   pna_acc_done_t             done;
-  logic                      rb_req_valid;
-  logic                      rb_req_ready;
-  logic          [LineW-1:0] rb_req_line;
-  logic                      rb_rsp_valid;
-  logic          [DataW-1:0] rb_rsp;
+  logic                      readback_req_valid;
+  logic                      readback_req_ready;
+  logic          [LineW-1:0] readback_req_line;
+  logic                      readback_rsp_valid;
+  logic          [DataW-1:0] readback_rsp;
 
   pna_accum #(
       .PoolLines(PoolLines)
   ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .acc_valid_i   (acc_valid),
-      .acc_i         (acc),
-      .fwd_valid_o   (fwd_valid),
-      .fwd_o         (fwd),
-      .cmpl_valid_o  (cmpl_valid),
-      .cmpl_o        (cmpl),
-      .done_valid_o  (done_valid),
-      .done_o        (done),
-      .rb_req_valid_i(rb_req_valid),
-      .rb_req_ready_o(rb_req_ready),
-      .rb_req_line_i (rb_req_line),
-      .rb_rsp_valid_o(rb_rsp_valid),
-      .rb_rsp_o      (rb_rsp)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .acc_valid_i         (acc_valid),
+      .acc_i               (acc),
+      .fwd_valid_o         (fwd_valid),
+      .fwd_o               (fwd),
+      .cmpl_valid_o        (cmpl_valid),
+      .cmpl_o              (cmpl),
+      .done_valid_o        (done_valid),
+      .done_o              (done),
+      .readback_req_valid_i(readback_req_valid),
+      .readback_req_ready_o(readback_req_ready),
+      .readback_req_line_i (readback_req_line),
+      .readback_rsp_valid_o(readback_rsp_valid),
+      .readback_rsp_o      (readback_rsp)
   );
 
   initial clk = 1'b0;
@@ -59,17 +59,17 @@ module tb_accum;
   int         gap_pct;
   bit         verbose;
 
-  queue_model qm         [int];
-  line_t      img        [int];  // expected pool word of every readable line
-  int         rb_out     [int];  // read-backs queued or in flight per line
-  bit         frozen     [int];  // lines that filler reads may pick besides complete slots
+  queue_model qm          [int];
+  line_t      img         [int];  // expected pool word of every readable line
+  int         readback_out[int];  // read-backs queued or in flight per line
+  bit         frozen      [int];  // lines that filler reads may pick besides complete slots
 
-  drive_t     drv_q      [$];
-  fwd_exp_t   fwd_exp_q  [$];
-  longint     fwd_entry_q[$];
-  cmpl_exp_t  cmpl_exp_q [$];
-  bit         readout_q  [$];  // read back the slot when its completion arrives
-  done_exp_t  done_exp_q [$];
+  drive_t     drv_q       [$];
+  fwd_exp_t   fwd_exp_q   [$];
+  longint     fwd_entry_q [$];
+  cmpl_exp_t  cmpl_exp_q  [$];
+  bit         readout_q   [$];  // read back the slot when its completion arrives
+  done_exp_t  done_exp_q  [$];
 
   typedef struct {
     int     line;
@@ -79,7 +79,7 @@ module tb_accum;
     bit     nocheck;     // line content undefined, check only the handshake
     longint not_before;
     longint issued;
-  } rb_req_t;
+  } readback_req_t;
 
   typedef struct {
     int     line;
@@ -89,40 +89,40 @@ module tb_accum;
     int     slot;
     bit     frees_slot;
     bit     nocheck;
-  } rb_fly_t;
+  } readback_fly_t;
 
-  rb_req_t rb_fifo          [$];
-  rb_req_t rb_probe_q       [$];
-  rb_fly_t rb_fly           [$];
-  bit      rb_cur_valid;
-  bit      rb_cur_probe;
-  rb_req_t rb_cur;
-  bit      rb_filler;
-  int      rb_filler_pct;
+  readback_req_t readback_fifo          [$];
+  readback_req_t readback_probe_q       [$];
+  readback_fly_t readback_fly           [$];
+  bit            readback_cur_valid;
+  bit            readback_cur_probe;
+  readback_req_t readback_cur;
+  bit            readback_filler;
+  int            readback_filler_pct;
 
   // On-demand traffic
-  bit      gen_enabled;
-  int      gen_left;
-  int      gen_readout_pct;
-  int      gen_err_pct;
-  longint  starved;
-  bit      gen_started;
+  bit            gen_enabled;
+  int            gen_left;
+  int            gen_readout_pct;
+  int            gen_err_pct;
+  longint        starved;
+  bit            gen_started;
 
   // Reset in mid-traffic
-  longint  reset_at;
-  int      reset_len;
-  longint  reset_checked;
+  longint        reset_at;
+  int            reset_len;
+  longint        reset_checked;
 
   // Statistics
-  longint  beats_in;
-  longint  rb_done;
-  longint  rb_wait_max;
-  longint  rb_req_cycles;
-  longint  cov_pool_fwd;
-  longint  cov_guard_fwd;
-  longint  cov_deferred;
-  longint  cov_rb_stage_fwd;
-  longint  agg_count;
+  longint        beats_in;
+  longint        readback_done;
+  longint        readback_wait_max;
+  longint        readback_req_cycles;
+  longint        cov_pool_fwd;
+  longint        cov_guard_fwd;
+  longint        cov_deferred;
+  longint        cov_readback_stage_fwd;
+  longint        agg_count;
 
   // ---------------------------------------------------------------------------
   // HELPERS
@@ -319,8 +319,8 @@ module tb_accum;
   // ---------------------------------------------------------------------------
   // READ-BACK AGENT
   // ---------------------------------------------------------------------------
-  function automatic void rb_push(int line, int qid, int slot, bit frees_slot);
-    rb_req_t r;
+  function automatic void readback_push(int line, int qid, int slot, bit frees_slot);
+    readback_req_t r;
     r.line = line;
     r.qid = qid;
     r.slot = slot;
@@ -328,8 +328,8 @@ module tb_accum;
     r.nocheck = 0;
     r.not_before = cycle;
     r.issued = cycle;
-    rb_fifo.push_back(r);
-    rb_out[line] = rb_out.exists(line) ? rb_out[line] + 1 : 1;
+    readback_fifo.push_back(r);
+    readback_out[line] = readback_out.exists(line) ? readback_out[line] + 1 : 1;
   endfunction
 
   function automatic void start_readout(queue_model q, int slot);
@@ -338,7 +338,7 @@ module tb_accum;
     for (int k = 0; k < q.lines; k++) begin
       if (q.written[slot][k]) lines.push_back(q.slot_line(slot) + HdrLines + k);
     end
-    foreach (lines[i]) rb_push(lines[i], q.qid, slot, i == lines.size() - 1);
+    foreach (lines[i]) readback_push(lines[i], q.qid, slot, i == lines.size() - 1);
     q.state[slot] = SlotReading;
   endfunction
 
@@ -360,63 +360,65 @@ module tb_accum;
     return 1;
   endfunction
 
-  function automatic void rb_step();
+  function automatic void readback_step();
     // response
-    if (rb_rsp_valid === 1'b1) begin
-      rb_fly_t f;
-      if (rb_fly.size() == 0) fail("read-back response without a request");
-      f = rb_fly.pop_front();
+    if (readback_rsp_valid === 1'b1) begin
+      readback_fly_t f;
+      if (readback_fly.size() == 0) fail("read-back response without a request");
+      f = readback_fly.pop_front();
       if (f.accepted + 2 != cycle - 1) fail("read-back response not two cycles after acceptance");
-      if (!f.nocheck && rb_rsp !== f.expected) begin
-        fail($sformatf("read-back of line %0d: got %h expected %h", f.line, rb_rsp, f.expected));
+      if (!f.nocheck && readback_rsp !== f.expected) begin
+        fail($sformatf("read-back of line %0d: got %h expected %h", f.line, readback_rsp, f.expected
+             ));
       end
-      rb_out[f.line]--;
-      rb_done++;
+      readback_out[f.line]--;
+      readback_done++;
       if (f.frees_slot) qm[f.qid].state[f.slot] = SlotReleasing;
-    end else if (rb_fly.size() != 0 && rb_fly[0].accepted + 2 < cycle - 1) begin
+    end else if (readback_fly.size() != 0 && readback_fly[0].accepted + 2 < cycle - 1) begin
       fail("read-back response missing");
     end
 
     // acceptance
-    if (rb_cur_valid && rb_req_ready === 1'b1) begin
-      rb_fly_t f;
-      longint  wait_cycles = cycle - 1 - rb_cur.issued;
-      if (!rb_cur.nocheck && !img.exists(rb_cur.line)) begin
-        fail($sformatf("read-back of undefined line %0d", rb_cur.line));
+    if (readback_cur_valid && readback_req_ready === 1'b1) begin
+      readback_fly_t f;
+      longint wait_cycles = cycle - 1 - readback_cur.issued;
+      if (!readback_cur.nocheck && !img.exists(readback_cur.line)) begin
+        fail($sformatf("read-back of undefined line %0d", readback_cur.line));
       end
-      f.line = rb_cur.line;
-      f.expected = rb_cur.nocheck ? '0 : img[rb_cur.line];
-      f.nocheck = rb_cur.nocheck;
+      f.line = readback_cur.line;
+      f.expected = readback_cur.nocheck ? '0 : img[readback_cur.line];
+      f.nocheck = readback_cur.nocheck;
       f.accepted = cycle - 1;
-      f.qid = rb_cur.qid;
-      f.slot = rb_cur.slot;
-      f.frees_slot = rb_cur.frees_slot;
-      rb_fly.push_back(f);
-      if (wait_cycles > rb_wait_max) rb_wait_max = wait_cycles;
-      if (rb_cur_probe) void'(rb_probe_q.pop_front());
-      else void'(rb_fifo.pop_front());
-      rb_cur_valid = 1'b0;
+      f.qid = readback_cur.qid;
+      f.slot = readback_cur.slot;
+      f.frees_slot = readback_cur.frees_slot;
+      readback_fly.push_back(f);
+      if (wait_cycles > readback_wait_max) readback_wait_max = wait_cycles;
+      if (readback_cur_probe) void'(readback_probe_q.pop_front());
+      else void'(readback_fifo.pop_front());
+      readback_cur_valid = 1'b0;
     end
-    if (rb_cur_valid && cycle - 1 - rb_cur.issued > RbMaxWait) fail("read-back starved");
+    if (readback_cur_valid && cycle - 1 - readback_cur.issued > ReadbackMaxWait)
+      fail("read-back starved");
 
     // next request
-    if (rb_fifo.size() == 0 && rb_filler && int'($urandom % 100) < rb_filler_pct) begin
+    if (readback_fifo.size() == 0 && readback_filler && int'($urandom % 100) < readback_filler_pct) begin
       int line;
-      if (filler_pick(line)) rb_push(line, -1, -1, 1'b0);
+      if (filler_pick(line)) readback_push(line, -1, -1, 1'b0);
     end
-    rb_cur_valid = 1'b0;
-    rb_cur_probe = 1'b0;
-    if (rb_probe_q.size() != 0 && rb_probe_q[0].not_before <= cycle) begin
-      rb_cur = rb_probe_q[0];
-      rb_cur_valid = 1'b1;
-      rb_cur_probe = 1'b1;
-    end else if (rb_fifo.size() != 0) begin
-      rb_cur = rb_fifo[0];
-      rb_cur_valid = 1'b1;
+    readback_cur_valid = 1'b0;
+    readback_cur_probe = 1'b0;
+    if (readback_probe_q.size() != 0 && readback_probe_q[0].not_before <= cycle) begin
+      readback_cur = readback_probe_q[0];
+      readback_cur_valid = 1'b1;
+      readback_cur_probe = 1'b1;
+    end else if (readback_fifo.size() != 0) begin
+      readback_cur = readback_fifo[0];
+      readback_cur_valid = 1'b1;
     end
-    if (rb_cur_valid) rb_req_cycles++;
-    rb_req_valid <= rb_cur_valid;
-    rb_req_line  <= rb_cur_valid ? LineW'(rb_cur.line) : LineW'($urandom);
+    if (readback_cur_valid) readback_req_cycles++;
+    readback_req_valid <= readback_cur_valid;
+    readback_req_line  <= readback_cur_valid ? LineW'(readback_cur.line) : LineW'($urandom);
   endfunction
 
   // Frees read slots once no read-back of their lines is left
@@ -428,7 +430,7 @@ module tb_accum;
           bit busy = 0;
           for (int l = 0; l < HdrLines + q.lines; l++) begin
             int line = q.slot_line(s) + l;
-            if (rb_out.exists(line) && rb_out[line] != 0) busy = 1;
+            if (readback_out.exists(line) && readback_out[line] != 0) busy = 1;
           end
           if (!busy) begin
             drop_slot_lines(q, s);
@@ -528,7 +530,8 @@ module tb_accum;
       if (s2_guard && guard_pend && guard_hit) cov_guard_fwd++;
     end
     if (dut.g_bank[0].u_pool.pend_load || dut.g_bank[1].u_pool.pend_load) cov_deferred++;
-    if (dut.rb1_valid_q && dut.s4_pool_wr && dut.s4_q.line == dut.rb1_line_q) cov_rb_stage_fwd++;
+    if (dut.readback1_valid_q && dut.s4_pool_wr && dut.s4_q.line == dut.readback1_line_q)
+      cov_readback_stage_fwd++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -548,7 +551,7 @@ module tb_accum;
     beats_in++;
     if (item.beat.complete && item.beat.wr) fwd_entry_q.push_back(cycle);
     if (item.probe) begin
-      rb_req_t r;
+      readback_req_t r;
       r.line = int'(item.beat.line);
       r.qid = -1;
       r.slot = -1;
@@ -556,8 +559,8 @@ module tb_accum;
       r.nocheck = 0;
       r.not_before = cycle + 3;  // the beat is then in the operate stage
       r.issued = cycle + 3;
-      rb_probe_q.push_back(r);
-      rb_out[r.line] = rb_out.exists(r.line) ? rb_out[r.line] + 1 : 1;
+      readback_probe_q.push_back(r);
+      readback_out[r.line] = readback_out.exists(r.line) ? readback_out[r.line] + 1 : 1;
     end
   endfunction
 
@@ -621,13 +624,13 @@ module tb_accum;
       cmpl_exp_q.delete();
       readout_q.delete();
       done_exp_q.delete();
-      rb_fifo.delete();
-      rb_probe_q.delete();
-      rb_fly.delete();
-      rb_out.delete();
+      readback_fifo.delete();
+      readback_probe_q.delete();
+      readback_fly.delete();
+      readback_out.delete();
       img.delete();
       frozen.delete();
-      rb_cur_valid = 0;
+      readback_cur_valid = 0;
       foreach (qm[id]) begin
         for (int s = 0; s < qm[id].slots; s++) begin
           qm[id].state[s] = SlotFree;
@@ -637,7 +640,7 @@ module tb_accum;
       end
     end else begin
       if (fwd_valid !== 1'b0 || cmpl_valid !== 1'b0 || done_valid !== 1'b0
-          || rb_rsp_valid !== 1'b0 || rb_req_ready !== 1'b0) begin
+          || readback_rsp_valid !== 1'b0 || readback_req_ready !== 1'b0) begin
         fail("an output is active or a read-back is taken during reset");
       end
       reset_checked++;
@@ -646,12 +649,12 @@ module tb_accum;
     // Beats and read-backs keep coming while the engine is in reset
     acc_valid <= 1'b1;
     acc <= rand_beat();
-    rb_req_valid <= 1'b1;
-    rb_req_line <= LineW'($urandom % PoolLines);
+    readback_req_valid <= 1'b1;
+    readback_req_line <= LineW'($urandom % PoolLines);
 
     // The first cycle after reset carries a beat and a read-back
     if (cycle == reset_at + reset_len - 1) begin
-      rb_req_t r;
+      readback_req_t r;
       r.line = $urandom % PoolLines;
       r.qid = -1;
       r.slot = -1;
@@ -659,8 +662,8 @@ module tb_accum;
       r.nocheck = 1;
       r.not_before = cycle + 1;
       r.issued = cycle + 1;
-      rb_fifo.push_back(r);
-      rb_out[r.line] = 1;
+      readback_fifo.push_back(r);
+      readback_out[r.line] = 1;
     end
   endfunction
 
@@ -669,8 +672,8 @@ module tb_accum;
   // ---------------------------------------------------------------------------
   initial begin
     acc_valid = 1'b0;
-    rb_req_valid = 1'b0;
-    rb_req_line = '0;
+    readback_req_valid = 1'b0;
+    readback_req_line = '0;
     acc = '0;
     rst_n = 1'b0;
     cycle = 0;
@@ -685,15 +688,15 @@ module tb_accum;
       end
       if (cycle == reset_at + reset_len) rst_n <= 1'b1;
       monitor_step();
-      rb_step();
+      readback_step();
       release_step();
       coverage_step();
       gen_step();
       drive_step();
       if (cycle > max_cycles) begin
-        $display("drive %0d fwd %0d cmpl %0d done %0d rb %0d/%0d/%0d gen %0d", drv_q.size(),
-                 fwd_exp_q.size(), cmpl_exp_q.size(), done_exp_q.size(), rb_fifo.size(),
-                 rb_probe_q.size(), rb_fly.size(), gen_left);
+        $display("drive %0d fwd %0d cmpl %0d done %0d readback %0d/%0d/%0d gen %0d", drv_q.size(),
+                 fwd_exp_q.size(), cmpl_exp_q.size(), done_exp_q.size(), readback_fifo.size(),
+                 readback_probe_q.size(), readback_fly.size(), gen_left);
         foreach (qm[id]) begin
           for (int s = 0; s < qm[id].slots; s++) begin
             if (qm[id].state[s] != SlotFree) begin
@@ -718,8 +721,8 @@ module tb_accum;
       bit busy = 0;
       @(posedge clk);
       if (drv_q.size() != 0 || fwd_exp_q.size() != 0 || cmpl_exp_q.size() != 0
-          || done_exp_q.size() != 0 || rb_fifo.size() != 0 || rb_probe_q.size() != 0
-          || rb_fly.size() != 0 || rb_cur_valid || (gen_enabled && gen_left != 0))
+          || done_exp_q.size() != 0 || readback_fifo.size() != 0 || readback_probe_q.size() != 0
+          || readback_fly.size() != 0 || readback_cur_valid || (gen_enabled && gen_left != 0))
         busy = 1;
       foreach (qm[id]) begin
         for (int s = 0; s < qm[id].slots; s++) begin
@@ -853,7 +856,7 @@ module tb_accum;
     drain();
     if (agg_count != combos.size() * Perms) fail("not every slot completed");
     $display("order: %0d combinations, %0d aggregates, %0d read-backs", combos.size(), agg_count,
-             rb_done);
+             readback_done);
   endtask
 
   // Back-to-back contributions into one line, fan-in 1 refills and read-back forwarding
@@ -935,9 +938,9 @@ module tb_accum;
     drain();
     if (cov_pool_fwd == 0) fail("no pool read was forwarded from a deferred write");
     if (cov_guard_fwd == 0) fail("no guard read was forwarded from a deferred write");
-    if (cov_rb_stage_fwd == 0) fail("no read-back was forwarded from the write stage");
+    if (cov_readback_stage_fwd == 0) fail("no read-back was forwarded from the write stage");
     $display("same_line: pool forwards %0d, guard forwards %0d, read-back forwards %0d",
-             cov_pool_fwd, cov_guard_fwd, cov_rb_stage_fwd);
+             cov_pool_fwd, cov_guard_fwd, cov_readback_stage_fwd);
   endtask
 
   // Full-rate payload stream of interleaved queues with a read-back requested every cycle
@@ -969,8 +972,8 @@ module tb_accum;
       agg_count = 0;
     end
     gap_pct = 0;
-    rb_filler = 1;
-    rb_filler_pct = 100;
+    readback_filler = 1;
+    readback_filler_pct = 100;
     gen_readout_pct = 100;
     gen_err_pct = 0;
     gen_left = 2400;
@@ -980,18 +983,19 @@ module tb_accum;
       longint beats0 = beats_in;
       longint requests0;
       while (agg_count == 0) @(posedge clk);
-      requests0 = rb_req_cycles;
+      requests0 = readback_req_cycles;
       begin
         longint window = cycle;
         while (gen_left != 0) @(posedge clk);
         wait_beats_out();
         window = cycle - window;
-        if (rb_req_cycles - requests0 < window - 2) begin
+        if (readback_req_cycles - requests0 < window - 2) begin
           fail($sformatf(
-               "read-back requested in %0d of %0d cycles", rb_req_cycles - requests0, window));
+               "read-back requested in %0d of %0d cycles", readback_req_cycles - requests0, window
+               ));
         end
         $display("stream: read-back requested in %0d of %0d cycles after the first aggregate",
-                 rb_req_cycles - requests0, window);
+                 readback_req_cycles - requests0, window);
       end
       if (starved != 0) fail($sformatf("payload stream ran dry for %0d cycles", starved));
       if (beats_in - beats0 < cycle - start - 4) fail("payload stream was not at full rate");
@@ -1002,7 +1006,7 @@ module tb_accum;
     drain();
     if (cov_deferred == 0) fail("no write was deferred");
     $display("stream: %0d aggregates, %0d read-backs, longest read-back wait %0d cycles",
-             agg_count, rb_done, rb_wait_max);
+             agg_count, readback_done, readback_wait_max);
   endtask
 
   // A contribution longer than stated into the last slot of a queue leaves the next queue alone
@@ -1032,8 +1036,8 @@ module tb_accum;
       end
     end
     if (saved.size() != HdrLines + b.lines) fail("neighbour slot is not fully written");
-    rb_filler = 1;
-    rb_filler_pct = 50;
+    readback_filler = 1;
+    readback_filler_pct = 50;
 
     // Over-long contributions into the queue's last slot run 8 beats into the neighbour: a
     // completing one, then a first arrival after the replay
@@ -1052,10 +1056,10 @@ module tb_accum;
     wait_cycles(20);
 
     // Neighbour lines read back unchanged, then its half-filled slot completes correctly
-    rb_filler = 0;
+    readback_filler = 0;
     foreach (saved[l]) begin
       if (img[l] !== saved[l]) fail("neighbour expectation changed");
-      rb_push(l, -1, -1, 0);
+      readback_push(l, -1, -1, 0);
     end
     data = new[4];
     foreach (data[k]) data[k] = rand_payload(b.typ);
@@ -1063,7 +1067,7 @@ module tb_accum;
     frozen.delete();
     b.hold[0] = 0;
     drain();
-    $display("overlong: neighbour lines unchanged, %0d read-backs", rb_done);
+    $display("overlong: neighbour lines unchanged, %0d read-backs", readback_done);
   endtask
 
   function automatic void random_queues();
@@ -1096,23 +1100,23 @@ module tb_accum;
   // Random queues, gaps, length errors, refills and read-backs
   task automatic test_random();
     random_queues();
-    rb_filler = 1;
-    rb_filler_pct = 30;
+    readback_filler = 1;
+    readback_filler_pct = 30;
     gen_readout_pct = 70;
     gen_err_pct = 4;
     gen_left = 3000;
     gen_enabled = 1;
     drain();
     $display("random: %0d queues, %0d beats, %0d aggregates, %0d read-backs, %0d deferred writes",
-             qm.size(), beats_in, agg_count, rb_done, cov_deferred);
+             qm.size(), beats_in, agg_count, readback_done, cov_deferred);
   endtask
 
   // Reset asserted in the middle of random traffic, with a beat and a read-back in the first
   // cycle after it ends
   task automatic test_reset();
     random_queues();
-    rb_filler = 1;
-    rb_filler_pct = 50;
+    readback_filler = 1;
+    readback_filler_pct = 50;
     gen_readout_pct = 70;
     gen_err_pct = 2;
     gen_left = 3000;
@@ -1123,7 +1127,8 @@ module tb_accum;
     while (cycle < reset_at + reset_len) @(posedge clk);
     drain();
     if (reset_checked != reset_len - 1) fail("reset window was not checked");
-    $display("reset: %0d beats, %0d aggregates, %0d read-backs", beats_in, agg_count, rb_done);
+    $display("reset: %0d beats, %0d aggregates, %0d read-backs", beats_in, agg_count,
+             readback_done);
   endtask
 
   initial begin
@@ -1134,8 +1139,8 @@ module tb_accum;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 300000;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     void'($urandom(seed));
-    rb_filler = 0;
-    rb_filler_pct = 0;
+    readback_filler = 0;
+    readback_filler_pct = 0;
     gen_enabled = 0;
     reset_at = -100;
     reset_len = 0;

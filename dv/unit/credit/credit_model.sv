@@ -8,7 +8,7 @@ package credit_model_pkg;
     logic [QidW-1:0]    qid;
     logic [EpochW-1:0]  epoch;
     logic [CreditW-1:0] count;
-  } cpkt_exp_t;
+  } credit_packet_exp_t;
 
   typedef struct {
     int unsigned qid;
@@ -25,23 +25,23 @@ package credit_model_pkg;
 
   class credit_model;
 
-    int unsigned num_queues;
+    int unsigned        num_queues;
 
-    bit          open           [];
-    int unsigned g              [];
-    int unsigned pend           [];
-    int unsigned batch          [];
-    int unsigned slots          [];
-    int unsigned fanin          [];
-    int unsigned epoch          [];
-    int unsigned ret_base       [];
-    int unsigned pcred          [];
+    bit                 open           [];
+    int unsigned        g              [];
+    int unsigned        pend           [];
+    int unsigned        batch          [];
+    int unsigned        slots          [];
+    int unsigned        fanin          [];
+    int unsigned        epoch          [];
+    int unsigned        ret_base       [];
+    int unsigned        parent_credit  [];
 
-    cpkt_exp_t   exp_pkts       [256][$];
+    credit_packet_exp_t exp_pkts       [256][$];
 
-    int unsigned pkts_granted;
-    int unsigned pkts_cancelled;
-    int unsigned pkts_seen;
+    int unsigned        pkts_granted;
+    int unsigned        pkts_cancelled;
+    int unsigned        pkts_seen;
 
     function new(int unsigned nq);
       num_queues = nq;
@@ -53,10 +53,10 @@ package credit_model_pkg;
       fanin = new[nq];
       epoch = new[nq];
       ret_base = new[nq];
-      pcred = new[nq];
+      parent_credit = new[nq];
       for (int unsigned q = 0; q < nq; q++) begin
         open[q] = 0;
-        pcred[q] = 0;
+        parent_credit[q] = 0;
         g[q] = 0;
       end
       pkts_granted = 0;
@@ -64,10 +64,10 @@ package credit_model_pkg;
       pkts_seen = 0;
     endfunction
 
-    // Every qev cancels the queue's packets not yet presented; the caller keeps the one presented at
+    // Every queue_event cancels the queue's packets not yet presented; the caller keeps the one presented at
     // that moment.
-    function void qev_cancel(int unsigned q, bit keep_head);
-      cpkt_exp_t head;
+    function void queue_event_cancel(int unsigned q, bit keep_head);
+      credit_packet_exp_t head;
       bit have_head;
       have_head = keep_head && (exp_pkts[q].size() > 0);
       if (have_head) head = exp_pkts[q][0];
@@ -80,12 +80,12 @@ package credit_model_pkg;
     endfunction
 
     // Open and replay initialize the queue's counters; close clears them. This takes effect one cycle
-    // after the qev.
-    function void qev_state(pna_qev_kind_e kind, int unsigned q, pna_qcfg_t cfg);
+    // after the queue_event.
+    function void queue_event_state(pna_queue_event_kind_e kind, int unsigned q, pna_qcfg_t cfg);
       pend[q] = 0;
-      if (kind == QevClose) begin
-        open[q]  = 0;
-        pcred[q] = 0;
+      if (kind == QueueEventClose) begin
+        open[q] = 0;
+        parent_credit[q] = 0;
       end else begin
         open[q] = 1;
         g[q] = cfg.slots;
@@ -94,7 +94,7 @@ package credit_model_pkg;
         fanin[q] = cfg.fanin;
         epoch[q] = cfg.epoch;
         ret_base[q] = cfg.ret_base;
-        pcred[q] = cfg.up_credits;
+        parent_credit[q] = cfg.up_credits;
       end
     endfunction
 
@@ -106,7 +106,7 @@ package credit_model_pkg;
         pend[q] = 0;
         g[q] = (g[q] + batch[q]) % 65536;
         for (int unsigned p = 0; p < fanin[q]; p++) begin
-          cpkt_exp_t pkt;
+          credit_packet_exp_t pkt;
           pkt.ret_sid = child_sid((ret_base[q] + p) % NumChildren);
           pkt.qid = QidW'(q);
           pkt.epoch = EpochW'(epoch[q]);
@@ -118,7 +118,7 @@ package credit_model_pkg;
     endfunction
 
     function void take(int unsigned q);
-      pcred[q]--;
+      parent_credit[q]--;
     endfunction
 
     // A record that matches its frame is counted. It adds its count only while its queue is still
@@ -133,8 +133,8 @@ package credit_model_pkg;
 
     function void add(int unsigned q, longint unsigned count);
       longint unsigned sum;
-      sum = longint'(pcred[q]) + count;
-      pcred[q] = (sum > 65535) ? 65535 : int'(sum);
+      sum = longint'(parent_credit[q]) + count;
+      parent_credit[q] = (sum > 65535) ? 65535 : int'(sum);
     endfunction
 
     function int unsigned outstanding();

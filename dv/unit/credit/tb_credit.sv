@@ -8,56 +8,56 @@ module tb_credit;
   localparam int unsigned Watchdog = 400000;
 
   // DUT PORTS
-  logic                       clk_i;
-  logic                       rst_ni;
-  logic                       qev_valid;
-  pna_qev_t                   qev;
-  logic         [   QidW-1:0] g_rd_qid;
-  logic         [CreditW-1:0] g_rd;
-  logic                       slot_free_valid;
-  logic         [   QidW-1:0] slot_free_qid;
-  logic         [     NQ-1:0] pcred_avail;
-  logic                       pcred_take_valid;
-  logic         [   QidW-1:0] pcred_take_qid;
-  logic                       cin_valid;
-  pna_cin_t                   cin;
-  logic                       child_rd_valid;
-  logic                       child_rd_ready;
-  logic         [ ChildW-1:0] child_rd_idx;
-  logic                       child_rd_rsp_valid;
-  logic         [   SidW-1:0] child_rd_rsp;
-  logic                       cpkt_valid;
-  logic                       cpkt_ready;
-  pna_cpkt_t                  cpkt;
-  logic                       stat_valid;
-  pna_stat_ev_t               stat;
+  logic                             clk_i;
+  logic                             rst_ni;
+  logic                             queue_event_valid;
+  pna_queue_event_t                 queue_event;
+  logic               [   QidW-1:0] g_rd_qid;
+  logic               [CreditW-1:0] g_rd;
+  logic                             slot_free_valid;
+  logic               [   QidW-1:0] slot_free_qid;
+  logic               [     NQ-1:0] parent_credit_avail;
+  logic                             parent_credit_take_valid;
+  logic               [   QidW-1:0] parent_credit_take_qid;
+  logic                             credit_intake_valid;
+  pna_credit_intake_t               credit_intake;
+  logic                             child_rd_valid;
+  logic                             child_rd_ready;
+  logic               [ ChildW-1:0] child_rd_idx;
+  logic                             child_rd_rsp_valid;
+  logic               [   SidW-1:0] child_rd_rsp;
+  logic                             credit_packet_valid;
+  logic                             credit_packet_ready;
+  pna_credit_packet_t               credit_packet;
+  logic                             stat_valid;
+  pna_stat_ev_t                     stat;
 
   pna_credit #(
       .NumQueues(NQ)
   ) dut (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .qev_valid_i         (qev_valid),
-      .qev_i               (qev),
-      .g_rd_qid_i          (g_rd_qid),
-      .g_rd_o              (g_rd),
-      .slot_free_valid_i   (slot_free_valid),
-      .slot_free_qid_i     (slot_free_qid),
-      .pcred_avail_o       (pcred_avail),
-      .pcred_take_valid_i  (pcred_take_valid),
-      .pcred_take_qid_i    (pcred_take_qid),
-      .cin_valid_i         (cin_valid),
-      .cin_i               (cin),
-      .child_rd_valid_o    (child_rd_valid),
-      .child_rd_ready_i    (child_rd_ready),
-      .child_rd_idx_o      (child_rd_idx),
-      .child_rd_rsp_valid_i(child_rd_rsp_valid),
-      .child_rd_rsp_i      (child_rd_rsp),
-      .cpkt_valid_o        (cpkt_valid),
-      .cpkt_ready_i        (cpkt_ready),
-      .cpkt_o              (cpkt),
-      .stat_valid_o        (stat_valid),
-      .stat_o              (stat)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .queue_event_valid_i       (queue_event_valid),
+      .queue_event_i             (queue_event),
+      .g_rd_qid_i                (g_rd_qid),
+      .g_rd_o                    (g_rd),
+      .slot_free_valid_i         (slot_free_valid),
+      .slot_free_qid_i           (slot_free_qid),
+      .parent_credit_avail_o     (parent_credit_avail),
+      .parent_credit_take_valid_i(parent_credit_take_valid),
+      .parent_credit_take_qid_i  (parent_credit_take_qid),
+      .credit_intake_valid_i     (credit_intake_valid),
+      .credit_intake_i           (credit_intake),
+      .child_rd_valid_o          (child_rd_valid),
+      .child_rd_ready_i          (child_rd_ready),
+      .child_rd_idx_o            (child_rd_idx),
+      .child_rd_rsp_valid_i      (child_rd_rsp_valid),
+      .child_rd_rsp_i            (child_rd_rsp),
+      .credit_packet_valid_o     (credit_packet_valid),
+      .credit_packet_ready_i     (credit_packet_ready),
+      .credit_packet_o           (credit_packet),
+      .stat_valid_o              (stat_valid),
+      .stat_o                    (stat)
   );
 
   initial begin
@@ -68,7 +68,7 @@ module tb_credit;
   // ENVIRONMENT STATE
   typedef struct {
     rec_t r;
-    bit   hit;  // a qev of its queue came while the record was waiting
+    bit   hit;  // a queue_event of its queue came while the record was waiting
   } pend_rec_t;
 
   typedef struct {
@@ -77,23 +77,23 @@ module tb_credit;
   } child_rsp_t;
 
   credit_model m;
-  bit late_qev_valid;  // qev of the previous cycle
-  pna_qev_t late_qev;
+  bit late_queue_event_valid;  // queue_event of the previous cycle
+  pna_queue_event_t late_queue_event;
   string test_name;
   int unsigned cyc;
   int unsigned seed;
   int unsigned last_change[NQ];
-  int unsigned last_cin;
+  int unsigned last_credit_intake;
   pend_rec_t recs[$];
   child_rsp_t child_q[$];
 
-  bit obs_cpkt_valid;
-  pna_cpkt_t obs_cpkt;
+  bit obs_credit_packet_valid;
+  pna_credit_packet_t obs_credit_packet;
   bit obs_child_valid;
   int unsigned obs_child_idx;
 
   int unsigned g_focus[$];  // queues that g_rd reads most of the time
-  int unsigned p_cpkt_ready;  // percent
+  int unsigned p_credit_packet_ready;  // percent
   int unsigned p_child_ready;
   int unsigned g_checks;
   int unsigned avail_checks;
@@ -117,48 +117,48 @@ module tb_credit;
 
   // INPUT DEFAULTS
   task automatic idle_inputs();
-    qev_valid        = 1'b0;
-    qev              = '0;
-    slot_free_valid  = 1'b0;
-    slot_free_qid    = '0;
-    pcred_take_valid = 1'b0;
-    pcred_take_qid   = '0;
-    cin_valid        = 1'b0;
-    cin              = '0;
+    queue_event_valid        = 1'b0;
+    queue_event              = '0;
+    slot_free_valid          = 1'b0;
+    slot_free_qid            = '0;
+    parent_credit_take_valid = 1'b0;
+    parent_credit_take_qid   = '0;
+    credit_intake_valid      = 1'b0;
+    credit_intake            = '0;
   endtask
 
   // ONE CYCLE
   // Inputs set before the call are applied in this cycle; the outputs after the clock edge are checked
   // against the model updated with those inputs.
   task automatic cycle();
-    bit          a_qev_valid;
-    pna_qev_t    a_qev;
-    bit          a_free;
-    int unsigned a_free_q;
-    bit          a_take;
-    int unsigned a_take_q;
-    bit          a_cin;
-    pna_cin_t    a_cin_v;
-    int unsigned a_g_q;
-    bit          xfer;
-    pna_cpkt_t   xfer_pkt;
-    bit          grant;
-    int unsigned grant_idx;
-    bit          keep_head;
+    bit                 a_queue_event_valid;
+    pna_queue_event_t   a_queue_event;
+    bit                 a_free;
+    int unsigned        a_free_q;
+    bit                 a_take;
+    int unsigned        a_take_q;
+    bit                 a_credit_intake;
+    pna_credit_intake_t a_credit_intake_v;
+    int unsigned        a_g_q;
+    bit                 xfer;
+    pna_credit_packet_t xfer_pkt;
+    bit                 grant;
+    int unsigned        grant_idx;
+    bit                 keep_head;
 
-    a_qev_valid = qev_valid;
-    a_qev       = qev;
-    a_free      = slot_free_valid;
-    a_free_q    = slot_free_qid;
-    a_take      = pcred_take_valid;
-    a_take_q    = pcred_take_qid;
-    a_cin       = cin_valid;
-    a_cin_v     = cin;
-    a_g_q       = g_rd_qid;
-    xfer        = obs_cpkt_valid && cpkt_ready;
-    xfer_pkt    = obs_cpkt;
-    grant       = obs_child_valid && child_rd_ready;
-    grant_idx   = obs_child_idx;
+    a_queue_event_valid = queue_event_valid;
+    a_queue_event       = queue_event;
+    a_free              = slot_free_valid;
+    a_free_q            = slot_free_qid;
+    a_take              = parent_credit_take_valid;
+    a_take_q            = parent_credit_take_qid;
+    a_credit_intake     = credit_intake_valid;
+    a_credit_intake_v   = credit_intake;
+    a_g_q               = g_rd_qid;
+    xfer                = obs_credit_packet_valid && credit_packet_ready;
+    xfer_pkt            = obs_credit_packet;
+    grant               = obs_child_valid && child_rd_ready;
+    grant_idx           = obs_child_idx;
 
     @(posedge clk_i);
     @(negedge clk_i);
@@ -174,7 +174,7 @@ module tb_credit;
     // credit packet handed over
     if (xfer) begin
       int unsigned q;
-      cpkt_exp_t   e;
+      credit_packet_exp_t e;
       q = xfer_pkt.qid;
       if (m.exp_pkts[q].size() == 0) begin
         fail($sformatf("credit packet for queue %0d that the model does not expect", q));
@@ -203,16 +203,16 @@ module tb_credit;
       child_q.push_back(c);
     end
 
-    // The counters take a qev one cycle after it: every waiting record of its queue is still counted
-    // but adds nothing, and the qev overrides the take and the add of its queue in that cycle.
-    if (late_qev_valid) begin
+    // The counters take a queue_event one cycle after it: every waiting record of its queue is still counted
+    // but adds nothing, and the queue_event overrides the take and the add of its queue in that cycle.
+    if (late_queue_event_valid) begin
       foreach (recs[i]) begin
-        if (recs[i].r.qid == late_qev.qid) recs[i].hit = 1'b1;
+        if (recs[i].r.qid == late_queue_event.qid) recs[i].hit = 1'b1;
       end
     end
 
     if (a_take) begin
-      if (m.pcred[a_take_q] == 0)
+      if (m.parent_credit[a_take_q] == 0)
         fail($sformatf("take of queue %0d at zero parent credits", a_take_q));
       m.take(a_take_q);
       takes++;
@@ -240,34 +240,34 @@ module tb_credit;
       end
     end
 
-    if (late_qev_valid) begin
-      m.qev_state(late_qev.kind, late_qev.qid, late_qev.cfg);
-      last_change[late_qev.qid] = cyc;
+    if (late_queue_event_valid) begin
+      m.queue_event_state(late_queue_event.kind, late_queue_event.qid, late_queue_event.cfg);
+      last_change[late_queue_event.qid] = cyc;
     end
 
-    // a free in the cycle of its queue's qev or the cycle after belongs to the discarded state
-    if (a_free && !(a_qev_valid && a_qev.qid == QidW'(a_free_q))
-        && !(late_qev_valid && late_qev.qid == QidW'(a_free_q))) begin
+    // a free in the cycle of its queue's queue_event or the cycle after belongs to the discarded state
+    if (a_free && !(a_queue_event_valid && a_queue_event.qid == QidW'(a_free_q))
+        && !(late_queue_event_valid && late_queue_event.qid == QidW'(a_free_q))) begin
       m.slot_free(a_free_q);
       last_change[a_free_q] = cyc;
     end
 
-    // jobs are cancelled in the cycle of the qev
-    if (a_qev_valid) begin
-      keep_head = obs_cpkt_valid && !xfer && (obs_cpkt.qid == a_qev.qid);
-      m.qev_cancel(a_qev.qid, keep_head);
-      last_change[a_qev.qid] = cyc;
+    // jobs are cancelled in the cycle of the queue_event
+    if (a_queue_event_valid) begin
+      keep_head = obs_credit_packet_valid && !xfer && (obs_credit_packet.qid == a_queue_event.qid);
+      m.queue_event_cancel(a_queue_event.qid, keep_head);
+      last_change[a_queue_event.qid] = cyc;
     end
-    late_qev_valid = a_qev_valid;
-    late_qev       = a_qev;
+    late_queue_event_valid = a_queue_event_valid;
+    late_queue_event       = a_queue_event;
 
-    if (a_cin && !a_cin_v.len_err) begin
+    if (a_credit_intake && !a_credit_intake_v.len_err) begin
       pend_rec_t pr;
-      pr.r.qid       = a_cin_v.qid;
-      pr.r.rec_qid   = a_cin_v.rec_qid;
-      pr.r.rec_epoch = a_cin_v.rec_epoch;
-      pr.r.rec_count = a_cin_v.rec_count;
-      pr.r.tag_ok    = a_cin_v.tag_ok;
+      pr.r.qid       = a_credit_intake_v.qid;
+      pr.r.rec_qid   = a_credit_intake_v.rec_qid;
+      pr.r.rec_epoch = a_credit_intake_v.rec_epoch;
+      pr.r.rec_count = a_credit_intake_v.rec_count;
+      pr.r.tag_ok    = a_credit_intake_v.tag_ok;
       pr.hit         = 1'b0;
       recs.push_back(pr);
     end
@@ -275,9 +275,13 @@ module tb_credit;
     // parent credit availability is exact in every cycle
     avail_checks++;
     for (int unsigned q = 0; q < NQ; q++) begin
-      if (pcred_avail[q] != (m.pcred[q] != 0)) begin
+      if (parent_credit_avail[q] != (m.parent_credit[q] != 0)) begin
         fail($sformatf(
-             "pcred_avail[%0d] is %0b, model parent credits %0d", q, pcred_avail[q], m.pcred[q]));
+             "parent_credit_avail[%0d] is %0b, model parent credits %0d",
+             q,
+             parent_credit_avail[q],
+             m.parent_credit[q]
+             ));
       end
     end
 
@@ -285,15 +289,15 @@ module tb_credit;
     cyc++;
 
     // outputs seen by the next cycle's inputs
-    obs_cpkt_valid  = cpkt_valid;
-    obs_cpkt        = cpkt;
-    obs_child_valid = child_rd_valid;
-    obs_child_idx   = child_rd_idx;
+    obs_credit_packet_valid = credit_packet_valid;
+    obs_credit_packet       = credit_packet;
+    obs_child_valid         = child_rd_valid;
+    obs_child_idx           = child_rd_idx;
 
     idle_inputs();
-    cpkt_ready     = chance(p_cpkt_ready);
-    child_rd_ready = chance(p_child_ready);
-    g_rd_qid       = QidW'($urandom % NQ);
+    credit_packet_ready = chance(p_credit_packet_ready);
+    child_rd_ready      = chance(p_child_ready);
+    g_rd_qid            = QidW'($urandom % NQ);
     if (g_focus.size() > 0 && chance(70)) g_rd_qid = QidW'(g_focus[$urandom%g_focus.size()]);
     child_rd_rsp_valid = 1'b0;
     child_rd_rsp       = '0;
@@ -323,35 +327,35 @@ module tb_credit;
     return c;
   endfunction
 
-  task automatic set_qev(pna_qev_kind_e kind, int unsigned q, pna_qcfg_t c);
-    qev_valid = 1'b1;
-    qev.kind  = kind;
-    qev.qid   = QidW'(q);
-    qev.cfg   = c;
+  task automatic set_queue_event(pna_queue_event_kind_e kind, int unsigned q, pna_qcfg_t c);
+    queue_event_valid = 1'b1;
+    queue_event.kind  = kind;
+    queue_event.qid   = QidW'(q);
+    queue_event.cfg   = c;
   endtask
 
   task automatic open_queue(int unsigned q, pna_qcfg_t c);
-    set_qev(QevOpen, q, c);
+    set_queue_event(QueueEventOpen, q, c);
     cycle();
   endtask
 
   // A record may be sent only every other cycle, as a credit frame has at least two beats.
-  function automatic bit cin_allowed();
-    return cyc >= last_cin + 2;
+  function automatic bit credit_intake_allowed();
+    return cyc >= last_credit_intake + 2;
   endfunction
 
-  task automatic set_cin(int unsigned q, int unsigned rec_qid, int unsigned rec_epoch,
-                         longint unsigned count, bit len_err);
-    cin_valid     = 1'b1;
-    cin.qid       = QidW'(q);
-    cin.rec_qid   = 16'(rec_qid);
-    cin.rec_epoch = EpochW'(rec_epoch);
-    cin.rec_count = 32'(count);
+  task automatic set_credit_intake(int unsigned q, int unsigned rec_qid, int unsigned rec_epoch,
+                                   longint unsigned count, bit len_err);
+    credit_intake_valid     = 1'b1;
+    credit_intake.qid       = QidW'(q);
+    credit_intake.rec_qid   = 16'(rec_qid);
+    credit_intake.rec_epoch = EpochW'(rec_epoch);
+    credit_intake.rec_count = 32'(count);
     // The frame passed its decision, so its Tag was the live epoch. A record to a closed queue stands
     // for a frame whose Tag does not match its record.
-    cin.tag_ok    = m.open[q] && (EpochW'(rec_epoch) == EpochW'(m.epoch[q]));
-    cin.len_err   = len_err;
-    last_cin      = cyc;
+    credit_intake.tag_ok    = m.open[q] && (EpochW'(rec_epoch) == EpochW'(m.epoch[q]));
+    credit_intake.len_err   = len_err;
+    last_credit_intake      = cyc;
   endtask
 
   // Grants waiting to be sent per queue stay within slots / credit_batch batches, as the protocol bounds them.
@@ -363,13 +367,13 @@ module tb_credit;
   task automatic drain(int unsigned limit);
     int unsigned start;
     start = cyc;
-    p_cpkt_ready = 100;
+    p_credit_packet_ready = 100;
     p_child_ready = 100;
     while ((m.outstanding() > 0 || recs.size() > 0) && (cyc < start + limit)) cycle();
     cycles(8);
     if (m.outstanding() > 0) fail($sformatf("%0d credit packets never sent", m.outstanding()));
     if (recs.size() > 0) fail($sformatf("%0d credit records never checked", recs.size()));
-    if (cpkt_valid) fail("credit packet presented after the drain");
+    if (credit_packet_valid) fail("credit packet presented after the drain");
   endtask
 
   // TESTS
@@ -384,7 +388,7 @@ module tb_credit;
         qs.push_back(q);
       end
     end
-    p_cpkt_ready  = 60;
+    p_credit_packet_ready = 60;
     p_child_ready = 70;
     repeat (30000) begin
       if (chance(35)) begin
@@ -408,7 +412,7 @@ module tb_credit;
       c.fanin = 1;
       open_queue(q, c);
     end
-    p_cpkt_ready  = 100;
+    p_credit_packet_ready = 100;
     p_child_ready = 100;
     repeat (6000) begin
       if (chance(50)) begin
@@ -438,37 +442,37 @@ module tb_credit;
     end
 
     // three takes in a row on a queue with three credits
-    pcred_take_valid = 1'b1;
-    pcred_take_qid   = 13;
+    parent_credit_take_valid = 1'b1;
+    parent_credit_take_qid   = 13;
     cycle();
-    pcred_take_valid = 1'b1;
-    pcred_take_qid   = 13;
+    parent_credit_take_valid = 1'b1;
+    parent_credit_take_qid   = 13;
     cycle();
-    if (!pcred_avail[13]) fail("queue 13 lost availability with one credit left");
-    pcred_take_valid = 1'b1;
-    pcred_take_qid   = 13;
+    if (!parent_credit_avail[13]) fail("queue 13 lost availability with one credit left");
+    parent_credit_take_valid = 1'b1;
+    parent_credit_take_qid   = 13;
     cycle();
-    if (pcred_avail[13]) fail("queue 13 available at zero parent credits");
+    if (parent_credit_avail[13]) fail("queue 13 available at zero parent credits");
 
     // takes on different queues in consecutive cycles
     for (int unsigned i = 0; i < 4; i++) begin
       int unsigned order[4] = '{11, 12, 12, 14};
-      pcred_take_valid = 1'b1;
-      pcred_take_qid   = QidW'(order[i]);
-      if (!pcred_avail[pcred_take_qid]) fail("consecutive takes ran out early");
+      parent_credit_take_valid = 1'b1;
+      parent_credit_take_qid   = QidW'(order[i]);
+      if (!parent_credit_avail[parent_credit_take_qid]) fail("consecutive takes ran out early");
       cycle();
     end
 
-    p_cpkt_ready  = 100;
+    p_credit_packet_ready = 100;
     p_child_ready = 100;
     repeat (6000) begin
       int unsigned q;
       q = qs[$urandom%qs.size()];
-      if (chance(45) && pcred_avail[q]) begin
-        pcred_take_valid = 1'b1;
-        pcred_take_qid   = QidW'(q);
+      if (chance(45) && parent_credit_avail[q]) begin
+        parent_credit_take_valid = 1'b1;
+        parent_credit_take_qid   = QidW'(q);
       end
-      if (chance(40) && cin_allowed()) begin
+      if (chance(40) && credit_intake_allowed()) begin
         int unsigned cq;
         longint unsigned count;
         cq = qs[$urandom%qs.size()];
@@ -480,10 +484,10 @@ module tb_credit;
           default: count = urand(1, 8);
         endcase
         case ($urandom % 10)
-          0: set_cin(cq, cq + 1, m.epoch[cq], count, 1'b0);
-          1: set_cin(cq, cq, m.epoch[cq] ^ 1, count, 1'b0);
-          2: set_cin(cq, cq, m.epoch[cq], count, 1'b1);
-          default: set_cin(cq, cq, m.epoch[cq], count, 1'b0);
+          0: set_credit_intake(cq, cq + 1, m.epoch[cq], count, 1'b0);
+          1: set_credit_intake(cq, cq, m.epoch[cq] ^ 1, count, 1'b0);
+          2: set_credit_intake(cq, cq, m.epoch[cq], count, 1'b1);
+          default: set_credit_intake(cq, cq, m.epoch[cq], count, 1'b0);
         endcase
       end
       cycle();
@@ -494,7 +498,7 @@ module tb_credit;
     end
   endtask
 
-  // Jobs of many queues behind a stalled cpkt_ready; nothing may be lost.
+  // Jobs of many queues behind a stalled credit_packet_ready; nothing may be lost.
   task automatic test_stall();
     int unsigned qs[$];
     int unsigned frees[NQ];
@@ -505,7 +509,7 @@ module tb_credit;
       qs.push_back(q);
       frees[q] = 0;
     end
-    p_cpkt_ready  = 0;
+    p_credit_packet_ready = 0;
     p_child_ready = 50;
     repeat (5000) begin
       int unsigned q;
@@ -517,10 +521,10 @@ module tb_credit;
       end
       cycle();
     end
-    if (m.pkts_seen != 0) fail("credit packet sent while cpkt_ready was low");
+    if (m.pkts_seen != 0) fail("credit packet sent while credit_packet_ready was low");
     if (m.outstanding() < 200)
       fail($sformatf("only %0d packets waiting behind the stall", m.outstanding()));
-    p_cpkt_ready = 50;
+    p_credit_packet_ready = 50;
     drain(60000);
   endtask
 
@@ -541,7 +545,7 @@ module tb_credit;
     open_queue(200, random_cfg(9));
     for (int unsigned round = 0; round < 60; round++) begin
       int unsigned wait_cycles;
-      p_cpkt_ready = urand(20, 100);
+      p_credit_packet_ready = urand(20, 100);
       p_child_ready = urand(30, 100);
       slot_free_valid = 1'b1;
       slot_free_qid = QidW'(q);
@@ -557,7 +561,7 @@ module tb_credit;
       epoch++;
       c.epoch = EpochW'(epoch);
       if (round % 5 == 4) begin
-        set_qev(QevClose, q, c);
+        set_queue_event(QueueEventClose, q, c);
         if (chance(50)) begin
           slot_free_valid = 1'b1;
           slot_free_qid   = QidW'(q);
@@ -566,7 +570,7 @@ module tb_credit;
         cycles(urand(0, 6));
         open_queue(q, c);
       end else begin
-        set_qev(QevReplay, q, c);
+        set_queue_event(QueueEventReplay, q, c);
         if (chance(30)) begin
           slot_free_valid = 1'b1;
           slot_free_qid   = QidW'(q);
@@ -576,7 +580,7 @@ module tb_credit;
       cycles(urand(0, 4));
     end
 
-    // Close or replay while a queue of fan-in 1 still has batches waiting, so that the qev meets the
+    // Close or replay while a queue of fan-in 1 still has batches waiting, so that the queue_event meets the
     // job service at every step of taking a batch.
     q = 9;
     c = random_cfg(epoch);
@@ -584,7 +588,7 @@ module tb_credit;
     c.credit_batch = 1;
     c.slots = 64;
     open_queue(q, c);
-    p_cpkt_ready  = 100;
+    p_credit_packet_ready = 100;
     p_child_ready = 100;
     for (int unsigned round = 0; round < 80; round++) begin
       for (int unsigned i = 0; i < 5; i++) begin
@@ -596,12 +600,12 @@ module tb_credit;
       epoch++;
       c.epoch = EpochW'(epoch);
       if (chance(50)) begin
-        set_qev(QevClose, q, c);
+        set_queue_event(QueueEventClose, q, c);
         cycle();
         cycles(urand(0, 12));
         open_queue(q, c);
       end else begin
-        set_qev(QevReplay, q, c);
+        set_queue_event(QueueEventReplay, q, c);
         cycle();
       end
       cycles(urand(0, 3));
@@ -620,34 +624,34 @@ module tb_credit;
     c.up_credits = 65530;
     open_queue(31, c);
     cycles(2);
-    set_cin(30, 30, 1234, 3, 1'b0);  // accepted
+    set_credit_intake(30, 30, 1234, 3, 1'b0);  // accepted
     cycles(4);
-    set_cin(30, 31, 1234, 3, 1'b0);  // record qid differs
+    set_credit_intake(30, 31, 1234, 3, 1'b0);  // record qid differs
     cycles(4);
-    set_cin(30, 30, 1233, 3, 1'b0);  // record epoch differs
+    set_credit_intake(30, 30, 1233, 3, 1'b0);  // record epoch differs
     cycles(4);
-    set_cin(30, 30, 1234, 3, 1'b1);  // late length error: no event
+    set_credit_intake(30, 30, 1234, 3, 1'b1);  // late length error: no event
     cycles(4);
-    set_cin(31, 31, 77, 100, 1'b0);  // saturates
+    set_credit_intake(31, 31, 77, 100, 1'b0);  // saturates
     cycles(4);
-    set_cin(30, 30, 1234, 32'h0001_0005, 1'b0);  // count above the counter range
+    set_credit_intake(30, 30, 1234, 32'h0001_0005, 1'b0);  // count above the counter range
     cycles(4);
-    set_cin(30, 30, 1234, 0, 1'b0);
+    set_credit_intake(30, 30, 1234, 0, 1'b0);
     cycles(4);
-    set_cin(40, 40, 0, 9, 1'b0);  // closed queue
+    set_credit_intake(40, 40, 0, 9, 1'b0);  // closed queue
     cycles(4);
     // a replay between the record and its check
-    set_cin(31, 31, 77, 1, 1'b0);
+    set_credit_intake(31, 31, 77, 1, 1'b0);
     cycle();
     c.epoch = 78;
-    set_qev(QevReplay, 31, c);
+    set_queue_event(QueueEventReplay, 31, c);
     cycle();
     cycles(4);
-    set_cin(31, 31, 78, 2, 1'b0);
+    set_credit_intake(31, 31, 78, 2, 1'b0);
     cycles(4);
     // back-to-back records, every other cycle
     for (int unsigned i = 0; i < 40; i++) begin
-      set_cin(30 + i % 2, 30 + i % 2, (i % 2) ? 78 : 1234, i, 1'b0);
+      set_credit_intake(30 + i % 2, 30 + i % 2, (i % 2) ? 78 : 1234, i, 1'b0);
       cycles(2);
     end
     drain(200);
@@ -661,7 +665,7 @@ module tb_credit;
     for (int unsigned i = 0; i < 32; i++) begin
       pool.push_back(urand(0, NQ - 1));
     end
-    p_cpkt_ready  = 70;
+    p_credit_packet_ready = 70;
     p_child_ready = 70;
     repeat (60000) begin
       int unsigned q;
@@ -670,12 +674,12 @@ module tb_credit;
         pna_qcfg_t c;
         epoch[q]++;
         c = random_cfg(epoch[q]);
-        if (!m.open[q]) set_qev(QevOpen, q, c);
+        if (!m.open[q]) set_queue_event(QueueEventOpen, q, c);
         else if (chance(70)) begin
           c.fanin = FaninW'(m.fanin[q]);
           c.ret_base = ChildW'(m.ret_base[q]);
-          set_qev(QevReplay, q, c);
-        end else set_qev(QevClose, q, c);
+          set_queue_event(QueueEventReplay, q, c);
+        end else set_queue_event(QueueEventClose, q, c);
       end
       q = pool[$urandom%pool.size()];
       if (chance(30) && may_free(q)) begin
@@ -683,17 +687,17 @@ module tb_credit;
         slot_free_qid   = QidW'(q);
       end
       q = pool[$urandom%pool.size()];
-      // the emitter takes no credit of a queue around its qev, as the queue is inactive then
+      // the emitter takes no credit of a queue around its queue_event, as the queue is inactive then
       if (chance(
               30
-          ) && pcred_avail[q] && !(qev_valid && qev.qid == QidW'(q)) &&
-              !(late_qev_valid && late_qev.qid == QidW'(q))) begin
-        pcred_take_valid = 1'b1;
-        pcred_take_qid   = QidW'(q);
+          ) && parent_credit_avail[q] && !(queue_event_valid && queue_event.qid == QidW'(q)) &&
+              !(late_queue_event_valid && late_queue_event.qid == QidW'(q))) begin
+        parent_credit_take_valid = 1'b1;
+        parent_credit_take_qid   = QidW'(q);
       end
-      if (chance(30) && cin_allowed()) begin
+      if (chance(30) && credit_intake_allowed()) begin
         q = pool[$urandom%pool.size()];
-        set_cin(q, q, chance(85) ? m.epoch[q] : urand(0, 65535), urand(0, 20), chance(5));
+        set_credit_intake(q, q, chance(85) ? m.epoch[q] : urand(0, 65535), urand(0, 20), chance(5));
       end
       cycle();
     end
@@ -702,7 +706,7 @@ module tb_credit;
 
   // Records every other cycle, as back-to-back two-beat CREDIT frames give them, while opens of other
   // queues write the configuration memory at a spacing of nine cycles. No record may be lost.
-  task automatic test_intake_qev();
+  task automatic test_intake_queue_event();
     pna_qcfg_t   c;
     int unsigned sent;
     c = random_cfg(900);
@@ -711,11 +715,11 @@ module tb_credit;
     cycles(2);
     sent = 0;
     for (int unsigned i = 0; i < 120; i++) begin
-      set_cin(30, 30, 900, 1, 1'b0);
+      set_credit_intake(30, 30, 900, 1, 1'b0);
       sent++;
-      if (i % 9 == 4) set_qev(QevOpen, 100 + i / 9, random_cfg(i));
+      if (i % 9 == 4) set_queue_event(QueueEventOpen, 100 + i / 9, random_cfg(i));
       cycle();
-      if (i % 9 == 8) set_qev(QevOpen, 140 + i / 9, random_cfg(i));
+      if (i % 9 == 8) set_queue_event(QueueEventOpen, 140 + i / 9, random_cfg(i));
       cycle();
     end
     drain(400);
@@ -736,7 +740,7 @@ module tb_credit;
       open_queue(qs[i], c);
       g_focus.push_back(qs[i]);
     end
-    p_cpkt_ready  = 100;
+    p_credit_packet_ready = 100;
     p_child_ready = 100;
     repeat (400) begin
       int unsigned q;
@@ -755,12 +759,12 @@ module tb_credit;
     repeat (3000) begin
       int unsigned q;
       q = qs[$urandom%4];
-      if (pcred_avail[q] && chance(80)) begin
-        pcred_take_valid = 1'b1;
-        pcred_take_qid   = QidW'(q);
+      if (parent_credit_avail[q] && chance(80)) begin
+        parent_credit_take_valid = 1'b1;
+        parent_credit_take_qid   = QidW'(q);
       end
-      if (cin_allowed() && chance(70)) begin
-        set_cin(q, q, m.epoch[q], urand(0, 3), 1'b0);
+      if (credit_intake_allowed() && chance(70)) begin
+        set_credit_intake(q, q, m.epoch[q], urand(0, 3), 1'b0);
       end
       cycle();
     end
@@ -778,7 +782,7 @@ module tb_credit;
     for (int unsigned i = 0; i < 2; i++) begin
       g_focus.push_back(qs[i]);
     end
-    p_cpkt_ready  = 100;
+    p_credit_packet_ready = 100;
     p_child_ready = 100;
     for (int unsigned round = 0; round < 120; round++) begin
       int unsigned q;
@@ -794,14 +798,14 @@ module tb_credit;
       // queue event with a free of its queue in the next cycle, and for a replay in the same cycle
       // too, both discarded
       if (m.open[q] && (round % 3 == 0)) begin
-        set_qev(QevReplay, q, c);
+        set_queue_event(QueueEventReplay, q, c);
         slot_free_valid = 1'b1;
         slot_free_qid   = QidW'(q);
       end else if (m.open[q] && (round % 3 == 1)) begin
-        set_qev(QevClose, q, c);
+        set_queue_event(QueueEventClose, q, c);
         cycle();
-        set_qev(QevOpen, q, c);
-      end else set_qev(QevOpen, q, c);
+        set_queue_event(QueueEventOpen, q, c);
+      end else set_queue_event(QueueEventOpen, q, c);
       cycle();
       slot_free_valid = 1'b1;
       slot_free_qid   = QidW'(q);
@@ -814,11 +818,11 @@ module tb_credit;
           slot_free_valid = 1'b1;
           slot_free_qid   = QidW'(q);
         end
-        if (pcred_avail[q] && chance(75)) begin
-          pcred_take_valid = 1'b1;
-          pcred_take_qid   = QidW'(q);
+        if (parent_credit_avail[q] && chance(75)) begin
+          parent_credit_take_valid = 1'b1;
+          parent_credit_take_qid   = QidW'(q);
         end
-        if (cin_allowed()) set_cin(q, q, m.epoch[q], urand(0, 2), 1'b0);
+        if (credit_intake_allowed()) set_credit_intake(q, q, m.epoch[q], urand(0, 2), 1'b0);
         cycle();
       end
 
@@ -831,12 +835,12 @@ module tb_credit;
           slot_free_valid = 1'b1;
           slot_free_qid   = QidW'(r);
         end
-        if (m.open[r] && pcred_avail[r]) begin
-          pcred_take_valid = 1'b1;
-          pcred_take_qid   = QidW'(r);
+        if (m.open[r] && parent_credit_avail[r]) begin
+          parent_credit_take_valid = 1'b1;
+          parent_credit_take_qid   = QidW'(r);
         end
-        if (cin_allowed() && m.open[qs[(i+1)%2]]) begin
-          set_cin(qs[(i+1)%2], qs[(i+1)%2], m.epoch[qs[(i+1)%2]], urand(0, 3), 1'b0);
+        if (credit_intake_allowed() && m.open[qs[(i+1)%2]]) begin
+          set_credit_intake(qs[(i+1)%2], qs[(i+1)%2], m.epoch[qs[(i+1)%2]], urand(0, 3), 1'b0);
         end
         cycle();
       end
@@ -853,7 +857,7 @@ module tb_credit;
     void'($urandom(seed));
     m = new(NQ);
     cyc = 0;
-    last_cin = 0;
+    last_credit_intake = 0;
     g_checks = 0;
     avail_checks = 0;
     stat_checks = 0;
@@ -861,14 +865,14 @@ module tb_credit;
     stale_seen = 0;
     takes = 0;
     for (int unsigned q = 0; q < NQ; q++) last_change[q] = 0;
-    obs_cpkt_valid = 1'b0;
-    late_qev_valid = 1'b0;
+    obs_credit_packet_valid = 1'b0;
+    late_queue_event_valid = 1'b0;
     obs_child_valid = 1'b0;
-    p_cpkt_ready = 100;
+    p_credit_packet_ready = 100;
     p_child_ready = 100;
     idle_inputs();
     g_rd_qid = '0;
-    cpkt_ready = 1'b0;
+    credit_packet_ready = 1'b0;
     child_rd_ready = 1'b0;
     child_rd_rsp_valid = 1'b0;
     child_rd_rsp = '0;
@@ -878,17 +882,17 @@ module tb_credit;
     cycle();
 
     case (test_name)
-      "grants":     test_grants();
-      "g_readback": test_g_readback();
-      "parent":     test_parent();
-      "stall":      test_stall();
-      "replay":     test_replay();
-      "intake":     test_intake();
-      "random":     test_random();
-      "burst":      test_burst();
-      "forward":    test_forward();
-      "intake_qev": test_intake_qev();
-      default:      fail("unknown test");
+      "grants":             test_grants();
+      "g_readback":         test_g_readback();
+      "parent":             test_parent();
+      "stall":              test_stall();
+      "replay":             test_replay();
+      "intake":             test_intake();
+      "random":             test_random();
+      "burst":              test_burst();
+      "forward":            test_forward();
+      "intake_queue_event": test_intake_queue_event();
+      default:              fail("unknown test");
     endcase
 
     $display(

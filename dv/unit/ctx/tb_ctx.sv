@@ -41,8 +41,8 @@ module tb_ctx;
   pna_qcmd_t                     qcmd;
   logic                          qcmd_done_valid;
   pna_status_e                   qcmd_done_status;
-  logic                          qev_valid;
-  pna_qev_t                      qev;
+  logic                          queue_event_valid;
+  pna_queue_event_t                      queue_event;
   logic          [NumQueues-1:0] q_active;
   logic                          latch_ev;
   logic                          stat_valid;
@@ -83,8 +83,8 @@ module tb_ctx;
       .qcmd_i            (qcmd),
       .qcmd_done_valid_o (qcmd_done_valid),
       .qcmd_done_status_o(qcmd_done_status),
-      .qev_valid_o       (qev_valid),
-      .qev_o             (qev),
+      .queue_event_valid_o       (queue_event_valid),
+      .queue_event_o             (queue_event),
       .q_active_o        (q_active),
       .latch_ev_o        (latch_ev),
       .stat_valid_o      (stat_valid),
@@ -119,7 +119,7 @@ module tb_ctx;
   acc_t acc_q[$];
   pna_status_e done_q[$];
   longint done_t_q[$];
-  pna_qev_t qev_q[$];
+  pna_queue_event_t queue_event_q[$];
 
   string test_name;
   longint cyc;
@@ -242,8 +242,8 @@ module tb_ctx;
       done_q.push_back(qcmd_done_status);
       done_t_q.push_back(t);
     end
-    if (qev_valid) begin
-      qev_q.push_back(qev);
+    if (queue_event_valid) begin
+      queue_event_q.push_back(queue_event);
     end
   endtask
 
@@ -471,10 +471,10 @@ module tb_ctx;
     forever begin
       cmd_t        c;
       pna_status_e status;
-      int          qev_before;
+      int          queue_event_before;
       while (cmd_req_q.size() == 0) @(posedge clk);
       c          = cmd_req_q[0];
-      qev_before = qev_q.size();
+      queue_event_before = queue_event_q.size();
       @(posedge clk);
       qcmd_valid <= 1'b1;
       qcmd.kind  <= c.kind;
@@ -490,12 +490,12 @@ module tb_ctx;
         status = done_q.pop_front();
         void'(done_t_q.pop_front());
         if (status == StatusOk) begin
-          if (qev_q.size() != qev_before + 1) begin
+          if (queue_event_q.size() != queue_event_before + 1) begin
             fail($sformatf(
-                 "command %s q %0d: %0d queue events", c.kind.name(), c.q, qev_q.size() - qev_before
+                 "command %s q %0d: %0d queue events", c.kind.name(), c.q, queue_event_q.size() - queue_event_before
                  ));
           end else begin
-            check_event(c.kind, c.q, c.epoch, c.cfg, qev_q.pop_back());
+            check_event(c.kind, c.q, c.epoch, c.cfg, queue_event_q.pop_back());
           end
           unique case (c.kind)
             QcmdOpen:   model.open(c.q, c.cfg);
@@ -504,7 +504,7 @@ module tb_ctx;
           endcase
         end else begin
           model.busy[c.q] = 1'b0;
-          if (qev_q.size() != qev_before) fail("rejected command sent a queue event");
+          if (queue_event_q.size() != queue_event_before) fail("rejected command sent a queue event");
         end
       end
       void'(cmd_req_q.pop_front());
@@ -513,22 +513,22 @@ module tb_ctx;
   end
 
   function automatic void check_event(pna_qcmd_kind_e kind, int q, int epoch, pna_qcfg_t cfg,
-                                      pna_qev_t ev);
+                                      pna_queue_event_t ev);
     pna_qcfg_t want;
-    pna_qev_kind_e want_kind;
+    pna_queue_event_kind_e want_kind;
     unique case (kind)
       QcmdOpen: begin
         want      = cfg;
-        want_kind = QevOpen;
+        want_kind = QueueEventOpen;
       end
       QcmdReplay: begin
         want       = model.cfg[q];
         want.epoch = 16'(epoch);
-        want_kind  = QevReplay;
+        want_kind  = QueueEventReplay;
       end
       default: begin
         want      = model.cfg[q];
-        want_kind = QevClose;
+        want_kind = QueueEventClose;
       end
     endcase
     if (ev.kind != want_kind || int'(ev.qid) != q || (kind != QcmdClose && ev.cfg != want)) begin
@@ -610,7 +610,7 @@ module tb_ctx;
     acc_q.delete();
     done_q.delete();
     done_t_q.delete();
-    qev_q.delete();
+    queue_event_q.delete();
     last_hdr_t   = cyc;
     last_lpm_t   = cyc;
     last_acc_t   = cyc;

@@ -573,7 +573,7 @@ task automatic test_replay_race();
   while (stim.pending.size() != 0) @(posedge clk);
   wait_cycles(20);
   queue_cmd_bg(QcmdReplay, q, 51, '0);
-  while (qev_q.size() == 0) @(posedge clk);
+  while (queue_event_q.size() == 0) @(posedge clk);
 
   // New-epoch contributions looked up during the clearing walk
   for (int pid = 0; pid < 4; pid++) begin
@@ -628,7 +628,7 @@ task automatic test_replay_race();
   for (int k = 0; k < 3; k++) begin
     wait_quiet();
     queue_cmd_bg(QcmdReplay, qn, 20 + k, '0);
-    while (qev_q.size() == 0) @(posedge clk);
+    while (queue_event_q.size() == 0) @(posedge clk);
     for (int pid = 0; pid < 2; pid++) begin
       p = stim.reduce(qn, pid, 0);
       p.tag = 20 + k;
@@ -771,26 +771,26 @@ endtask
 // RESET IN THE MIDDLE OF TRAFFIC AND OF A DRAIN
 // ---------------------------------------------------------------------------
 task automatic check_in_reset(string when);
-  if (dec_valid || stat_valid || qcmd_ready || qcmd_done_valid || qev_valid || latch_ev
+  if (dec_valid || stat_valid || qcmd_ready || qcmd_done_valid || queue_event_valid || latch_ev
       || q_active != '0 || !init_busy) begin
     fail($sformatf(
-         "%s: outputs not quiet (dec %0d stat %0d ready %0d done %0d qev %0d active %0d)",
+         "%s: outputs not quiet (dec %0d stat %0d ready %0d done %0d queue_event %0d active %0d)",
          when,
          dec_valid,
          stat_valid,
          qcmd_ready,
          qcmd_done_valid,
-         qev_valid,
+         queue_event_valid,
          q_active != '0
          ));
   end
 endtask
 
 task automatic test_reset();
-  pna_qcfg_t c;
-  pna_qev_t  ev;
-  int        q = 30;
-  int        init_cycles = 0;
+  pna_qcfg_t        c;
+  pna_queue_event_t ev;
+  int               q = 30;
+  int               init_cycles = 0;
 
   for (int k = 0; k < 6; k++) begin
     rq.push_back(10 + k);
@@ -847,10 +847,11 @@ task automatic test_reset();
   while (done_q.size() == 0) @(posedge clk);
   if (done_q.pop_front() != StatusOk) fail("open after reset rejected");
   void'(done_t_q.pop_front());
-  if (qev_q.size() != 1) fail("open after reset: no queue event");
+  if (queue_event_q.size() != 1) fail("open after reset: no queue event");
   else begin
-    ev = qev_q.pop_front();
-    if (ev.kind != QevOpen || int'(ev.qid) != q || ev.cfg != c) fail("open after reset: event");
+    ev = queue_event_q.pop_front();
+    if (ev.kind != QueueEventOpen || int'(ev.qid) != q || ev.cfg != c)
+      fail("open after reset: event");
   end
   model.open(q, c);
 

@@ -95,7 +95,7 @@ package emit_tb_pkg;
   // ---------------------------------------------------------------------------
   // CREDIT PACKET
   // ---------------------------------------------------------------------------
-  function automatic bytes_t credit_frame(pna_cpkt_t c, pna_regs_t r);
+  function automatic bytes_t credit_frame(pna_credit_packet_t c, pna_regs_t r);
     bytes_t f;
     for (int i = 0; i < 94; i++) f.push_back(8'h00);
     for (int i = 0; i < 6; i++) begin

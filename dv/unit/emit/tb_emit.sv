@@ -28,9 +28,9 @@ module tb_emit;
   logic rpl_valid;
   logic rpl_ready;
   pna_beat_t rpl_beat;
-  logic cpkt_valid;
-  logic cpkt_ready;
-  pna_cpkt_t cpkt;
+  logic credit_packet_valid;
+  logic credit_packet_ready;
+  pna_credit_packet_t credit_packet;
   pna_regs_t regs;
   logic rel_valid;
   pna_cmpl_rel_t rel;
@@ -40,29 +40,29 @@ module tb_emit;
   pna_acc_fwd_t fwd;
   logic cmpl_valid;
   pna_acc_cmpl_t cmpl;
-  logic rb_req_valid;
-  logic rb_req_ready;
-  logic [LineW-1:0] rb_req_line;
-  logic rb_rsp_valid;
-  logic [DataW-1:0] rb_rsp;
-  logic qev_valid;
-  pna_qev_t qev;
+  logic readback_req_valid;
+  logic readback_req_ready;
+  logic [LineW-1:0] readback_req_line;
+  logic readback_rsp_valid;
+  logic [DataW-1:0] readback_rsp;
+  logic queue_event_valid;
+  pna_queue_event_t queue_event;
   logic [NQ-1:0] q_active;
   logic agg_busy;
   logic [QidW-1:0] agg_busy_qid;
-  logic [NQ-1:0] pcred_avail;
+  logic [NQ-1:0] parent_credit_avail;
   logic take_valid;
   logic [QidW-1:0] take_qid;
   logic free_valid;
   logic [QidW-1:0] free_qid;
-  logic [ReplLineW:0] lagg_space;
+  logic [ReplLineW:0] local_aggregate_space;
   logic resv_valid;
   logic [5:0] resv_lines;
   logic cancel_valid;
   logic [5:0] cancel_lines;
-  logic lagg_valid;
-  logic lagg_ready;
-  pna_lagg_beat_t lagg;
+  logic local_aggregate_valid;
+  logic local_aggregate_ready;
+  pna_local_aggregate_beat_t local_aggregate;
   logic retire_valid;
   logic retire_ver;
   logic stat_valid;
@@ -88,9 +88,9 @@ module tb_emit;
       .rpl_valid_i        (rpl_valid),
       .rpl_ready_o        (rpl_ready),
       .rpl_i              (rpl_beat),
-      .cpkt_valid_i       (cpkt_valid),
-      .cpkt_ready_o       (cpkt_ready),
-      .cpkt_i             (cpkt),
+      .credit_packet_valid_i       (credit_packet_valid),
+      .credit_packet_ready_o       (credit_packet_ready),
+      .credit_packet_i             (credit_packet),
       .regs_i             (regs),
       .cmpl_rel_valid_i   (rel_valid),
       .cmpl_rel_i         (rel),
@@ -100,29 +100,29 @@ module tb_emit;
       .fwd_i              (fwd),
       .cmpl_valid_i       (cmpl_valid),
       .cmpl_i             (cmpl),
-      .rb_req_valid_o     (rb_req_valid),
-      .rb_req_ready_i     (rb_req_ready),
-      .rb_req_line_o      (rb_req_line),
-      .rb_rsp_valid_i     (rb_rsp_valid),
-      .rb_rsp_i           (rb_rsp),
-      .qev_valid_i        (qev_valid),
-      .qev_i              (qev),
+      .readback_req_valid_o     (readback_req_valid),
+      .readback_req_ready_i     (readback_req_ready),
+      .readback_req_line_o      (readback_req_line),
+      .readback_rsp_valid_i     (readback_rsp_valid),
+      .readback_rsp_i           (readback_rsp),
+      .queue_event_valid_i        (queue_event_valid),
+      .queue_event_i              (queue_event),
       .q_active_i         (q_active),
       .agg_tx_busy_o      (agg_busy),
       .agg_tx_qid_o       (agg_busy_qid),
-      .pcred_avail_i      (pcred_avail),
-      .pcred_take_valid_o (take_valid),
-      .pcred_take_qid_o   (take_qid),
+      .parent_credit_avail_i      (parent_credit_avail),
+      .parent_credit_take_valid_o (take_valid),
+      .parent_credit_take_qid_o   (take_qid),
       .slot_free_valid_o  (free_valid),
       .slot_free_qid_o    (free_qid),
-      .lagg_space_i       (lagg_space),
-      .lagg_resv_valid_o  (resv_valid),
-      .lagg_resv_lines_o  (resv_lines),
-      .lagg_cancel_valid_o(cancel_valid),
-      .lagg_cancel_lines_o(cancel_lines),
-      .lagg_valid_o       (lagg_valid),
-      .lagg_ready_i       (lagg_ready),
-      .lagg_o             (lagg),
+      .local_aggregate_space_i       (local_aggregate_space),
+      .local_aggregate_resv_valid_o  (resv_valid),
+      .local_aggregate_resv_lines_o  (resv_lines),
+      .local_aggregate_cancel_valid_o(cancel_valid),
+      .local_aggregate_cancel_lines_o(cancel_lines),
+      .local_aggregate_valid_o       (local_aggregate_valid),
+      .local_aggregate_ready_i       (local_aggregate_ready),
+      .local_aggregate_o             (local_aggregate),
       .retire_valid_o     (retire_valid),
       .retire_ver_o       (retire_ver),
       .stat_valid_o       (stat_valid),
@@ -159,23 +159,23 @@ module tb_emit;
   int m_ready_pct = 100;
   int pass_valid_pct = 100;
   int rpl_gap_pct = 0;
-  int rb_ready_pct = 100;
-  int lagg_ready_pct = 100;
+  int readback_ready_pct = 100;
+  int local_aggregate_ready_pct = 100;
   int hdr_lat = 4;  // accumulator forwarding latency of header lines
   int fwd_lat = 4;  // and of data lines
   int len_delay_max = 0;  // cycles from release to the length verdict
   int cmpl_delay = 2;  // cycles from the last forwarded line to the completion
   int acc_gap_max = 0;  // idle accumulator cycles between completing contributions
-  int lagg_hold = 20;  // cycles a local aggregate occupies the replica buffer
+  int local_aggregate_hold = 20;  // cycles a local aggregate occupies the replica buffer
 
   // Stall patterns of m_axis and of the local aggregate port; random at the rates above by default
   stall_e stall_pattern = StallRandom;
   StallGen out_stall;
-  StallGen lagg_stall;
+  StallGen local_aggregate_stall;
   int out_taken = 0;
-  int lagg_taken = 0;
+  int local_aggregate_taken = 0;
   int out_stalls[4][3];  // m_axis stall cycles by class (aggregate, pass, replica, credit) and beat
-  int lagg_stalls[3];
+  int local_aggregate_stalls[3];
   int stall_cycles = 8000;  // cycles of each traffic phase of the stall test
 
   // ---------------------------------------------------------------------------
@@ -193,21 +193,21 @@ module tb_emit;
   int serial;
 
   exp_frame agg_exp[NQ][$];
-  exp_frame lagg_exp[NQ][$];
+  exp_frame local_aggregate_exp[NQ][$];
   bytes_t pass_exp[$];
   int pass_tag_exp[$];  // version of a looked-up pass-through frame, -1 for one not looked up
   bytes_t rpl_exp[$];
-  pna_cpkt_t cpkt_exp[$];
+  pna_credit_packet_t credit_packet_exp[$];
 
   int agg_sent[NQ];
-  int lagg_sent[NQ];
+  int local_aggregate_sent[NQ];
   int takes[NQ];
   int frees[NQ];
   int pass_sent;
   int pass_lkup_sent;  // looked-up pass-through frames that left
   int pass_retired;
   int rpl_sent;
-  int cpkt_sent;
+  int credit_packet_sent;
   int stat_cnt[NumCnt][NQ + 1];  // index NQ holds events without a queue
   int last_latency;
   int last_need_gap;
@@ -223,38 +223,38 @@ module tb_emit;
 
   // Queue events are driven by one process; the test waits until its event has been presented.
   typedef struct {
-    pna_qev_kind_e kind;
+    pna_queue_event_kind_e kind;
     int q;
-  } qev_req_t;
+  } queue_event_req_t;
 
-  qev_req_t qev_req_q[$];
-  int qev_posted;
-  int qev_done;
+  queue_event_req_t queue_event_req_q[$];
+  int queue_event_posted;
+  int queue_event_done;
 
   always @(negedge clk) begin
-    if (qev_req_q.size() > 0) begin
-      qev_req_t  r;
+    if (queue_event_req_q.size() > 0) begin
+      queue_event_req_t  r;
       pna_qcfg_t cfg;
-      r = qev_req_q.pop_front();
+      r = queue_event_req_q.pop_front();
       cfg = '0;
       cfg.slots = SlotsW'(q_slots[r.q]);
       cfg.lines = LinesW'(q_lines[r.q]);
       cfg.dest = q_dest[r.q];
       cfg.line_base = LineW'(q_base[r.q]);
       cfg.local_gid = GidW'(q_gid[r.q]);
-      qev_valid = 1'b1;
-      qev = '{kind: r.kind, qid: QidW'(r.q), cfg: cfg};
-      qev_done++;
+      queue_event_valid = 1'b1;
+      queue_event = '{kind: r.kind, qid: QidW'(r.q), cfg: cfg};
+      queue_event_done++;
     end else begin
-      qev_valid = 1'b0;
+      queue_event_valid = 1'b0;
     end
   end
 
-  task automatic send_qev(pna_qev_kind_e kind, int q);
+  task automatic send_queue_event(pna_queue_event_kind_e kind, int q);
     int id;
-    qev_req_q.push_back('{kind: kind, q: q});
-    id = ++qev_posted;
-    while (qev_done < id) @(negedge clk);
+    queue_event_req_q.push_back('{kind: kind, q: q});
+    id = ++queue_event_posted;
+    while (queue_event_done < id) @(negedge clk);
     @(negedge clk);
   endtask
 
@@ -268,8 +268,8 @@ module tb_emit;
     q_inflight[q] = 0;
     q_open[q] = 1'b1;
     agg_exp[q].delete();
-    lagg_exp[q].delete();
-    send_qev(QevOpen, q);
+    local_aggregate_exp[q].delete();
+    send_queue_event(QueueEventOpen, q);
     q_act[q] = 1'b1;
   endtask
 
@@ -278,7 +278,7 @@ module tb_emit;
     q_act[q] = 1'b0;
     repeat (2) @(negedge clk);
     while (agg_busy && (agg_busy_qid == QidW'(q))) @(negedge clk);
-    send_qev(QevReplay, q);
+    send_queue_event(QueueEventReplay, q);
     q_next_slot[q] = 0;
     q_inflight[q]  = 0;
     foreach (agg_exp[q][i]) begin
@@ -286,8 +286,8 @@ module tb_emit;
         fail($sformatf("queue %0d replayed with slot %0d unsent", q, agg_exp[q][i].slot));
     end
     agg_exp[q].delete();
-    lagg_exp[q].delete();
-    pcred[q] = up_credits;
+    local_aggregate_exp[q].delete();
+    parent_credit[q] = up_credits;
     q_act[q] = 1'b1;
   endtask
 
@@ -422,24 +422,24 @@ module tb_emit;
   end
 
   // Read-back: accepted when a bank cycle is free, answered exactly two cycles later
-  logic [DataW-1:0] rb_due[int];
+  logic [DataW-1:0] readback_due[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rb_rsp_valid <= 1'b0;
-      rb_req_ready <= 1'b0;
-      rb_due.delete();
+      readback_rsp_valid <= 1'b0;
+      readback_req_ready <= 1'b0;
+      readback_due.delete();
     end else begin
-      if (rb_req_valid && rb_req_ready) begin
+      if (readback_req_valid && readback_req_ready) begin
         // A header of two lines leaves the slot's third header line stale; it reads as noise.
-        rb_due[cyc+2] = pool.exists(int'(rb_req_line)) ? pool[int'(rb_req_line)] : {16{$urandom()}};
+        readback_due[cyc+2] = pool.exists(int'(readback_req_line)) ? pool[int'(readback_req_line)] : {16{$urandom()}};
       end
-      rb_rsp_valid <= rb_due.exists(cyc + 1);
-      if (rb_due.exists(cyc + 1)) begin
-        rb_rsp <= rb_due[cyc+1];
-        rb_due.delete(cyc + 1);
+      readback_rsp_valid <= readback_due.exists(cyc + 1);
+      if (readback_due.exists(cyc + 1)) begin
+        readback_rsp <= readback_due[cyc+1];
+        readback_due.delete(cyc + 1);
       end
-      rb_req_ready <= ($urandom_range(0, 99) < rb_ready_pct);
+      readback_req_ready <= ($urandom_range(0, 99) < readback_ready_pct);
     end
   end
 
@@ -491,7 +491,7 @@ module tb_emit;
     e.gid = q_gid[q];
     e.rel_cycle = plan(q, slot, hdr, pay, r.ok, need);
     e.need_cycle = need;
-    if (q_dest[q] == DestLocal) lagg_exp[q].push_back(e);
+    if (q_dest[q] == DestLocal) local_aggregate_exp[q].push_back(e);
     else agg_exp[q].push_back(e);
   endfunction
 
@@ -505,16 +505,16 @@ module tb_emit;
   // ---------------------------------------------------------------------------
   // PARENT CREDITS (pna_credit model)
   // ---------------------------------------------------------------------------
-  int pcred[NQ];
+  int parent_credit[NQ];
 
   always @(posedge clk) begin
     if (rst_n && take_valid) begin
-      if (pcred[take_qid] <= 0)
+      if (parent_credit[take_qid] <= 0)
         fail($sformatf("credit taken from queue %0d without one", take_qid));
-      pcred[take_qid]--;
+      parent_credit[take_qid]--;
       takes[take_qid]++;
     end
-    for (int q = 0; q < NQ; q++) pcred_avail[q] <= (pcred[q] > 0);
+    for (int q = 0; q < NQ; q++) parent_credit_avail[q] <= (parent_credit[q] > 0);
   end
 
   always @(posedge clk) begin
@@ -529,51 +529,51 @@ module tb_emit;
   // ---------------------------------------------------------------------------
   // REPLICA BUFFER (pna_repl model for local aggregates)
   // ---------------------------------------------------------------------------
-  int lagg_resv_out;
-  int lagg_used;
-  int lagg_free_at[int];
-  bytes_t lagg_frame;
+  int local_aggregate_resv_out;
+  int local_aggregate_used;
+  int local_aggregate_free_at[int];
+  bytes_t local_aggregate_frame;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lagg_resv_out = 0;
-      lagg_used = 0;
-      lagg_free_at.delete();
-      lagg_frame.delete();
-      lagg_ready <= 1'b0;
-      lagg_space <= '0;
+      local_aggregate_resv_out = 0;
+      local_aggregate_used = 0;
+      local_aggregate_free_at.delete();
+      local_aggregate_frame.delete();
+      local_aggregate_ready <= 1'b0;
+      local_aggregate_space <= '0;
     end else begin
-      if (resv_valid) lagg_resv_out += int'(resv_lines);
-      if (cancel_valid) lagg_resv_out -= int'(cancel_lines);
-      if (lagg_resv_out < 0) fail("replica reservations went negative");
-      if (lagg_valid && lagg_ready) begin
-        for (int i = 0; i <= int'(lagg.beat.len_m1); i++)
-        lagg_frame.push_back(lagg.beat.data[8*i+:8]);
-        if (!lagg.beat.last && (lagg.beat.len_m1 != 6'd63))
+      if (resv_valid) local_aggregate_resv_out += int'(resv_lines);
+      if (cancel_valid) local_aggregate_resv_out -= int'(cancel_lines);
+      if (local_aggregate_resv_out < 0) fail("replica reservations went negative");
+      if (local_aggregate_valid && local_aggregate_ready) begin
+        for (int i = 0; i <= int'(local_aggregate.beat.len_m1); i++)
+        local_aggregate_frame.push_back(local_aggregate.beat.data[8*i+:8]);
+        if (!local_aggregate.beat.last && (local_aggregate.beat.len_m1 != 6'd63))
           fail("short local beat before the last");
-        if (lagg.beat.last) begin
+        if (local_aggregate.beat.last) begin
           int lines;
-          lines = num_beats(lagg_frame);
-          lagg_resv_out -= lines;
-          if (lagg_resv_out < 0) fail("local aggregate larger than its reservation");
-          lagg_used += lines;
-          lagg_free_at[cyc+lagg_hold] += lines;
-          check_local(lagg_frame, int'(lagg.gid));
-          lagg_frame.delete();
+          lines = num_beats(local_aggregate_frame);
+          local_aggregate_resv_out -= lines;
+          if (local_aggregate_resv_out < 0) fail("local aggregate larger than its reservation");
+          local_aggregate_used += lines;
+          local_aggregate_free_at[cyc+local_aggregate_hold] += lines;
+          check_local(local_aggregate_frame, int'(local_aggregate.gid));
+          local_aggregate_frame.delete();
         end
       end
-      if (lagg_free_at.exists(cyc)) begin
-        lagg_used -= lagg_free_at[cyc];
-        lagg_free_at.delete(cyc);
+      if (local_aggregate_free_at.exists(cyc)) begin
+        local_aggregate_used -= local_aggregate_free_at[cyc];
+        local_aggregate_free_at.delete(cyc);
       end
-      lagg_space <= (ReplLineW + 1)'(ReplCap - lagg_resv_out - lagg_used);
-      if (lagg_valid && !lagg_ready)
-        lagg_stalls[(lagg_frame.size() >= 128) ? 2 : lagg_frame.size() / 64]++;
-      if (lagg_valid && lagg_ready) lagg_taken++;
-      if (stall_pattern == StallRandom) lagg_ready <= ($urandom_range(0, 99) < lagg_ready_pct);
+      local_aggregate_space <= (ReplLineW + 1)'(ReplCap - local_aggregate_resv_out - local_aggregate_used);
+      if (local_aggregate_valid && !local_aggregate_ready)
+        local_aggregate_stalls[(local_aggregate_frame.size() >= 128) ? 2 : local_aggregate_frame.size() / 64]++;
+      if (local_aggregate_valid && local_aggregate_ready) local_aggregate_taken++;
+      if (stall_pattern == StallRandom) local_aggregate_ready <= ($urandom_range(0, 99) < local_aggregate_ready_pct);
       else
-        lagg_ready <= lagg_stall.next(
-            cyc, lagg_valid && !lagg_ready, lagg_frame.size() / 64, lagg_taken
+        local_aggregate_ready <= local_aggregate_stall.next(
+            cyc, local_aggregate_valid && !local_aggregate_ready, local_aggregate_frame.size() / 64, local_aggregate_taken
         );
     end
   end
@@ -584,9 +584,9 @@ module tb_emit;
     int d;
     if (f[6] != MarkAgg) fail("local frame without the aggregate marker");
     q = int'(f[7]);
-    if (q >= NQ || lagg_exp[q].size() == 0)
+    if (q >= NQ || local_aggregate_exp[q].size() == 0)
       fail($sformatf("unexpected local aggregate of queue %0d", q));
-    e = lagg_exp[q].pop_front();
+    e = local_aggregate_exp[q].pop_front();
     if (e.forbidden)
       fail($sformatf("queue %0d slot %0d left although its completion failed", q, e.slot));
     d = first_diff(f, e.bytes);
@@ -600,7 +600,7 @@ module tb_emit;
            e.bytes.size()
            ));
     if (gid != e.gid) fail($sformatf("local aggregate gid %0d, expected %0d", gid, e.gid));
-    lagg_sent[q]++;
+    local_aggregate_sent[q]++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -609,7 +609,7 @@ module tb_emit;
   bytes_t pass_q[$];
   int pass_tag_q[$];
   bytes_t rpl_q[$];
-  pna_cpkt_t cpkt_q[$];
+  pna_credit_packet_t credit_packet_q[$];
   int pass_idx;
   int rpl_idx;
 
@@ -668,12 +668,12 @@ module tb_emit;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cpkt_valid <= 1'b0;
+      credit_packet_valid <= 1'b0;
     end else begin
-      if (cpkt_valid && cpkt_ready) void'(cpkt_q.pop_front());
-      if (!(cpkt_valid && !cpkt_ready)) begin
-        cpkt_valid <= (cpkt_q.size() > 0);
-        if (cpkt_q.size() > 0) cpkt <= cpkt_q[0];
+      if (credit_packet_valid && credit_packet_ready) void'(credit_packet_q.pop_front());
+      if (!(credit_packet_valid && !credit_packet_ready)) begin
+        credit_packet_valid <= (credit_packet_q.size() > 0);
+        if (credit_packet_q.size() > 0) credit_packet <= credit_packet_q[0];
       end
     end
   end
@@ -700,14 +700,14 @@ module tb_emit;
     rpl_exp.push_back(f);
   endtask
 
-  task automatic add_cpkt(int q);
-    pna_cpkt_t c;
+  task automatic add_credit_packet(int q);
+    pna_credit_packet_t c;
     c.ret_sid = {$urandom(), $urandom(), $urandom(), $urandom()};
     c.qid = QidW'(q);
     c.epoch = 16'($urandom());
     c.count = 16'($urandom_range(1, 128));
-    cpkt_q.push_back(c);
-    cpkt_exp.push_back(c);
+    credit_packet_q.push_back(c);
+    credit_packet_exp.push_back(c);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -784,7 +784,7 @@ module tb_emit;
   logic [BeatBytes-1:0] prev_m_keep;
   logic prev_m_last;
   logic prev_l_wait;
-  pna_lagg_beat_t prev_lagg;
+  pna_local_aggregate_beat_t prev_local_aggregate;
 
   function automatic bit same_bytes(logic [DataW-1:0] a, logic [DataW-1:0] b,
                                     logic [BeatBytes-1:0] keep);
@@ -812,18 +812,18 @@ module tb_emit;
           fail("m_axis beat changed while it waited for ready");
       end
       if (prev_l_wait) begin
-        if (!lagg_valid) fail("local aggregate valid withdrawn before its beat was taken");
-        if (lagg.gid !== prev_lagg.gid || lagg.beat.last !== prev_lagg.beat.last ||
-            lagg.beat.len_m1 !== prev_lagg.beat.len_m1 ||
-            !same_bytes(lagg.beat.data, prev_lagg.beat.data, keep_of(prev_lagg.beat.len_m1)))
+        if (!local_aggregate_valid) fail("local aggregate valid withdrawn before its beat was taken");
+        if (local_aggregate.gid !== prev_local_aggregate.gid || local_aggregate.beat.last !== prev_local_aggregate.beat.last ||
+            local_aggregate.beat.len_m1 !== prev_local_aggregate.beat.len_m1 ||
+            !same_bytes(local_aggregate.beat.data, prev_local_aggregate.beat.data, keep_of(prev_local_aggregate.beat.len_m1)))
           fail("local aggregate beat changed while it waited for ready");
       end
       prev_m_wait <= m_tvalid && !m_tready;
       prev_m_data <= m_tdata;
       prev_m_keep <= m_tkeep;
       prev_m_last <= m_tlast;
-      prev_l_wait <= lagg_valid && !lagg_ready;
-      prev_lagg   <= lagg;
+      prev_l_wait <= local_aggregate_valid && !local_aggregate_ready;
+      prev_local_aggregate   <= local_aggregate;
     end
   end
 
@@ -899,13 +899,13 @@ module tb_emit;
         rpl_sent++;
       end
       MarkCredit: begin
-        if (cpkt_exp.size() == 0) fail("unexpected credit packet");
-        d = first_diff(f, credit_frame(cpkt_exp[0], regs));
+        if (credit_packet_exp.size() == 0) fail("unexpected credit packet");
+        d = first_diff(f, credit_frame(credit_packet_exp[0], regs));
         if (d >= 0)
           fail($sformatf(
-               "credit packet differs at %s", diff_text(f, credit_frame(cpkt_exp[0], regs), d)));
-        void'(cpkt_exp.pop_front());
-        cpkt_sent++;
+               "credit packet differs at %s", diff_text(f, credit_frame(credit_packet_exp[0], regs), d)));
+        void'(credit_packet_exp.pop_front());
+        credit_packet_sent++;
       end
       default: fail($sformatf("frame of unknown class %02x", f[6]));
     endcase
@@ -919,7 +919,7 @@ module tb_emit;
   // replicas and pass-through frames from its second cycle on.
   bit pass_mid;
   bit rpl_mid;
-  bit cpkt_mid;
+  bit credit_packet_mid;
   bit agg_waited;
 
   always @(posedge clk) agg_waited <= rst_n && dut.agg_valid && !dut.agg_ready;
@@ -928,21 +928,21 @@ module tb_emit;
     if (!rst_n) begin
       pass_mid = 1'b0;
       rpl_mid  = 1'b0;
-      cpkt_mid = 1'b0;
+      credit_packet_mid = 1'b0;
     end else begin
       if (pass_valid && pass_ready && !pass_mid) begin
-        if (cpkt_valid || (dut.agg_valid && agg_waited) || rpl_valid)
+        if (credit_packet_valid || (dut.agg_valid && agg_waited) || rpl_valid)
           fail("pass-through frame started over a higher class");
       end
       if (rpl_valid && rpl_ready && !rpl_mid) begin
-        if (cpkt_valid || (dut.agg_valid && agg_waited)) fail("replica started over a higher class");
+        if (credit_packet_valid || (dut.agg_valid && agg_waited)) fail("replica started over a higher class");
       end
       if (dut.agg_valid && dut.agg_ready && dut.beat_first) begin
-        if (cpkt_valid && !cpkt_mid) fail("aggregate started over a credit packet");
+        if (credit_packet_valid && !credit_packet_mid) fail("aggregate started over a credit packet");
       end
       if (pass_valid && pass_ready) pass_mid = !pass_beat.last;
       if (rpl_valid && rpl_ready) rpl_mid = !rpl_beat.last;
-      if (cpkt_valid && dut.cred_ready) cpkt_mid = !cpkt_mid;
+      if (credit_packet_valid && dut.cred_ready) credit_packet_mid = !credit_packet_mid;
     end
   end
 
@@ -958,9 +958,9 @@ module tb_emit;
   int n_cut_stall = 0;
   int n_upd_fwd = 0;
   int n_claim_fwd = 0;
-  int n_cmt_held = 0;
+  int n_commit_held = 0;
   int n_inc_held = 0;
-  int n_qev_update = 0;
+  int n_queue_event_update = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -970,15 +970,15 @@ module tb_emit;
       if (dut.u_sched.rd_valid_q && dut.u_sched.wr_prev_valid_q &&
           (dut.u_sched.wr_prev_qid_q == dut.u_sched.rd_qid_q))
         n_claim_fwd++;
-      if (dut.u_sched.cmt_hold_valid_q) n_cmt_held++;
+      if (dut.u_sched.commit_hold_valid_q) n_commit_held++;
       if (dut.u_sched.inc_hold_valid_q) n_inc_held++;
-      if (qev_valid && ((dut.u_sched.inc_hold_valid_q && (dut.u_sched.inc_hold_qid_q == qev.qid[3:0])) ||
-                        (dut.u_sched.upd_valid_q && (dut.u_sched.upd_qid_q == qev.qid[3:0])) ||
-                        (dut.u_sched.ready_inc && (dut.u_sched.cmpl_q == qev.qid[3:0]))))
-        n_qev_update++;
+      if (queue_event_valid && ((dut.u_sched.inc_hold_valid_q && (dut.u_sched.inc_hold_qid_q == queue_event.qid[3:0])) ||
+                        (dut.u_sched.upd_valid_q && (dut.u_sched.upd_qid_q == queue_event.qid[3:0])) ||
+                        (dut.u_sched.ready_inc && (dut.u_sched.cmpl_q == queue_event.qid[3:0]))))
+        n_queue_event_update++;
       if (dut.u_sched.cut_ok) n_cut++;
       if (dut.u_sched.back_ok) n_back++;
-      if (dut.u_sched.queue_ok && dut.u_sched.credit_ok && !dut.u_sched.claim_qev &&
+      if (dut.u_sched.queue_ok && dut.u_sched.credit_ok && !dut.u_sched.claim_queue_event &&
           dut.u_sched.rd_cut_q && (dut.u_sched.rd_slot_q != dut.u_sched.next_slot))
         n_order_block++;
       if (dut.u_ctl.drop) n_drop++;
@@ -1012,10 +1012,10 @@ module tb_emit;
 
   always @(negedge clk) begin
     bit done;
-    done = (pass_exp.size() == 0) && (rpl_exp.size() == 0) && (cpkt_exp.size() == 0);
+    done = (pass_exp.size() == 0) && (rpl_exp.size() == 0) && (credit_packet_exp.size() == 0);
     for (int q = 0; q < NQ; q++) begin
       foreach (agg_exp[q][i]) if (!agg_exp[q][i].forbidden) done = 1'b0;
-      foreach (lagg_exp[q][i]) if (!lagg_exp[q][i].forbidden) done = 1'b0;
+      foreach (local_aggregate_exp[q][i]) if (!local_aggregate_exp[q][i].forbidden) done = 1'b0;
     end
     all_sent = done;
   end
@@ -1040,14 +1040,14 @@ module tb_emit;
               agg_exp[q].size(),
               agg_exp[q][0].slot
           );
-        if (lagg_exp[q].size() > 0)
-          $display("  queue %0d: %0d local aggregates left", q, lagg_exp[q].size());
+        if (local_aggregate_exp[q].size() > 0)
+          $display("  queue %0d: %0d local aggregates left", q, local_aggregate_exp[q].size());
       end
       fail($sformatf(
            "drain timed out: pass %0d, replica %0d, credit %0d left",
            pass_exp.size(),
            rpl_exp.size(),
-           cpkt_exp.size()
+           credit_packet_exp.size()
            ));
     end
   end
@@ -1065,12 +1065,12 @@ module tb_emit;
              ),
              agg_sent[q]
              ));
-      if (stat_q(CntLocalAgg, q) != lagg_sent[q])
+      if (stat_q(CntLocalAgg, q) != local_aggregate_sent[q])
         fail($sformatf(
-             "LocalAgg of queue %0d is %0d, %0d seen", q, stat_q(CntLocalAgg, q), lagg_sent[q]));
-      if (frees[q] != agg_sent[q] + lagg_sent[q])
+             "LocalAgg of queue %0d is %0d, %0d seen", q, stat_q(CntLocalAgg, q), local_aggregate_sent[q]));
+      if (frees[q] != agg_sent[q] + local_aggregate_sent[q])
         fail($sformatf(
-             "queue %0d freed %0d slots for %0d aggregates", q, frees[q], agg_sent[q] + lagg_sent[q]
+             "queue %0d freed %0d slots for %0d aggregates", q, frees[q], agg_sent[q] + local_aggregate_sent[q]
              ));
       if (q_dest[q] == DestUp && takes[q] != agg_sent[q] + stat_q(CntAggDropped, q))
         fail($sformatf(
@@ -1090,12 +1090,12 @@ module tb_emit;
       fail($sformatf("%0d retires for %0d looked-up pass-through frames", pass_retired,
                      pass_lkup_sent));
     if (stat_q(CntReplicaSent, NQ) != rpl_sent) fail("ReplicaSent count differs");
-    if (lagg_resv_out != 0) fail($sformatf("%0d replica lines still reserved", lagg_resv_out));
+    if (local_aggregate_resv_out != 0) fail($sformatf("%0d replica lines still reserved", local_aggregate_resv_out));
     begin
       int c;
       c = 0;
       for (int q = 0; q < NQ; q++) c += stat_q(CntCreditSent, q);
-      if (c != cpkt_sent) fail($sformatf("CreditSent %0d, %0d credit packets seen", c, cpkt_sent));
+      if (c != credit_packet_sent) fail($sformatf("CreditSent %0d, %0d credit packets seen", c, credit_packet_sent));
     end
   endtask
 
@@ -1111,27 +1111,27 @@ module tb_emit;
       q_next_slot[q] = 0;
       q_inflight[q] = 0;
       agg_exp[q].delete();
-      lagg_exp[q].delete();
+      local_aggregate_exp[q].delete();
       agg_sent[q] = 0;
-      lagg_sent[q] = 0;
+      local_aggregate_sent[q] = 0;
       takes[q] = 0;
       frees[q] = 0;
-      pcred[q] = 0;
+      parent_credit[q] = 0;
     end
     for (int i = 0; i < NumCnt; i++) for (int q = 0; q <= NQ; q++) stat_cnt[i][q] = 0;
     pass_exp.delete();
     pass_tag_exp.delete();
     rpl_exp.delete();
-    cpkt_exp.delete();
+    credit_packet_exp.delete();
     pass_q.delete();
     pass_tag_q.delete();
     rpl_q.delete();
-    cpkt_q.delete();
+    credit_packet_q.delete();
     pass_sent = 0;
     pass_lkup_sent = 0;
     pass_retired = 0;
     rpl_sent  = 0;
-    cpkt_sent = 0;
+    credit_packet_sent = 0;
     rel_at.delete();
     len_at.delete();
     fwd_at.delete();
@@ -1176,8 +1176,8 @@ module tb_emit;
     serial = 0;
     cmpl_req_posted = 0;
     cmpl_req_done = 0;
-    qev_posted = 0;
-    qev_done = 0;
+    queue_event_posted = 0;
+    queue_event_done = 0;
     clear_tb();
     if (!$value$plusargs("test=%s", test_name)) test_name = "pack_cut";
     void'($value$plusargs("fwd_lat=%d", fwd_lat));
@@ -1191,7 +1191,7 @@ module tb_emit;
     end
     void'($value$plusargs("cycles=%d", stall_cycles));
     out_stall  = new(stall_pattern);
-    lagg_stall = new(stall_pattern);
+    local_aggregate_stall = new(stall_pattern);
     do_reset();
     run_test(test_name);
     check_counts();
@@ -1199,7 +1199,7 @@ module tb_emit;
              n_cut, n_back, n_order_block, n_drop, n_stall_in_frame);
     $display(
         "PASS %s (%0d cycles, %0d aggregates, %0d local, %0d pass, %0d of them retired, %0d replicas, %0d credits)",
-        test_name, cyc, sum(agg_sent), sum(lagg_sent), pass_sent, pass_retired, rpl_sent, cpkt_sent);
+        test_name, cyc, sum(agg_sent), sum(local_aggregate_sent), pass_sent, pass_retired, rpl_sent, credit_packet_sent);
     $finish;
   end
 

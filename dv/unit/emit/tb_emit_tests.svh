@@ -25,7 +25,7 @@ task automatic test_pack_readback();
     while (cyc <= last_rel + 2) @(negedge clk);
     wait_cycles(2);
     if (agg_sent[0] != (l - 1) * 13) fail("aggregate left without a parent credit");
-    pcred[0] = 13;
+    parent_credit[0] = 13;
     drain();
   end
   if (n_cut != 0) fail("an aggregate without credit was staged");
@@ -44,9 +44,9 @@ task automatic random_traffic(int cycles, int gen_pct, int credit_pct = 3);
     end
     if ($urandom_range(0, 99) < 4 && pass_q.size() < 8) add_pass();
     if ($urandom_range(0, 99) < 2 && rpl_q.size() < 4) add_rpl();
-    if ($urandom_range(0, 99) < 2 && cpkt_q.size() < 4) add_cpkt($urandom_range(0, NQ - 1));
-    if ($urandom_range(0, 99) < credit_pct) pcred[1]++;
-    if ($urandom_range(0, 99) < credit_pct) pcred[3]++;
+    if ($urandom_range(0, 99) < 2 && credit_packet_q.size() < 4) add_credit_packet($urandom_range(0, NQ - 1));
+    if ($urandom_range(0, 99) < credit_pct) parent_credit[1]++;
+    if ($urandom_range(0, 99) < credit_pct) parent_credit[3]++;
   end
 endtask
 
@@ -62,18 +62,18 @@ task automatic test_mix();
   m_ready_pct = 70;
   pass_valid_pct = 80;
   rpl_gap_pct = 30;
-  rb_ready_pct = 60;
-  lagg_ready_pct = 70;
+  readback_ready_pct = 60;
+  local_aggregate_ready_pct = 70;
   len_delay_max = 6;
   acc_gap_max = 6;
   open_mix();
   random_traffic(16000, 40);
   // A lighter phase, in which the buffer is often idle when a slot completes
-  pcred[1] += 1000;
-  pcred[3] += 1000;
+  parent_credit[1] += 1000;
+  parent_credit[3] += 1000;
   random_traffic(6000, 3, 0);
-  pcred[1] += 1000;
-  pcred[3] += 1000;
+  parent_credit[1] += 1000;
+  parent_credit[3] += 1000;
   drain(40000);
   if (n_cut == 0 || n_back == 0 || n_stall_in_frame == 0)
     fail($sformatf(
@@ -94,7 +94,7 @@ task automatic test_priority();
   open_queue(0, DestSink, 4, 2, 0);
   @(negedge clk);
   init_done = 1'b0;
-  for (int i = 0; i < 3; i++) add_cpkt(i);
+  for (int i = 0; i < 3; i++) add_credit_packet(i);
   for (int i = 0; i < 2; i++) add_pass();
   for (int i = 0; i < 2; i++) add_rpl();
   complete(0);
@@ -120,7 +120,7 @@ task automatic test_priority();
   record_starts = 1'b0;
   m_ready_pct   = 40;
   for (int i = 0; i < 20; i++) begin
-    add_cpkt(i % NQ);
+    add_credit_packet(i % NQ);
     complete(0);
     add_rpl();
     add_pass();
@@ -153,17 +153,17 @@ endtask
 // cycles later. Slot s+1 must not cut through ahead of slot s.
 task automatic test_slot_order();
   open_queue(0, DestUp, 8, 4, 0);
-  rb_ready_pct = 70;
+  readback_ready_pct = 70;
   for (int off = 0; off < 16; off++) begin
     complete(0);
     while (cyc <= last_cmpl + 1) @(negedge clk);
-    pcred[0] += 2;
+    parent_credit[0] += 2;
     wait_cycles(off);
     complete(0);
     drain();
   end
   // Back-to-back releases of one queue with credit held: the second waits for the first
-  pcred[0] = 100;
+  parent_credit[0] = 100;
   for (int i = 0; i < 24; i++) complete(0);
   drain();
   if (n_order_block == 0) fail("no release found an older slot unsent");
@@ -197,9 +197,9 @@ task automatic test_latch_staged();
   open_queue(0, DestUp, 4, 8, 0);
   open_queue(1, DestSink, 4, 4, 100);
   open_queue(2, DestSink, 4, 2, 200);
-  pcred[0] = 10;
-  for (int i = 0; i < 40; i++) add_cpkt(3);
-  while (!cpkt_valid) @(negedge clk);
+  parent_credit[0] = 10;
+  for (int i = 0; i < 40; i++) add_credit_packet(3);
+  while (!credit_packet_valid) @(negedge clk);
   complete(0);
   agg_exp[0][$].forbidden = 1'b1;
   t = 0;
@@ -229,9 +229,9 @@ task automatic test_close_staged();
   int t;
   open_queue(0, DestUp, 4, 8, 0);
   open_queue(1, DestSink, 4, 4, 100);
-  pcred[0] = 10;
-  for (int i = 0; i < 30; i++) add_cpkt(3);
-  while (!cpkt_valid) @(negedge clk);
+  parent_credit[0] = 10;
+  for (int i = 0; i < 30; i++) add_credit_packet(3);
+  while (!credit_packet_valid) @(negedge clk);
   complete(0);
   agg_exp[0][$].forbidden = 1'b1;
   t = 0;
@@ -244,14 +244,14 @@ task automatic test_close_staged();
   // As in pna_ctx, the queue is inactive for the drain before its close event.
   q_act[0] = 1'b0;
   wait_cycles(4);
-  send_qev(QevClose, 0);
+  send_queue_event(QueueEventClose, 0);
   q_open[0] = 1'b0;
   agg_exp[0].delete();
   wait_cycles(4);
   if (stat_q(CntAggDropped, 0) != 1) fail("aggregate dropped at close not counted");
   drain();
   open_queue(0, DestUp, 4, 3, 0);
-  pcred[0] = 5;
+  parent_credit[0] = 5;
   for (int i = 0; i < 5; i++) complete(0);
   drain();
 endtask
@@ -261,7 +261,7 @@ endtask
 task automatic test_refill();
   open_queue(0, DestSink, 2, 8, 0);
   open_queue(1, DestUp, 2, 1, 100);
-  pcred[1] = 1000;
+  parent_credit[1] = 1000;
   m_ready_pct = 10;
   for (int i = 0; i < 24; i++) begin
     complete(0);
@@ -283,44 +283,44 @@ task automatic test_state_updates();
     complete(0);
     complete(0);
     while (cyc <= last_cmpl + 1) @(negedge clk);
-    pcred[0] += 3;
+    parent_credit[0] += 3;
     wait_cycles(off / 2);
     if (off % 2 == 1) complete(1);
     complete(0);
     drain();
   end
-  pcred[0] += 48;
+  parent_credit[0] += 48;
   for (int i = 0; i < 48; i++) complete(0);
   drain();
   $display("COVER update_forward=%0d claim_forward=%0d start_held=%0d completion_held=%0d",
-           n_upd_fwd, n_claim_fwd, n_cmt_held, n_inc_held);
+           n_upd_fwd, n_claim_fwd, n_commit_held, n_inc_held);
   if (n_upd_fwd == 0) fail("no state update met the write of the cycle before");
   if (n_claim_fwd == 0) fail("no claim read met a state write of its queue");
-  if (n_cmt_held == 0) fail("no start waited behind a release");
+  if (n_commit_held == 0) fail("no start waited behind a release");
   if (n_inc_held == 0) fail("no completion waited behind a release or a start");
 endtask
 
 // A replay whose queue event meets the state update of the queue's last completion, at offsets swept
 // around it. The update must be dropped: afterwards the queue starts from an empty ready count, and
 // only the slots completed after the replay are sent.
-task automatic test_qev_update();
+task automatic test_queue_event_update();
   open_queue(0, DestUp, 8, 1, 0);
   open_queue(1, DestSink, 4, 1, 100);
   for (int off = 0; off < 8; off++) begin
-    pcred[0] = 0;
+    parent_credit[0] = 0;
     complete(0);
     agg_exp[0][$].forbidden = 1'b1;
     while (cyc <= last_rel + 1) @(negedge clk);
     q_act[0] = 1'b0;
     while (cyc < last_cmpl + off - 4) @(negedge clk);
     replay_queue(0, 0);
-    pcred[0] = 2;
+    parent_credit[0] = 2;
     complete(0);
     complete(0);
     drain();
   end
-  $display("COVER qev_update=%0d", n_qev_update);
-  if (n_qev_update == 0) fail("no queue event met a state update of its queue");
+  $display("COVER queue_event_update=%0d", n_queue_event_update);
+  if (n_queue_event_update == 0) fail("no queue event met a state update of its queue");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -331,7 +331,7 @@ endtask
 task automatic test_zero_credit();
   open_queue(0, DestUp, 8, 2, 0);
   open_queue(1, DestSink, 4, 2, 100);
-  rb_ready_pct = 80;
+  readback_ready_pct = 80;
   for (int i = 0; i < 8; i++) begin
     complete(0);
     complete(1);
@@ -343,7 +343,7 @@ task automatic test_zero_credit();
   if (q_inflight[0] != 8) fail("slots of queue 0 freed without emission");
   for (int k = 1; k <= 8; k++) begin
     int t;
-    pcred[0] += 1;
+    parent_credit[0] += 1;
     t = 0;
     while (agg_sent[0] < k) begin
       @(negedge clk);
@@ -353,7 +353,7 @@ task automatic test_zero_credit();
     if (agg_sent[0] != k) fail($sformatf("%0d aggregates for %0d credits", agg_sent[0], k));
   end
   // The freed slots fill again
-  pcred[0] += 4;
+  parent_credit[0] += 4;
   for (int i = 0; i < 4; i++) complete(0);
   drain();
 endtask
@@ -384,7 +384,7 @@ task automatic test_latency();
   measure(0, 4, 8);
   measure(0, 10, 32);
   q_dest[1] = DestUp;
-  pcred[1]  = 8;
+  parent_credit[1]  = 8;
   measure(1, 4, 1);
   measure(1, 16, 8);
   // A verdict that arrives late holds the start until it is in
@@ -400,7 +400,7 @@ task automatic test_local();
   open_queue(2, DestLocal, 4, 4, 0, 7);
   open_queue(5, DestLocal, 8, 32, 200, 9);
   open_queue(0, DestSink, 4, 2, 600);
-  lagg_ready_pct = 60;
+  local_aggregate_ready_pct = 60;
   m_ready_pct = 80;
   for (int i = 0; i < 30; i++) begin
     complete(2);
@@ -409,7 +409,7 @@ task automatic test_local();
   end
   drain();
   // A nearly full replica buffer holds local aggregates until space frees
-  lagg_hold = 400;
+  local_aggregate_hold = 400;
   for (int i = 0; i < 24; i++) begin
     complete(5);
     if (i % 2 == 0) complete(0);
@@ -475,8 +475,8 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_reset_mid();
   m_ready_pct = 80;
-  rb_ready_pct = 70;
-  lagg_ready_pct = 70;
+  readback_ready_pct = 70;
+  local_aggregate_ready_pct = 70;
   open_mix();
   random_traffic(1500, 40);
   while (!(m_tvalid && !m_tlast)) @(negedge clk);
@@ -494,8 +494,8 @@ task automatic test_reset_mid();
   init_done = 1'b1;
   open_mix();
   random_traffic(4000, 40);
-  pcred[1] += 1000;
-  pcred[3] += 1000;
+  parent_credit[1] += 1000;
+  parent_credit[3] += 1000;
   drain(40000);
 endtask
 
@@ -507,7 +507,7 @@ endtask
 // The scoreboard checks every frame byte for byte, in order per class.
 function automatic bit aggregates_out();
   for (int q = 0; q < NQ; q++) begin
-    if (agg_exp[q].size() != 0 || lagg_exp[q].size() != 0) return 1'b0;
+    if (agg_exp[q].size() != 0 || local_aggregate_exp[q].size() != 0) return 1'b0;
   end
   return 1'b1;
 endfunction
@@ -515,7 +515,7 @@ endfunction
 task automatic test_stall(int cycles);
   bit need_pos[3];
   string cls_name[4] = '{"aggregate", "pass-through", "replica", "credit"};
-  rb_ready_pct   = 70;
+  readback_ready_pct   = 70;
   pass_valid_pct = 90;
   rpl_gap_pct    = 20;
   len_delay_max  = 6;
@@ -524,8 +524,8 @@ task automatic test_stall(int cycles);
 
   // Every class waiting for m_axis, aggregates mostly read back
   random_traffic(cycles, 40);
-  pcred[1] += 1000;
-  pcred[3] += 1000;
+  parent_credit[1] += 1000;
+  parent_credit[3] += 1000;
   drain(40000);
 
   // Light traffic, in which half the completions wait until every aggregate has left, so that
@@ -545,10 +545,10 @@ task automatic test_stall(int cycles);
     end
     if ($urandom_range(0, 199) == 0) add_pass();
     if ($urandom_range(0, 199) == 0) add_rpl();
-    if ($urandom_range(0, 199) == 0) add_cpkt($urandom_range(0, NQ - 1));
+    if ($urandom_range(0, 199) == 0) add_credit_packet($urandom_range(0, NQ - 1));
   end
-  pcred[1] += 1000;
-  pcred[3] += 1000;
+  parent_credit[1] += 1000;
+  parent_credit[3] += 1000;
   drain(40000);
 
   $display("STALL %s m_axis stalls by beat 0/1/2+: aggregate %0d/%0d/%0d pass %0d/%0d/%0d",
@@ -556,7 +556,7 @@ task automatic test_stall(int cycles);
            out_stalls[1][0], out_stalls[1][1], out_stalls[1][2]);
   $display("STALL replica %0d/%0d/%0d credit %0d/%0d/%0d local %0d/%0d/%0d", out_stalls[2][0],
            out_stalls[2][1], out_stalls[2][2], out_stalls[3][0], out_stalls[3][1],
-           out_stalls[3][2], lagg_stalls[0], lagg_stalls[1], lagg_stalls[2]);
+           out_stalls[3][2], local_aggregate_stalls[0], local_aggregate_stalls[1], local_aggregate_stalls[2]);
 
   // Stalls at the beats the pattern aims at, in every class; a credit packet has two beats
   need_pos = '{1'b1, 1'b1, 1'b1};
@@ -573,7 +573,7 @@ task automatic test_stall(int cycles);
   // Local aggregates are few, so a long stall need not meet one past its first beat
   if (stall_pattern == StallLong) need_pos = '{1'b1, 1'b0, 1'b0};
   for (int i = 0; i < 3; i++) begin
-    if (need_pos[i] && lagg_stalls[i] == 0)
+    if (need_pos[i] && local_aggregate_stalls[i] == 0)
       fail($sformatf("no local aggregate stalled at beat index %0d", i));
   end
   $display("COVER stalls in cut-through aggregates %0d", n_cut_stall);
@@ -597,7 +597,7 @@ task automatic run_test(string name);
     "zero_credit":   test_zero_credit();
     "refill":        test_refill();
     "state_updates": test_state_updates();
-    "qev_update":    test_qev_update();
+    "queue_event_update":    test_queue_event_update();
     "latency":       test_latency();
     "local":         test_local();
     "len_error":     test_len_error();

@@ -39,8 +39,8 @@ module tb_parse;
   logic                          rpl_valid;
   logic                          rpl_ready;
   pna_rpl_beat_t                 rpl_beat;
-  logic                          cin_valid;
-  pna_cin_t                      cin;
+  logic                          credit_intake_valid;
+  pna_credit_intake_t                      credit_intake;
   logic                          late_latch_valid;
   logic        [       QidW-1:0] late_latch_qid;
   logic                          retire_valid;
@@ -80,8 +80,8 @@ module tb_parse;
       .rpl_valid_o       (rpl_valid),
       .rpl_ready_i       (rpl_ready),
       .rpl_o             (rpl_beat),
-      .cin_valid_o       (cin_valid),
-      .cin_o             (cin),
+      .credit_intake_valid_o       (credit_intake_valid),
+      .credit_intake_o             (credit_intake),
       .late_latch_valid_o(late_latch_valid),
       .late_latch_qid_o  (late_latch_qid),
       .retire_valid_o    (retire_valid),
@@ -137,7 +137,7 @@ module tb_parse;
   Frame  pass_q[$];
   Frame  rpl_q[$];
   Frame  acc_q[$];
-  Frame  cin_q[$];
+  Frame  credit_intake_q[$];
   Frame  late_q[$];
   Frame  retire_q[$];
   Frame  stat_q[$];
@@ -196,7 +196,7 @@ module tb_parse;
     pass_q.delete();
     rpl_q.delete();
     acc_q.delete();
-    cin_q.delete();
+    credit_intake_q.delete();
     late_q.delete();
     retire_q.delete();
     stat_q.delete();
@@ -230,7 +230,7 @@ module tb_parse;
         end
       end
       SteerRepl: rpl_q.push_back(f);
-      SteerCredit: cin_q.push_back(f);
+      SteerCredit: credit_intake_q.push_back(f);
       default: ;
     endcase
     if (f.lkup && f.len_err && f.steer == SteerAccum) late_q.push_back(f);
@@ -244,7 +244,7 @@ module tb_parse;
   function automatic bit all_done();
     return (tx_q.size() == 0) && (cur == null) && (lkup_q.size() == 0) && (hdr_q.size() == 0) &&
            (pass_q.size() == 0) && (rpl_q.size() == 0) && (acc_q.size() == 0) &&
-           (cin_q.size() == 0) && (retire_q.size() == 0) && (stat_q.size() == 0) &&
+           (credit_intake_q.size() == 0) && (retire_q.size() == 0) && (stat_q.size() == 0) &&
            (rel_q.size() == 0) && (len_q.size() == 0) && (dec_q.size() == 0) &&
            (late_q.size() == 0);
   endfunction
@@ -604,24 +604,24 @@ module tb_parse;
       if (late_latch_qid != f.dec.qid)
         fail($sformatf("frame %0d late latch of queue %0d", f.id, late_latch_qid));
     end
-    if (cin_valid) begin
-      if (cin_q.size() == 0) fail("credit record without a frame");
-      f = cin_q.pop_front();
-      if (cin.qid != f.dec.qid || cin.len_err != f.len_err)
+    if (credit_intake_valid) begin
+      if (credit_intake_q.size() == 0) fail("credit record without a frame");
+      f = credit_intake_q.pop_front();
+      if (credit_intake.qid != f.dec.qid || credit_intake.len_err != f.len_err)
         fail($sformatf(
-             "frame %0d cin qid %0d len_err %0b, expected %0d %0b",
+             "frame %0d credit_intake qid %0d len_err %0b, expected %0d %0b",
              f.id,
-             cin.qid,
-             cin.len_err,
+             credit_intake.qid,
+             credit_intake.len_err,
              f.dec.qid,
              f.len_err
              ));
       if (f.len >= f.h + 8) begin
-        if (cin.rec_qid != {f.data[f.h], f.data[f.h+1]} || cin.rec_epoch != {f.data[f.h+2], f.data[f.h+3]} ||
-            cin.rec_count != {f.data[f.h+4], f.data[f.h+5], f.data[f.h+6], f.data[f.h+7]} ||
-            cin.tag_ok != ({f.data[f.h+2], f.data[f.h+3]} == {f.data[60], f.data[61]})) begin
+        if (credit_intake.rec_qid != {f.data[f.h], f.data[f.h+1]} || credit_intake.rec_epoch != {f.data[f.h+2], f.data[f.h+3]} ||
+            credit_intake.rec_count != {f.data[f.h+4], f.data[f.h+5], f.data[f.h+6], f.data[f.h+7]} ||
+            credit_intake.tag_ok != ({f.data[f.h+2], f.data[f.h+3]} == {f.data[60], f.data[61]})) begin
           fail($sformatf(
-               "frame %0d credit record %h %h %h", f.id, cin.rec_qid, cin.rec_epoch, cin.rec_count
+               "frame %0d credit record %h %h %h", f.id, credit_intake.rec_qid, credit_intake.rec_epoch, credit_intake.rec_count
                ));
         end
       end
@@ -704,7 +704,7 @@ module tb_parse;
     end else begin
       pass_waited = 1'b0;
       rpl_waited  = 1'b0;
-      if (s_tready || lkup_valid || hdr_valid || acc_valid || pass_valid || rpl_valid || cin_valid ||
+      if (s_tready || lkup_valid || hdr_valid || acc_valid || pass_valid || rpl_valid || credit_intake_valid ||
           retire_valid || cmpl_rel_valid || cmpl_len_valid || stat_in_valid || stat_rel_valid) begin
         fail("output active in reset");
       end

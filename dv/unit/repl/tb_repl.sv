@@ -25,16 +25,16 @@ module tb_repl;
   logic rpl_valid;
   logic rpl_ready;
   pna_rpl_beat_t rpl;
-  logic [ReplLineW:0] lagg_space;
+  logic [ReplLineW:0] local_aggregate_space;
   logic resv_valid;
   logic [5:0] resv_lines;
   logic cancel_valid;
   logic [5:0] cancel_lines;
-  logic lagg_valid;
-  logic lagg_ready;
-  pna_lagg_beat_t lagg;
-  logic lagg_take_valid;
-  logic lagg_take_ver;
+  logic local_aggregate_valid;
+  logic local_aggregate_ready;
+  pna_local_aggregate_beat_t local_aggregate;
+  logic local_aggregate_take_valid;
+  logic local_aggregate_take_ver;
   logic out_valid;
   logic out_ready;
   pna_beat_t out;
@@ -66,16 +66,16 @@ module tb_repl;
       .rpl_valid_i         (rpl_valid),
       .rpl_ready_o         (rpl_ready),
       .rpl_i               (rpl),
-      .lagg_space_o        (lagg_space),
-      .lagg_resv_valid_i   (resv_valid),
-      .lagg_resv_lines_i   (resv_lines),
-      .lagg_cancel_valid_i (cancel_valid),
-      .lagg_cancel_lines_i (cancel_lines),
-      .lagg_valid_i        (lagg_valid),
-      .lagg_ready_o        (lagg_ready),
-      .lagg_i              (lagg),
-      .lagg_take_valid_o   (lagg_take_valid),
-      .lagg_take_ver_o     (lagg_take_ver),
+      .local_aggregate_space_o        (local_aggregate_space),
+      .local_aggregate_resv_valid_i   (resv_valid),
+      .local_aggregate_resv_lines_i   (resv_lines),
+      .local_aggregate_cancel_valid_i (cancel_valid),
+      .local_aggregate_cancel_lines_i (cancel_lines),
+      .local_aggregate_valid_i        (local_aggregate_valid),
+      .local_aggregate_ready_o        (local_aggregate_ready),
+      .local_aggregate_i              (local_aggregate),
+      .local_aggregate_take_valid_o   (local_aggregate_take_valid),
+      .local_aggregate_take_ver_o     (local_aggregate_take_ver),
       .out_valid_o         (out_valid),
       .out_ready_i         (out_ready),
       .out_o               (out),
@@ -122,9 +122,9 @@ module tb_repl;
 
   always @(posedge clk) begin
     if (cyc > max_cycles) begin
-      $display("inflight %0d %0d, rpl_q %0d, lagg_q %0d, lagg_busy %0d, exp_rpl %0d, exp_lagg %0d",
-               inflight[0], inflight[1], rpl_q.size(), lagg_q.size(), lagg_busy, exp_rpl.size(),
-               exp_lagg.size());
+      $display("inflight %0d %0d, rpl_q %0d, local_aggregate_q %0d, local_aggregate_busy %0d, exp_rpl %0d, exp_local_aggregate %0d",
+               inflight[0], inflight[1], rpl_q.size(), local_aggregate_q.size(), local_aggregate_busy, exp_rpl.size(),
+               exp_local_aggregate.size());
       fail("watchdog expired");
     end
   end
@@ -134,7 +134,7 @@ module tb_repl;
   // ---------------------------------------------------------------------------
   int out_ready_pct = 100;
   int rpl_gap_pct = 0;
-  int lagg_gap_pct = 0;
+  int local_aggregate_gap_pct = 0;
   int child_rd_pct = 0;
   int child_rd_lo = StableBase;
   int child_rd_hi = StableBase + StableLines - 1;
@@ -149,23 +149,23 @@ module tb_repl;
   repl_model m;
   repl_frame rpl_q[$];  // waiting to be sent
   repl_frame exp_rpl[$];  // taken in, copies outstanding
-  repl_frame exp_lagg[$];
+  repl_frame exp_local_aggregate[$];
   repl_frame rpl_cur;  // frame whose beats are on the port
-  repl_frame lagg_cur;
+  repl_frame local_aggregate_cur;
   bit rpl_first_tb;
-  bit lagg_first_tb;
+  bit local_aggregate_first_tb;
   int rpl_started[2];
-  int lagg_taken[2];  // local aggregates counted in flight per version
-  int lagg_take_at_commit;  // taken in the cycle of a commit pulse
-  int lagg_wait_from;  // cycle the first beat of the waiting aggregate was offered
-  int lagg_wait_max;
-  int lagg_wait_starts;  // Replicate frames started while the aggregate waits
-  int lagg_wait_starts_max;
-  int lagg_waits;
+  int local_aggregate_taken[2];  // local aggregates counted in flight per version
+  int local_aggregate_take_at_commit;  // taken in the cycle of a commit pulse
+  int local_aggregate_wait_from;  // cycle the first beat of the waiting aggregate was offered
+  int local_aggregate_wait_max;
+  int local_aggregate_wait_starts;  // Replicate frames started while the aggregate waits
+  int local_aggregate_wait_starts_max;
+  int local_aggregate_waits;
   bit streaming;  // background traffic runs until the directed part of a test ends
   int ctx_reads;
   int writes_at_read;  // group writes in the cycle of a decision read
-  int ctx_reads_near_lagg;  // decision reads within a cycle of a local aggregate start
+  int ctx_reads_near_local_aggregate;  // decision reads within a cycle of a local aggregate start
   int last_take_cyc;
   int last_ctx_cyc;
   int rpl_in_done[2];
@@ -177,7 +177,7 @@ module tb_repl;
   int discards;
   int copies_out;
   int frames_out;
-  int lagg_frames_in;
+  int local_aggregate_frames_in;
   int zero_copy_frames;
   int used_lines;  // lines of frames taken in whose copies have not all left
   int resv_out;  // lines reserved and not yet used or cancelled
@@ -311,7 +311,7 @@ module tb_repl;
       out_in_frame = !out.last;
       if (out.last) begin
         copies_out++;
-        if (!take_copy(exp_rpl, out_bytes) && !take_copy(exp_lagg, out_bytes)) begin
+        if (!take_copy(exp_rpl, out_bytes) && !take_copy(exp_local_aggregate, out_bytes)) begin
           if (exp_rpl.size() != 0)
             fail($sformatf(
                  "replica %0d does not match Replicate frame %0d copy %0d: %s",
@@ -322,14 +322,14 @@ module tb_repl;
                      out_bytes, m.copy(exp_rpl[0].data, exp_rpl[0].grp, exp_rpl[0].copies.size())
                  )
                  ));
-          else if (exp_lagg.size() != 0)
+          else if (exp_local_aggregate.size() != 0)
             fail($sformatf(
                  "replica %0d does not match local aggregate %0d copy %0d: %s",
                  copies_out,
-                 exp_lagg[0].id,
-                 exp_lagg[0].copies.size(),
+                 exp_local_aggregate[0].id,
+                 exp_local_aggregate[0].copies.size(),
                  diff(
-                     out_bytes, m.copy(exp_lagg[0].data, exp_lagg[0].grp, exp_lagg[0].copies.size())
+                     out_bytes, m.copy(exp_local_aggregate[0].data, exp_local_aggregate[0].grp, exp_local_aggregate[0].copies.size())
                  )
                  ));
           else fail($sformatf("unexpected replica of %0d bytes", out_bytes.size()));
@@ -341,22 +341,22 @@ module tb_repl;
 
   task automatic check_inputs();
     // A local aggregate takes the live version with its first beat
-    if (lagg_take_valid !== (lagg_valid && lagg_ready && lagg_first_tb))
+    if (local_aggregate_take_valid !== (local_aggregate_valid && local_aggregate_ready && local_aggregate_first_tb))
       fail("take pulse differs from the first beat of a local aggregate");
-    if (lagg_take_valid && lagg_take_ver !== m.tag())
-      fail($sformatf("local aggregate took version %0d, live is %0d", lagg_take_ver, m.tag()));
-    if (lagg_valid && lagg_first_tb) begin
-      if (lagg_wait_from < 0) begin
-        lagg_wait_from   = cyc;
-        lagg_wait_starts = 0;
+    if (local_aggregate_take_valid && local_aggregate_take_ver !== m.tag())
+      fail($sformatf("local aggregate took version %0d, live is %0d", local_aggregate_take_ver, m.tag()));
+    if (local_aggregate_valid && local_aggregate_first_tb) begin
+      if (local_aggregate_wait_from < 0) begin
+        local_aggregate_wait_from   = cyc;
+        local_aggregate_wait_starts = 0;
       end
-      if (lagg_ready) begin
-        if (cyc - lagg_wait_from > lagg_wait_max) lagg_wait_max = cyc - lagg_wait_from;
-        if (lagg_wait_starts > lagg_wait_starts_max) lagg_wait_starts_max = lagg_wait_starts;
-        lagg_waits++;
-        lagg_wait_from = -1;
+      if (local_aggregate_ready) begin
+        if (cyc - local_aggregate_wait_from > local_aggregate_wait_max) local_aggregate_wait_max = cyc - local_aggregate_wait_from;
+        if (local_aggregate_wait_starts > local_aggregate_wait_starts_max) local_aggregate_wait_starts_max = local_aggregate_wait_starts;
+        local_aggregate_waits++;
+        local_aggregate_wait_from = -1;
       end else if (rpl_valid && rpl_ready && rpl_first_tb) begin
-        lagg_wait_starts++;
+        local_aggregate_wait_starts++;
       end
     end
     if (rpl_valid && rpl_ready) begin
@@ -381,28 +381,28 @@ module tb_repl;
         end
       end
     end
-    if (lagg_valid && lagg_ready) begin
-      if (lagg_first_tb) begin
-        lagg_cur.ver = m.tag();
-        lagg_cur.grp = m.live[lagg_cur.gid];
-        lagg_frames_in++;
-        lagg_taken[lagg_cur.ver]++;
-        inflight[lagg_cur.ver]++;
-        if (commit) lagg_take_at_commit++;
+    if (local_aggregate_valid && local_aggregate_ready) begin
+      if (local_aggregate_first_tb) begin
+        local_aggregate_cur.ver = m.tag();
+        local_aggregate_cur.grp = m.live[local_aggregate_cur.gid];
+        local_aggregate_frames_in++;
+        local_aggregate_taken[local_aggregate_cur.ver]++;
+        inflight[local_aggregate_cur.ver]++;
+        if (commit) local_aggregate_take_at_commit++;
         last_take_cyc = cyc;
-        if (cyc - last_ctx_cyc <= 1) ctx_reads_near_lagg++;
-        if (lagg_cur.grp.count != 0) exp_lagg.push_back(lagg_cur);
+        if (cyc - last_ctx_cyc <= 1) ctx_reads_near_local_aggregate++;
+        if (local_aggregate_cur.grp.count != 0) exp_local_aggregate.push_back(local_aggregate_cur);
       end
       used_lines++;
       resv_out--;
-      lagg_first_tb = lagg.beat.last;
-      if (lagg.beat.last) begin
-        lagg_cur.in_done_cyc = cyc;
-        lines_written += lagg_cur.beats();
-        if (lagg_cur.grp.count == 0) begin
+      local_aggregate_first_tb = local_aggregate.beat.last;
+      if (local_aggregate.beat.last) begin
+        local_aggregate_cur.in_done_cyc = cyc;
+        lines_written += local_aggregate_cur.beats();
+        if (local_aggregate_cur.grp.count == 0) begin
           zero_copy_frames++;
-          done_out[lagg_cur.ver]++;
-          used_lines -= lagg_cur.beats();
+          done_out[local_aggregate_cur.ver]++;
+          used_lines -= local_aggregate_cur.beats();
         end
       end
     end
@@ -422,7 +422,7 @@ module tb_repl;
       out_bytes.delete();
       crd_q.delete();
       if (cyc > 2) begin
-        if (rpl_ready || lagg_ready || child_wr_ready || child_rd_ready)
+        if (rpl_ready || local_aggregate_ready || child_wr_ready || child_rd_ready)
           fail("a ready is high in reset");
         if (out_valid || retire_valid || stat_valid || child_rd_rsp_valid)
           fail("a valid is high in reset");
@@ -436,7 +436,7 @@ module tb_repl;
         grp_chk_exp   = m.read(grp_rd_gid, grp_rd_ver);
         ctx_reads++;
         last_ctx_cyc = cyc;
-        if (cyc - last_take_cyc == 1) ctx_reads_near_lagg++;
+        if (cyc - last_take_cyc == 1) ctx_reads_near_local_aggregate++;
       end
 
       // Return SID reads
@@ -572,33 +572,33 @@ module tb_repl;
     int extra;  // lines reserved above the frame, cancelled at its first beat
     bit drop;  // reservation cancelled whole, no frame
     int delay;  // cycles from the reservation to the first beat
-  } lagg_job_t;
-  lagg_job_t lagg_q[$];
-  bit lagg_busy;
+  } local_aggregate_job_t;
+  local_aggregate_job_t local_aggregate_q[$];
+  bit local_aggregate_busy;
 
   initial begin
     resv_valid = 1'b0;
     cancel_valid = 1'b0;
-    lagg_valid = 1'b0;
+    local_aggregate_valid = 1'b0;
     resv_lines = '0;
     cancel_lines = '0;
-    lagg = '0;
-    lagg_busy = 1'b0;
+    local_aggregate = '0;
+    local_aggregate_busy = 1'b0;
     forever begin
       @(negedge clk);
       resv_valid   = 1'b0;
       cancel_valid = 1'b0;
-      if (rst_n && lagg_q.size() != 0) begin
-        lagg_job_t job;
+      if (rst_n && local_aggregate_q.size() != 0) begin
+        local_aggregate_job_t job;
         int need;
         int nb;
         bit aborted;
-        job = lagg_q.pop_front();
-        lagg_busy = 1'b1;
+        job = local_aggregate_q.pop_front();
+        local_aggregate_busy = 1'b1;
         nb = job.f.beats();
         need = nb + job.extra;
         aborted = 1'b0;
-        while (rst_n && int'(lagg_space) < need) @(negedge clk);
+        while (rst_n && int'(local_aggregate_space) < need) @(negedge clk);
         if (rst_n) begin
           resv_valid = 1'b1;
           resv_lines = 6'(need);
@@ -620,30 +620,30 @@ module tb_repl;
               if (b != 0) @(negedge clk);
               while (rst_n && $urandom_range(
                   99
-              ) < lagg_gap_pct) begin
-                lagg_valid = 1'b0;
+              ) < local_aggregate_gap_pct) begin
+                local_aggregate_valid = 1'b0;
                 @(negedge clk);
               end
-              if (b == 0) lagg_cur = job.f;
-              lagg_valid = rst_n;
-              lagg.beat  = beat_of(job.f.data, b);
-              lagg.gid   = GidW'(job.f.gid);
-              do @(posedge clk); while (!lagg_ready && rst_n);
+              if (b == 0) local_aggregate_cur = job.f;
+              local_aggregate_valid = rst_n;
+              local_aggregate.beat  = beat_of(job.f.data, b);
+              local_aggregate.gid   = GidW'(job.f.gid);
+              do @(posedge clk); while (!local_aggregate_ready && rst_n);
             end
             @(negedge clk);
-            lagg_valid   = 1'b0;
+            local_aggregate_valid   = 1'b0;
             cancel_valid = 1'b0;
           end
         end
-        lagg_busy = 1'b0;
+        local_aggregate_busy = 1'b0;
       end
-      if (!rst_n) lagg_valid = 1'b0;
+      if (!rst_n) local_aggregate_valid = 1'b0;
     end
   end
 
-  function automatic lagg_job_t make_lagg(int gid, int bytes, int extra = 0, bit drop = 1'b0,
+  function automatic local_aggregate_job_t make_local_aggregate(int gid, int bytes, int extra = 0, bit drop = 1'b0,
                                           int delay = 0);
-    lagg_job_t job;
+    local_aggregate_job_t job;
     job.f = new(random_bytes(bytes), bytes, 1'b0, 1'b0, 1'b0, gid, '0);
     job.f.id = frame_serial++;
     job.extra = extra;
@@ -775,8 +775,8 @@ module tb_repl;
   task automatic wait_drained(int limit = 100000);
     int start;
     start = cyc;
-    while (rpl_q.size() != 0 || lagg_q.size() != 0 || lagg_busy || exp_rpl.size() != 0 ||
-           exp_lagg.size() != 0 || out_valid) begin
+    while (rpl_q.size() != 0 || local_aggregate_q.size() != 0 || local_aggregate_busy || exp_rpl.size() != 0 ||
+           exp_local_aggregate.size() != 0 || out_valid) begin
       @(posedge clk);
       if (cyc - start > limit) fail("traffic did not drain");
     end
@@ -786,16 +786,16 @@ module tb_repl;
   task automatic finish_test();
     wait_drained();
     if (out_in_frame || out_valid) fail("replica output not idle at the end");
-    if (int'(lagg_space) != BufferLines)
-      fail($sformatf("buffer space %0d at the end, expected %0d", lagg_space, BufferLines));
+    if (int'(local_aggregate_space) != BufferLines)
+      fail($sformatf("buffer space %0d at the end, expected %0d", local_aggregate_space, BufferLines));
     for (int v = 0; v < 2; v++) begin
-      if (retired[v] != rpl_in_done[v] + lagg_taken[v])
+      if (retired[v] != rpl_in_done[v] + local_aggregate_taken[v])
         fail($sformatf(
              "version %0d: %0d frames retired, %0d Replicate frames and %0d local aggregates taken in",
              v,
              retired[v],
              rpl_in_done[v],
-             lagg_taken[v]
+             local_aggregate_taken[v]
              ));
       if (inflight[v] != 0) fail($sformatf("version %0d: %0d frames not retired", v, inflight[v]));
     end
@@ -807,7 +807,7 @@ module tb_repl;
       fail($sformatf("copy stream idle for %0d cycles with a frame waiting", idle_violations));
     $display(
         "frames %0d, local %0d, without copies %0d, discarded %0d, replicas %0d, lines written %0d",
-        rpl_started[0] + rpl_started[1], lagg_frames_in, zero_copy_frames, discards, copies_out,
+        rpl_started[0] + rpl_started[1], local_aggregate_frames_in, zero_copy_frames, discards, copies_out,
         lines_written);
     $display("PASS %s", test_name);
     $finish;
@@ -816,21 +816,21 @@ module tb_repl;
   task automatic reset_state();
     rpl_q.delete();
     exp_rpl.delete();
-    exp_lagg.delete();
-    lagg_q.delete();
+    exp_local_aggregate.delete();
+    local_aggregate_q.delete();
     rpl_first_tb  = 1'b1;
-    lagg_first_tb = 1'b1;
+    local_aggregate_first_tb = 1'b1;
     for (int v = 0; v < 2; v++) begin
       rpl_started[v] = 0;
       rpl_in_done[v] = 0;
-      lagg_taken[v] = 0;
+      local_aggregate_taken[v] = 0;
       retired[v] = 0;
       inflight[v] = 0;
       done_out[v] = 0;
       discarded[v] = 0;
     end
     stat_repl = 0;
-    lagg_wait_from = -1;
+    local_aggregate_wait_from = -1;
     used_lines = 0;
     resv_out = 0;
     m.reset();
@@ -874,8 +874,8 @@ module tb_repl;
     int bound;
     bound = BufferLines - used_lines - resv_out;
     if (bound < 0) bound = 0;
-    if (int'(lagg_space) > bound)
-      fail($sformatf("buffer space %0d reported, at most %0d free", lagg_space, bound));
+    if (int'(local_aggregate_space) > bound)
+      fail($sformatf("buffer space %0d reported, at most %0d free", local_aggregate_space, bound));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -946,7 +946,7 @@ module tb_repl;
     // A reservation of 35 lines leaves room for twenty-three frames, and the aggregate still enters
     out_ready_pct = 0;
     check_space   = 1'b1;
-    lagg_q.push_back(make_lagg(FirstLocalGid, 35 * 64 - 17, 0, 1'b0, 2000));
+    local_aggregate_q.push_back(make_local_aggregate(FirstLocalGid, 35 * 64 - 17, 0, 1'b0, 2000));
     wait (resv_out != 0);
     for (int i = 0; i < 30; i++) queue_rpl(make_rpl(pick_gid(), 20 * 64));
     wait_cycles(1500);
@@ -956,7 +956,7 @@ module tb_repl;
            rpl_started[0] + rpl_started[1] - 30
            ));
     waited = 0;
-    while (lagg_busy) begin
+    while (local_aggregate_busy) begin
       @(posedge clk);
       if (++waited > 5000) fail("the reserved aggregate was not taken in");
     end
@@ -980,11 +980,11 @@ module tb_repl;
   endtask
 
   // Local aggregates with reservations, partial and whole cancels, interleaved with ingress frames
-  task automatic test_lagg();
+  task automatic test_local_aggregate();
     setup_groups(6, 1'b1);
     out_ready_pct = 70;
     rpl_gap_pct   = 30;
-    lagg_gap_pct  = 10;
+    local_aggregate_gap_pct  = 10;
     fork
       begin
         for (int i = 0; i < 150; i++) begin
@@ -996,7 +996,7 @@ module tb_repl;
         for (int i = 0; i < 80; i++) begin
           int beats;
           beats = $urandom_range(35, 2);
-          lagg_q.push_back(make_lagg(
+          local_aggregate_q.push_back(make_local_aggregate(
                            FirstLocalGid + $urandom_range(
                                NumLocalGids - 1
                            ),
@@ -1012,16 +1012,16 @@ module tb_repl;
                            $urandom_range(
                                30)
                            ));
-          while (lagg_q.size() > 1) @(posedge clk);
+          while (local_aggregate_q.size() > 1) @(posedge clk);
         end
       end
     join
 
     // Two-beat aggregates back to back: the last beat meets the group read's data
-    lagg_gap_pct = 0;
+    local_aggregate_gap_pct = 0;
     for (int i = 0; i < 12; i++) begin
-      lagg_q.push_back(make_lagg(FirstLocalGid + (i % 3), $urandom_range(128, 65), 0, 1'b0, 0));
-      while (lagg_q.size() > 1) @(posedge clk);
+      local_aggregate_q.push_back(make_local_aggregate(FirstLocalGid + (i % 3), $urandom_range(128, 65), 0, 1'b0, 0));
+      while (local_aggregate_q.size() > 1) @(posedge clk);
     end
     finish_test();
   endtask
@@ -1172,7 +1172,7 @@ module tb_repl;
     setup_groups(12, 1'b1);
     out_ready_pct = 75;
     rpl_gap_pct   = 15;
-    lagg_gap_pct  = 5;
+    local_aggregate_gap_pct  = 5;
     child_rd_pct  = 30;
     fork
       for (int i = 0; i < 500; i++) begin
@@ -1190,7 +1190,7 @@ module tb_repl;
         while (rpl_q.size() > 3) @(posedge clk);
       end
       for (int i = 0; i < 120; i++) begin
-        lagg_q.push_back(make_lagg(
+        local_aggregate_q.push_back(make_local_aggregate(
                          FirstLocalGid + $urandom_range(
                              NumLocalGids - 1
                          ),
@@ -1206,7 +1206,7 @@ module tb_repl;
                          $urandom_range(
                              20)
                          ));
-        while (lagg_q.size() > 1) @(posedge clk);
+        while (local_aggregate_q.size() > 1) @(posedge clk);
       end
       for (int i = 0; i < 12; i++) begin
         int gid;
@@ -1236,8 +1236,8 @@ module tb_repl;
         int bytes;
         gid   = FirstLocalGid + $urandom_range(NumLocalGids - 1);
         bytes = (i % 4 == 0) ? $urandom_range(640, 129) : $urandom_range(128, 65);
-        lagg_q.push_back(make_lagg(gid, bytes, 0, 1'b0, 0));
-        while (lagg_q.size() > 1) @(posedge clk);
+        local_aggregate_q.push_back(make_local_aggregate(gid, bytes, 0, 1'b0, 0));
+        while (local_aggregate_q.size() > 1) @(posedge clk);
       end
       for (int i = 0; i < 120; i++) begin
         queue_rpl(make_rpl(pick_gid(), $urandom_range(400, 65)));
@@ -1259,8 +1259,8 @@ module tb_repl;
     ctx_rd_pct = 50;
     $display(
         "decision reads %0d, %0d of them within a cycle of a local aggregate's start, %0d group writes in a read cycle",
-        ctx_reads, ctx_reads_near_lagg, writes_at_read);
-    if (ctx_reads_near_lagg < 50) fail("decision reads seldom met a local aggregate's group read");
+        ctx_reads, ctx_reads_near_local_aggregate, writes_at_read);
+    if (ctx_reads_near_local_aggregate < 50) fail("decision reads seldom met a local aggregate's group read");
     if (writes_at_read < 2) fail("too few group writes met a decision read");
     finish_test();
   endtask
@@ -1268,11 +1268,11 @@ module tb_repl;
   // Group changes and commits while local aggregates and Replicate frames wait in the buffer. A
   // commit is placed around the first beat of a local aggregate, so that some take the version in
   // the cycle of the commit pulse; each frame must reach exactly the children of its version.
-  task automatic test_lagg_version();
+  task automatic test_local_aggregate_version();
     setup_groups(6, 1'b1);
     out_ready_pct = 35;
     rpl_gap_pct = 20;
-    lagg_gap_pct = 5;
+    local_aggregate_gap_pct = 5;
     ctx_rd_pct = 100;
     streaming = 1'b1;
     fork
@@ -1281,8 +1281,8 @@ module tb_repl;
         int bytes;
         gid   = FirstLocalGid + $urandom_range(NumLocalGids - 1);
         bytes = $urandom_range(640, 65);
-        lagg_q.push_back(make_lagg(gid, bytes, 0, 1'b0, $urandom_range(3)));
-        while (lagg_q.size() > 1) @(posedge clk);
+        local_aggregate_q.push_back(make_local_aggregate(gid, bytes, 0, 1'b0, $urandom_range(3)));
+        while (local_aggregate_q.size() > 1) @(posedge clk);
       end
       while (streaming) begin
         queue_rpl(make_rpl(pick_gid(), $urandom_range(700, 65)));
@@ -1304,7 +1304,7 @@ module tb_repl;
           // because the grant is registered), in the cycle after, or when its first beat is seen
           mode = $urandom_range(2);
           @(negedge clk);
-          while (!(lagg_valid && lagg_first_tb && (lagg_ready || mode == 2))) @(negedge clk);
+          while (!(local_aggregate_valid && local_aggregate_first_tb && (local_aggregate_ready || mode == 2))) @(negedge clk);
           if (mode == 1) @(negedge clk);
           commit = 1'b1;
           @(negedge clk);
@@ -1315,9 +1315,9 @@ module tb_repl;
         streaming = 1'b0;
       end
     join
-    $display("%0d local aggregates, %0d of them taken in the cycle of a commit", lagg_frames_in,
-             lagg_take_at_commit);
-    if (lagg_take_at_commit < 5) fail("too few local aggregates met a commit");
+    $display("%0d local aggregates, %0d of them taken in the cycle of a commit", local_aggregate_frames_in,
+             local_aggregate_take_at_commit);
+    if (local_aggregate_take_at_commit < 5) fail("too few local aggregates met a commit");
     finish_test();
   endtask
 
@@ -1328,13 +1328,13 @@ module tb_repl;
   localparam int TurnMaxBeats = 16;
   localparam int TurnWaitBound = 8 * TurnMaxBeats;
 
-  task automatic test_lagg_turn();
+  task automatic test_local_aggregate_turn();
     setup_groups(2, 1'b1);
     group_set(FirstLocalGid, free_local(FirstLocalGid), 2);
     commit_and_drain();
     out_ready_pct = 70;
     rpl_gap_pct = 0;
-    lagg_gap_pct = 0;
+    local_aggregate_gap_pct = 0;
     streaming = 1'b1;
     fork
       while (streaming) begin
@@ -1344,20 +1344,20 @@ module tb_repl;
       begin
         wait_cycles(50);
         for (int i = 0; i < 60; i++) begin
-          lagg_q.push_back(make_lagg(FirstLocalGid, 64 * $urandom_range(8, 2), 0, 1'b0, 0));
-          while (lagg_q.size() != 0 || lagg_busy) @(posedge clk);
+          local_aggregate_q.push_back(make_local_aggregate(FirstLocalGid, 64 * $urandom_range(8, 2), 0, 1'b0, 0));
+          while (local_aggregate_q.size() != 0 || local_aggregate_busy) @(posedge clk);
           if (rpl_q.size() == 0) fail("the Replicate stream ran dry");
         end
         streaming = 1'b0;
       end
     join
     $display("local aggregates waited at most %0d cycles and %0d Replicate frames (%0d waits)",
-             lagg_wait_max, lagg_wait_starts_max, lagg_waits);
-    if (lagg_wait_starts_max > 1)
+             local_aggregate_wait_max, local_aggregate_wait_starts_max, local_aggregate_waits);
+    if (local_aggregate_wait_starts_max > 1)
       fail($sformatf(
-           "%0d Replicate frames started while a local aggregate waited", lagg_wait_starts_max));
-    if (lagg_wait_max > TurnWaitBound)
-      fail($sformatf("a local aggregate waited %0d cycles, bound %0d", lagg_wait_max, TurnWaitBound
+           "%0d Replicate frames started while a local aggregate waited", local_aggregate_wait_starts_max));
+    if (local_aggregate_wait_max > TurnWaitBound)
+      fail($sformatf("a local aggregate waited %0d cycles, bound %0d", local_aggregate_wait_max, TurnWaitBound
            ));
     finish_test();
   endtask
@@ -1371,7 +1371,7 @@ module tb_repl;
     child_rd_pct  = 30;
     for (int i = 0; i < 40; i++) queue_rpl(make_rpl(pick_gid(), $urandom_range(1500, 65)));
     for (int i = 0; i < 10; i++)
-      lagg_q.push_back(make_lagg(FirstLocalGid, $urandom_range(35 * 64, 65), 1, 1'b0, 5));
+      local_aggregate_q.push_back(make_local_aggregate(FirstLocalGid, $urandom_range(35 * 64, 65), 1, 1'b0, 5));
     wait_cycles(400 + $urandom_range(400));
     if (copies_out == 0 || rpl_q.size() == 0) fail("reset did not land in mid-traffic");
     child_rd_pct = 0;
@@ -1390,7 +1390,7 @@ module tb_repl;
     child_rd_pct = 30;
     for (int i = 0; i < 40; i++) queue_rpl(make_rpl(pick_gid(), $urandom_range(1500, 65)));
     for (int i = 0; i < 10; i++)
-      lagg_q.push_back(make_lagg(FirstLocalGid, $urandom_range(35 * 64, 65), 1, 1'b0, 5));
+      local_aggregate_q.push_back(make_local_aggregate(FirstLocalGid, $urandom_range(35 * 64, 65), 1, 1'b0, 5));
     child_rd_pct = 0;
     finish_test();
   endtask
@@ -1403,7 +1403,7 @@ module tb_repl;
 
   always @(posedge clk) begin
     int backlog;
-    backlog = (inflight[0] + inflight[1]) - (rpl_q.size() + exp_rpl.size() + exp_lagg.size());
+    backlog = (inflight[0] + inflight[1]) - (rpl_q.size() + exp_rpl.size() + exp_local_aggregate.size());
     if (rst_n && backlog > retire_backlog_max) retire_backlog_max = backlog;
   end
 
@@ -1419,8 +1419,8 @@ module tb_repl;
     queue_rpl(make_rpl(0, 4 * 64));
     while (rpl_q.size() != 0) @(posedge clk);
     for (int i = 0; i < 32; i++) begin
-      lagg_q.push_back(make_lagg(empty_gid, 2 * 64 - $urandom_range(40), 0, 1'b0, 0));
-      while (lagg_q.size() != 0 || lagg_busy) @(posedge clk);
+      local_aggregate_q.push_back(make_local_aggregate(empty_gid, 2 * 64 - $urandom_range(40), 0, 1'b0, 0));
+      while (local_aggregate_q.size() != 0 || local_aggregate_busy) @(posedge clk);
     end
     for (int i = 0; i < 24; i++) begin
       int bytes;
@@ -1446,20 +1446,20 @@ module tb_repl;
     frames_out = 0;
     discards = 0;
     lines_written = 0;
-    lagg_frames_in = 0;
+    local_aggregate_frames_in = 0;
     zero_copy_frames = 0;
     idle_violations = 0;
     crd_grants = 0;
     crd_requests = 0;
     lk_req = 1'b0;
     lk_issued = 1'b0;
-    lagg_take_at_commit = 0;
-    lagg_wait_max = 0;
-    lagg_wait_starts_max = 0;
-    lagg_waits = 0;
+    local_aggregate_take_at_commit = 0;
+    local_aggregate_wait_max = 0;
+    local_aggregate_wait_starts_max = 0;
+    local_aggregate_waits = 0;
     ctx_reads = 0;
     writes_at_read = 0;
-    ctx_reads_near_lagg = 0;
+    ctx_reads_near_local_aggregate = 0;
     last_take_cyc = -10;
     last_ctx_cyc = -10;
     retire_backlog_max = 0;
@@ -1479,7 +1479,7 @@ module tb_repl;
       "copies": test_copies();
       "wrap": test_wrap();
       "full": test_full();
-      "lagg": test_lagg();
+      "local_aggregate": test_local_aggregate();
       "version": test_version();
       "len_err": test_len_err();
       "long": test_long();
@@ -1488,8 +1488,8 @@ module tb_repl;
       "random": test_random();
       "reset": test_reset();
       "grp_share": test_grp_share();
-      "lagg_version": test_lagg_version();
-      "lagg_turn": test_lagg_turn();
+      "local_aggregate_version": test_local_aggregate_version();
+      "local_aggregate_turn": test_local_aggregate_turn();
       "retire_burst": test_retire_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

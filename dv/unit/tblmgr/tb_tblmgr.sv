@@ -28,8 +28,8 @@ module tb_tblmgr;
   logic commit_busy;
   logic issue_valid;
   logic issue_ver;
-  logic take_lagg_valid;
-  logic take_lagg_ver;
+  logic take_local_aggregate_valid;
+  logic take_local_aggregate_ver;
   logic retire_parse_valid;
   logic retire_parse_ver;
   logic retire_repl_valid;
@@ -71,7 +71,7 @@ module tb_tblmgr;
   // Parse stamps the live version on every lookup it issues, and the replica buffer on every local
   // aggregate it takes in
   assign issue_ver = live_ver;
-  assign take_lagg_ver = live_ver;
+  assign take_local_aggregate_ver = live_ver;
 
   pna_tblmgr #(
       .NumQueues(NumQueues),
@@ -93,8 +93,8 @@ module tb_tblmgr;
       .commit_busy_o       (commit_busy),
       .issue_valid_i       (issue_valid),
       .issue_ver_i         (issue_ver),
-      .take_lagg_valid_i   (take_lagg_valid),
-      .take_lagg_ver_i     (take_lagg_ver),
+      .take_local_aggregate_valid_i   (take_local_aggregate_valid),
+      .take_local_aggregate_ver_i     (take_local_aggregate_ver),
       .retire_parse_valid_i(retire_parse_valid),
       .retire_parse_ver_i  (retire_parse_ver),
       .retire_repl_valid_i (retire_repl_valid),
@@ -724,7 +724,7 @@ module tb_tblmgr;
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid <= 1'b0;
-      take_lagg_valid <= 1'b0;
+      take_local_aggregate_valid <= 1'b0;
       retire_parse_valid <= 1'b0;
       retire_repl_valid <= 1'b0;
       retire_emit_valid <= 1'b0;
@@ -757,9 +757,9 @@ module tb_tblmgr;
             (($urandom_range(99) < long_life_pct) ? long_life : $urandom_range(life_max));
         frames.push_back(f);
       end
-      if (take_lagg_valid) begin
+      if (take_local_aggregate_valid) begin
         frame_t f;
-        f.ver = take_lagg_ver;
+        f.ver = take_local_aggregate_ver;
         f.by = ByRepl;
         f.retire_at = cyc + 1 +
             (($urandom_range(99) < long_life_pct) ? long_life : $urandom_range(life_max));
@@ -834,7 +834,7 @@ module tb_tblmgr;
 
       // Drive the next cycle
       issue_valid <= init_done && ($urandom_range(99) < issue_pct);
-      take_lagg_valid <= init_done && ($urandom_range(99) < take_pct);
+      take_local_aggregate_valid <= init_done && ($urandom_range(99) < take_pct);
       retire_parse_valid <= 1'b0;
       retire_repl_valid <= 1'b0;
       retire_emit_valid <= 1'b0;
