@@ -94,8 +94,12 @@ module pna_credit
   );
 
   // CONFIGURATION MEMORY
-  // One port: the queue_event write goes first, then the intake read, then the job read. A job read also
-  // takes a batch, so it needs the grant memory's update slot as well.
+  // One port, and the intake read goes first. Records can come every other cycle, which is also the
+  // read rate, so a read that lost its cycle would leave its record waiting for the rest of a burst.
+  // An open or replay write that meets a read is held and written in the next cycle, when the record
+  // is in its check and nothing is read. A held write goes before a read, which then waits a cycle,
+  // but only after queue events in consecutive cycles, and pna_ctx spaces them. The job read comes
+  // last, and it also takes a batch, so it needs the grant memory's update slot as well.
   logic                         cfg_write;
   logic                         intake_req;
   logic                         intake_gnt;
@@ -107,15 +111,42 @@ module pna_credit
   pna_credit_cfg_t              cfg_wdata;
   pna_credit_cfg_t              cfg_rdata;
 
-  assign cfg_write = queue_event_valid_q && (queue_event_q.kind != QueueEventClose);
-  assign intake_gnt = intake_req && !cfg_write;
-  assign jobs_gnt = jobs_req && !cfg_write && !intake_req && take_ready;
-  assign cfg_addr = cfg_write ? QAddrW'(queue_event_q.qid) : (intake_req ? intake_addr : jobs_addr);
-  assign cfg_wdata = '{
+  logic                         event_write;
+  pna_credit_cfg_t              event_word;
+  logic                         held_load;
+  logic                         held_q;  // a write waits for the port
+  logic            [QAddrW-1:0] held_qid_q;
+  pna_credit_cfg_t              held_word_q;
+
+  assign event_write = queue_event_valid_q && (queue_event_q.kind != QueueEventClose);
+  assign event_word = '{
           epoch: queue_event_q.cfg.epoch,
           fanin: queue_event_q.cfg.fanin,
           ret_base: queue_event_q.cfg.ret_base
       };
+
+  assign intake_gnt = intake_req && !held_q;
+  assign cfg_write = (event_write || held_q) && !intake_gnt;
+  assign held_load = event_write && (intake_gnt || held_q);
+  assign jobs_gnt = jobs_req && !cfg_write && !intake_req && take_ready;
+  assign cfg_addr = cfg_write ? (held_q ? held_qid_q : QAddrW'(queue_event_q.qid)) :
+      (intake_req ? intake_addr : jobs_addr);
+  assign cfg_wdata = held_q ? held_word_q : event_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= held_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (held_load) begin
+      held_qid_q  <= QAddrW'(queue_event_q.qid);
+      held_word_q <= event_word;
+    end
+  end
 
   pna_ram_sp #(
       .Depth(NumQueues),
@@ -212,6 +243,11 @@ module pna_credit
   `PNA_ASSERT_KNOWN(parent_credit_take_valid_known, parent_credit_take_valid_i)
   `PNA_ASSERT_KNOWN(child_rd_ready_known, child_rd_ready_i)
   `PNA_ASSERT(one_cfg_user, !(intake_gnt && jobs_gnt))
+  `PNA_ASSERT(held_not_overwritten, held_load |-> (!held_q || cfg_write))
+  `PNA_ASSERT(held_written_next_cycle, held_q |-> (cfg_write && (cfg_addr == held_qid_q)))
+  `PNA_COVER(event_write_held, held_load && !held_q)
+  `PNA_COVER(held_write_reloaded, held_load && held_q)
+  `PNA_COVER(read_waits_for_held_write, intake_req && held_q)
   `PNA_COVER(take_waits_for_grant_slot, jobs_req && !cfg_write && !intake_req && !take_ready)
 
   // ---------------------------------------------------------------------------

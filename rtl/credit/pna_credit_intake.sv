@@ -78,9 +78,12 @@ module pna_credit_intake
   // CHECK
   // The frame passed its decision with its Tag equal to the queue's epoch, so a record that matches
   // its qid and Tag is taken in. A close, replay or open of the queue since the decision shows as a
-  // closed queue, another epoch or a queue_event in the check cycle. The record then belonged to the old
-  // incarnation, whose parent credits the command has replaced, so it is counted but adds nothing.
+  // closed queue, another epoch or a queue event in the read or the check cycle. The record then
+  // belonged to the old incarnation, whose parent credits the command has replaced, so it is counted
+  // but adds nothing. An event in the read cycle counts as well, because its configuration write is
+  // then held and the read returns the old epoch.
   pna_credit_rec_t               chk_rec_q;
+  logic                          event_at_read_q;  // event of the record's queue in its read cycle
   logic            [ QAddrW-1:0] chk_qid;
   logic                          chk_ok;
   logic                          chk_live;
@@ -96,13 +99,14 @@ module pna_credit_intake
 
   always_ff @(posedge clk_i) begin
     if (cfg_gnt_i) begin
-      chk_rec_q <= head_rec;
+      chk_rec_q       <= head_rec;
+      event_at_read_q <= queue_event_valid_i && (queue_event_qid_i == QAddrW'(head_rec.qid));
     end
   end
 
   assign chk_qid = QAddrW'(chk_rec_q.qid);
   assign chk_ok = (chk_rec_q.rec_qid == 16'(chk_rec_q.qid)) && chk_rec_q.tag_ok;
-  assign chk_live = open_i[chk_qid] && (chk_rec_q.rec_epoch == cfg_epoch_i)
+  assign chk_live = open_i[chk_qid] && (chk_rec_q.rec_epoch == cfg_epoch_i) && !event_at_read_q
       && !(queue_event_valid_i && (queue_event_qid_i == chk_qid));
 
   // A count above the counter range saturates it whatever the current value.
@@ -125,5 +129,7 @@ module pna_credit_intake
   `PNA_ASSERT(gnt_when_req, cfg_gnt_i |-> cfg_req_o)
   `PNA_ASSERT_KNOWN(credit_intake_valid_known, credit_intake_valid_i)
   `PNA_COVER(fifo_backlog, fifo_count > FifoCntW'(1))
+  `PNA_COVER(event_at_read,
+             cfg_gnt_i && queue_event_valid_i && (queue_event_qid_i == QAddrW'(head_rec.qid)))
 
 endmodule
