@@ -180,9 +180,11 @@ laid out on their own.
 
 The detailed router needed about 0.55 MB of memory per instance on this flow (3.1 GB for `pna_tblmgr`,
 5.7 GB for `pna_credit` at the small build, 23.3 GB for `pna_acl`), which did not depend on its thread
-count (2 and 6 threads gave about the same memory at the same progress). A unit of about 35,000 instances or more
-therefore does not route on a machine of 24 GB, and only one detailed route ran at a time. `pna_ctx` ran at
-the small build for that reason, although it is under 40,000 cells at the full size.
+count (2 and 6 threads gave about the same memory at the same progress). A unit of about 35,000 instances or
+more therefore does not route in 24 GB of memory alone. `pna_acl` routed with a swap file beside it: its
+detailed route ran from the saved global route of its fifth attempt and took 2 hours 3 minutes on 4
+threads (22.6 GB resident at the peak, 11,071 violations after the first pass and none after the seventh).
+`pna_ctx` ran at the small build before that, although it is under 40,000 cells at the full size.
 
 | Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -191,6 +193,7 @@ the small build for that reason, although it is under 40,000 cells at the full s
 | `pna_parse_intake` | block of `pna_parse` | +527 | +68 | +635 | +40 | 0 | 0 | 0 | 4,121 | 47.9 % | 0 | pass |
 | `pna_parse_release` | block of `pna_parse` | +59 | +63 | +415 | +31 | 0 | 0 | 0 | 18,862 | 27.2 % | 13 | pass |
 | `pna_csr` | full | +110 | +54 | +484 | +20 | 0 | 0 | 0 | 31,390 | 26.2 % | 42 | pass |
+| `pna_acl` | full | +71 | +54 | +821 | +16 | 0 | 0 | 0 | 29,578 | 40.8 % | 13 | pass |
 | `pna_ctx` | small | +98 | +50 | +504 | +31 | 0 | 0 | 0 | 28,042 | 19.4 % | 71 | pass |
 | `pna_sid_lpm_alloc` | block of `pna_sid_lpm` | +136 | +72 | +683 | +38 | 0 | 0 | 0 | 10,866 | 43.1 % | 0 | pass |
 | `pna_sid_lpm_root` | block of `pna_sid_lpm` | +380 | +77 | +531 | +44 | 0 | 0 | 0 | 1,800 | 45.5 % | 0 | pass |
@@ -209,7 +212,6 @@ H8). The other runs did not pass or did not finish:
 
 | Unit | Size | Attempts | Outcome |
 |---|---|---|---|
-| `pna_acl` | full | 5 | The first failed detailed placement of its hold buffers at clock tree synthesis, and the second was stopped during its hold repair, both with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed global routing with setup WNS +3 ps at WC and no hold violation and was stopped for lack of time. The fourth, on the same RTL, reached detailed routing and was ended by the machine running out of memory (15.5 GB, beside another route). The fifth, on the RTL with its port paths removed, left 87 hold endpoints after clock tree synthesis (96 hold buffers) and no setup or hold violation after global routing. Running alone, its detailed route ended its first pass with 11,071 violations and was then ended by the machine running out of memory (23.3 GB peak). |
 | `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations at 22 GB. It was not run again, because its detailed route does not fit in this machine's memory. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. It was not run at the full size with the `make pnr` settings, because its detailed route would not fit in memory; the small build passed instead (table above). |
 | `pna_emit` | small | 1 | Before the `make pnr` settings: setup WNS -63.5 ps after global routing, on a path cut in the RTL since (design review G4). Not laid out with the `make pnr` settings. |
