@@ -24,10 +24,12 @@ module pna_emit
     input  logic      pass_retire_i,
     input  logic      pass_ver_i,
 
-    // Replicas (pna_repl)
+    // Replicas, with the version of a frame on the last beat of its last replica (pna_repl)
     input  logic      rpl_valid_i,
     output logic      rpl_ready_o,
     input  pna_beat_t rpl_i,
+    input  logic      rpl_retire_i,
+    input  logic      rpl_ver_i,
 
     // Credit packets (pna_credit)
     input  logic               credit_packet_valid_i,
@@ -76,7 +78,7 @@ module pna_emit
     input  logic                                    local_aggregate_ready_i,
     output pna_local_aggregate_beat_t               local_aggregate_o,
 
-    // Version retirement of looked-up pass-through frames that have left
+    // Version retirement of looked-up pass-through frames and replicated frames that have left
     output logic retire_valid_o,
     output logic retire_ver_o,
 
@@ -340,6 +342,8 @@ module pna_emit
       .rpl_valid_i      (rpl_valid_i),
       .rpl_ready_o      (rpl_ready_o),
       .rpl_i            (rpl_i),
+      .rpl_retire_i     (rpl_retire_i),
+      .rpl_ver_i        (rpl_ver_i),
       .pass_valid_i     (pass_valid_i),
       .pass_ready_o     (pass_ready_o),
       .pass_i           (pass_i),

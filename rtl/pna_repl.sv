@@ -23,10 +23,12 @@ module pna_repl
     output logic                                    local_aggregate_take_valid_o,
     output logic                                    local_aggregate_take_ver_o,
 
-    // Replicas (pna_emit)
+    // Replicas, with the version of the frame on the last beat of its last replica (pna_emit)
     output logic      out_valid_o,
     input  logic      out_ready_i,
     output pna_beat_t out_o,
+    output logic      out_retire_o,
+    output logic      out_ver_o,
 
     // Table writes (pna_tblmgr)
     input  logic          child_wr_valid_i,
@@ -238,8 +240,6 @@ module pna_repl
   // ---------------------------------------------------------------------------
   // COPY ENGINE
   // ---------------------------------------------------------------------------
-  logic copy_retire_valid;
-  logic copy_retire_ver;
   logic empty_retire_valid;
   logic empty_retire_ver;
 
@@ -259,10 +259,10 @@ module pna_repl
       .out_valid_o       (out_valid_o),
       .out_ready_i       (out_ready_i),
       .out_o             (out_o),
+      .out_retire_o      (out_retire_o),
+      .out_ver_o         (out_ver_o),
       .freed_valid_o     (freed_valid),
       .freed_lines_o     (freed_lines),
-      .retire_valid_o    (copy_retire_valid),
-      .retire_ver_o      (copy_retire_ver),
       .retire_empty_o    (empty_retire_valid),
       .retire_empty_ver_o(empty_retire_ver)
   );
@@ -270,8 +270,9 @@ module pna_repl
   // ---------------------------------------------------------------------------
   // RETIREMENT
   // ---------------------------------------------------------------------------
-  // A discard, a frame's last replica and a frame without children can meet in one cycle; they are
-  // counted per version and sent one per cycle.
+  // A frame that has replicas retires in pna_emit once its last replica beat is taken on m_axis. A
+  // discard and a frame without children can meet in one cycle, so they are counted per version and
+  // sent one per cycle.
   logic [RetireCntW-1:0] retire_cnt_q[2];
   logic [RetireCntW-1:0] retire_cnt_d[2];
   logic retire_pick_valid;
@@ -283,7 +284,6 @@ module pna_repl
   always_comb begin
     for (int unsigned v = 0; v < 2; v++) begin
       retire_cnt_d[v] = retire_cnt_q[v] +
-          RetireCntW'(copy_retire_valid && (copy_retire_ver == 1'(v))) +
           RetireCntW'(empty_retire_valid && (empty_retire_ver == 1'(v))) +
           RetireCntW'(discard && (discard_ver == 1'(v))) -
           RetireCntW'(retire_pick_valid && (retire_pick_ver == 1'(v)));
@@ -323,6 +323,7 @@ module pna_repl
   // ---------------------------------------------------------------------------
   `PNA_ASSERT(rec_count_in_range, 32'(rec_count) <= RecDepth)
   `PNA_ASSERT(retire_no_overflow, (retire_cnt_q[0] != '1) && (retire_cnt_q[1] != '1))
+  `PNA_ASSERT(retire_within_records, 32'(retire_cnt_q[0]) + 32'(retire_cnt_q[1]) <= RecDepth + 2)
   `PNA_ASSERT_KNOWN(commit_known, commit_i)
 
   // ---------------------------------------------------------------------------

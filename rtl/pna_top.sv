@@ -157,6 +157,8 @@ module pna_top
   logic rpl_out_valid;
   logic rpl_out_ready;
   pna_beat_t rpl_out_beat;
+  logic rpl_out_retire;
+  logic rpl_out_ver;
 
   logic cmdw_valid;
   logic cmdw_ready;
@@ -403,6 +405,8 @@ module pna_top
       .out_valid_o                   (rpl_out_valid),
       .out_ready_i                   (rpl_out_ready),
       .out_o                         (rpl_out_beat),
+      .out_retire_o                  (rpl_out_retire),
+      .out_ver_o                     (rpl_out_ver),
       .child_wr_valid_i              (child_wr_valid),
       .child_wr_ready_o              (child_wr_ready),
       .child_wr_i                    (child_wr),
@@ -450,6 +454,8 @@ module pna_top
       .rpl_valid_i                   (rpl_out_valid),
       .rpl_ready_o                   (rpl_out_ready),
       .rpl_i                         (rpl_out_beat),
+      .rpl_retire_i                  (rpl_out_retire),
+      .rpl_ver_i                     (rpl_out_ver),
       .credit_packet_valid_i         (credit_packet_valid),
       .credit_packet_ready_o         (credit_packet_ready),
       .credit_packet_i               (credit_packet),

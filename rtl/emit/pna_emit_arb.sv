@@ -20,6 +20,8 @@ module pna_emit_arb
     input  logic      rpl_valid_i,
     output logic      rpl_ready_o,
     input  pna_beat_t rpl_i,
+    input  logic      rpl_retire_i,
+    input  logic      rpl_ver_i,
     input  logic      pass_valid_i,
     output logic      pass_ready_o,
     input  pna_beat_t pass_i,
@@ -37,7 +39,7 @@ module pna_emit_arb
     output logic          end_valid_o,
     output pna_emit_src_e end_src_o,
 
-    // Looked-up pass-through frame that has left
+    // Looked-up pass-through frame, or replicated frame, whose last beat has left
     output logic retire_valid_o,
     output logic retire_ver_o,
 
@@ -137,13 +139,13 @@ module pna_emit_arb
   // ---------------------------------------------------------------------------
   // OUTPUT REGISTER
   // ---------------------------------------------------------------------------
-  // The retire and aggregate tags ride with the beat, so a looked-up pass-through frame counts as in
-  // flight, and an aggregate as on the output, until its last beat has been taken on m_axis. The
-  // aggregate is the mux default, so its tag needs no late valid.
+  // The retire and aggregate tags ride with the beat, so a looked-up pass-through frame or the last
+  // replica of a frame counts as in flight, and an aggregate as on the output, until its last beat has
+  // been taken on m_axis. The aggregate is the mux default, so its tag needs no late valid.
   assign out_in = '{
           beat: mux_beat,
-          retire: grant[SrcPass] && pass_retire_i,
-          ver: pass_ver_i,
+          retire: (grant[SrcPass] && pass_retire_i) || (grant[SrcRepl] && rpl_retire_i),
+          ver: grant[SrcRepl] ? rpl_ver_i : pass_ver_i,
           agg_last: (grant_src == SrcAgg) && mux_beat.last
       };
 
@@ -194,7 +196,7 @@ module pna_emit_arb
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  // Retire tags in the output register, so that each one taken from pass-through is reported once
+  // Retire tags in the output register, so that each one taken from a source is reported once
   logic [1:0] tags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,6 +208,7 @@ module pna_emit_arb
   end
 
   `PNA_ASSERT(retire_on_pass_last, (pass_valid_i && pass_retire_i) |-> pass_i.last)
+  `PNA_ASSERT(retire_on_replica_last, (rpl_valid_i && rpl_retire_i) |-> rpl_i.last)
   `PNA_ASSERT(retire_tag_held, (out_take && out.retire) |-> (tags_q != '0))
   `PNA_ASSERT(retire_tag_kept, !out_valid |-> (tags_q == '0))
   `PNA_ASSERT(retire_tags_in_register, tags_q <= 2'd2)
@@ -229,6 +232,7 @@ module pna_emit_arb
   `PNA_ASSERT_KNOWN(pass_valid_known, pass_valid_i)
   `PNA_ASSERT_KNOWN(pass_retire_known, pass_valid_i && pass_retire_i)
   `PNA_ASSERT_KNOWN(rpl_valid_known, rpl_valid_i)
+  `PNA_ASSERT_KNOWN(rpl_retire_known, rpl_valid_i && rpl_retire_i)
   `PNA_COVER(cover_credit_over_pass, grant[SrcCredit] && pass_valid_i)
   `PNA_COVER(cover_agg_over_replica, grant[SrcAgg] && rpl_valid_i)
   `PNA_COVER(cover_replica_before_new_agg, grant[SrcRepl] && agg_valid_i)

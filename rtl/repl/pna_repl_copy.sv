@@ -25,17 +25,17 @@ module pna_repl_copy
     output logic [ChildW-1:0] child_idx_o,
     input  logic [  SidW-1:0] child_sid_i,
 
-    // Replicas
+    // Replicas, the last beat of a frame's last copy tagged with the frame's version
     output logic      out_valid_o,
     input  logic      out_ready_i,
     output pna_beat_t out_o,
+    output logic      out_retire_o,
+    output logic      out_ver_o,
 
-    // Frame space returned, and frames retired when their last replica leaves
+    // Frame space returned, and frames without children retired at once
     output logic                freed_valid_o,
     output logic [RingCntW-1:0] freed_lines_o,
-    output logic                retire_valid_o,
-    output logic                retire_ver_o,
-    output logic                retire_empty_o,     // frame without children, retired at once
+    output logic                retire_empty_o,
     output logic                retire_empty_ver_o
 );
 
@@ -240,16 +240,8 @@ module pna_repl_copy
   );
 
   assign out_o = out_head.beat;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_valid_o <= 1'b0;
-      retire_ver_o   <= 1'b0;
-    end else begin
-      retire_valid_o <= out_valid_o && out_ready_i && out_head.retire;
-      retire_ver_o   <= out_head.ver;
-    end
-  end
+  assign out_retire_o = out_head.retire;
+  assign out_ver_o = out_head.ver;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -257,6 +249,7 @@ module pna_repl_copy
   `PNA_ASSERT(out_room, p_valid_q |-> out_in_ready)
   `PNA_ASSERT(out_no_gap, (out_valid_o && out_ready_i && !out_o.last) |=> out_valid_o)
   `PNA_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_o)))
+  `PNA_ASSERT(out_retire_on_last, (out_valid_o && out_retire_o) |-> out_o.last)
   `PNA_ASSERT(frame_two_beats, load |-> (rec_i.beats_m1 != '0))
   `PNA_ASSERT(sid_asked_first, (issue && (beat_q == '0)) |-> (sid_req_q || sid_asked_q))
   `PNA_ASSERT(sid_one_ahead, sid_req_q |-> !sid_asked_q)

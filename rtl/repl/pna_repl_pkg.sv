@@ -14,7 +14,9 @@ package pna_repl_pkg;
   localparam int unsigned OutDepth = 3;  // covers the read latency at one beat per cycle
   localparam int unsigned SpaceW = ReplLineW + 1;  // 0 to 512 lines
   localparam int unsigned MaxFrameBytes = ReplLines * BeatBytes;
-  localparam int unsigned RetireCntW = 3;
+  // Frames without children leave the record FIFO one a cycle and discards add at most one every
+  // other cycle, so a retirement count stays within two of RecDepth.
+  localparam int unsigned RetireCntW = $clog2(2 * RecDepth);
 
   // Frame bytes of the rewritten destination address
   localparam int unsigned DaOffset = 38;

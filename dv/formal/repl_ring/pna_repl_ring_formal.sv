@@ -76,8 +76,8 @@ module pna_repl_ring_formal
   logic          [   ChildW-1:0] child_idx;
   logic                          out_valid;
   pna_beat_t                     out_beat;
-  logic                          retire_valid;
-  logic                          retire_ver;
+  logic                          out_retire;
+  logic                          out_ver;
   logic                          retire_empty;
   logic                          retire_empty_ver;
 
@@ -155,10 +155,10 @@ module pna_repl_ring_formal
       .out_valid_o       (out_valid),
       .out_ready_i       (out_ready_i),
       .out_o             (out_beat),
+      .out_retire_o      (out_retire),
+      .out_ver_o         (out_ver),
       .freed_valid_o     (freed_valid),
       .freed_lines_o     (freed_lines),
-      .retire_valid_o    (retire_valid),
-      .retire_ver_o      (retire_ver),
       .retire_empty_o    (retire_empty),
       .retire_empty_ver_o(retire_empty_ver)
   );

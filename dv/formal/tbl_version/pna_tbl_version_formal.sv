@@ -44,8 +44,8 @@ module pna_tbl_version_formal
   logic        acl_reclaim;
   logic        acl_reclaim_done;
 
-  // Pass-through retires from pna_emit stay at zero here. They count like those of pna_parse, which
-  // this harness drives, and tblmgr_ver proves the counts with all three sources.
+  // Retires from pna_emit stay at zero here. They count like those of pna_parse, which this harness
+  // drives, and tblmgr_ver proves the counts with all three sources.
   pna_tblmgr_ver #(
       .InflightW(InflightW),
       .FlipGuard(FlipGuard)

@@ -28,6 +28,8 @@ module tb_emit;
   logic rpl_valid;
   logic rpl_ready;
   pna_beat_t rpl_beat;
+  logic rpl_retire;
+  logic rpl_ver;
   logic credit_packet_valid;
   logic credit_packet_ready;
   pna_credit_packet_t credit_packet;
@@ -88,6 +90,8 @@ module tb_emit;
       .rpl_valid_i        (rpl_valid),
       .rpl_ready_o        (rpl_ready),
       .rpl_i              (rpl_beat),
+      .rpl_retire_i       (rpl_retire),
+      .rpl_ver_i          (rpl_ver),
       .credit_packet_valid_i       (credit_packet_valid),
       .credit_packet_ready_o       (credit_packet_ready),
       .credit_packet_i             (credit_packet),
@@ -197,6 +201,7 @@ module tb_emit;
   bytes_t pass_exp[$];
   int pass_tag_exp[$];  // version of a looked-up pass-through frame, -1 for one not looked up
   bytes_t rpl_exp[$];
+  int rpl_tag_exp[$];  // version of a frame whose last replica this is, -1 for an earlier replica
   pna_credit_packet_t credit_packet_exp[$];
 
   int agg_sent[NQ];
@@ -205,7 +210,8 @@ module tb_emit;
   int frees[NQ];
   int pass_sent;
   int pass_lkup_sent;  // looked-up pass-through frames that left
-  int pass_retired;
+  int rpl_last_sent;  // last replicas of a frame that left
+  int retired;
   int rpl_sent;
   int credit_packet_sent;
   int stat_cnt[NumCnt][NQ + 1];  // index NQ holds events without a queue
@@ -609,6 +615,7 @@ module tb_emit;
   bytes_t pass_q[$];
   int pass_tag_q[$];
   bytes_t rpl_q[$];
+  int rpl_tag_q[$];
   pna_credit_packet_t credit_packet_q[$];
   int pass_idx;
   int rpl_idx;
@@ -651,14 +658,20 @@ module tb_emit;
         rpl_idx++;
         if (rpl_beat.last) begin
           void'(rpl_q.pop_front());
+          void'(rpl_tag_q.pop_front());
           rpl_idx = 0;
         end
       end
       if (!(rpl_valid && !rpl_ready)) begin
         // Replicas have no gap inside a frame
         if (rpl_q.size() > 0 && (rpl_idx > 0 || $urandom_range(0, 99) >= rpl_gap_pct)) begin
-          rpl_valid <= 1'b1;
-          rpl_beat  <= beat_of(rpl_q[0], rpl_idx);
+          pna_beat_t b;
+          b = beat_of(rpl_q[0], rpl_idx);
+          rpl_valid  <= 1'b1;
+          rpl_beat   <= b;
+          // The version is only meaningful with the retire tag
+          rpl_retire <= b.last && (rpl_tag_q[0] >= 0);
+          rpl_ver    <= (b.last && (rpl_tag_q[0] >= 0)) ? 1'(rpl_tag_q[0]) : 1'($urandom);
         end else begin
           rpl_valid <= 1'b0;
         end
@@ -693,11 +706,15 @@ module tb_emit;
 
   task automatic add_rpl(int len = -1);
     bytes_t f;
+    int tag;
     if (len < 0) len = $urandom_range(64, 400);
     f = rand_bytes(len);
     f[6] = MarkRepl;
+    tag = ($urandom_range(0, 1) != 0) ? $urandom_range(0, 1) : -1;
     rpl_q.push_back(f);
+    rpl_tag_q.push_back(tag);
     rpl_exp.push_back(f);
+    rpl_tag_exp.push_back(tag);
   endtask
 
   task automatic add_credit_packet(int q);
@@ -717,7 +734,8 @@ module tb_emit;
   bit mon_started;
   int mon_first_cycle;
 
-  // A looked-up pass-through frame retires in the cycle after its last beat is taken on m_axis.
+  // A looked-up pass-through frame, and a replicated frame at its last replica, retires in the cycle
+  // after that frame's last beat is taken on m_axis.
   bit retire_exp;
   bit retire_exp_ver;
 
@@ -732,7 +750,7 @@ module tb_emit;
         fail($sformatf("retire %0d, expected %0d after the last m_axis beat", retire_valid, retire_exp));
       end
       if (retire_valid && (retire_ver != retire_exp_ver)) fail("retire version");
-      if (retire_valid) pass_retired++;
+      if (retire_valid) retired++;
       retire_exp = 1'b0;
       if (m_tvalid && !mon_started) begin
         mon_started = 1'b1;
@@ -897,6 +915,12 @@ module tb_emit;
         if (d >= 0) fail($sformatf("replica differs at %s", diff_text(f, rpl_exp[0], d)));
         void'(rpl_exp.pop_front());
         rpl_sent++;
+        if (rpl_tag_exp[0] >= 0) begin
+          retire_exp = 1'b1;
+          retire_exp_ver = 1'(rpl_tag_exp[0]);
+          rpl_last_sent++;
+        end
+        void'(rpl_tag_exp.pop_front());
       end
       MarkCredit: begin
         if (credit_packet_exp.size() == 0) fail("unexpected credit packet");
@@ -1086,9 +1110,9 @@ module tb_emit;
         fail($sformatf("queue %0d without parent took credit", q));
     end
     if (stat_q(CntPassThrough, NQ) != pass_sent) fail("PassThrough count differs");
-    if (pass_retired != pass_lkup_sent)
-      fail($sformatf("%0d retires for %0d looked-up pass-through frames", pass_retired,
-                     pass_lkup_sent));
+    if (retired != pass_lkup_sent + rpl_last_sent)
+      fail($sformatf("%0d retires for %0d looked-up pass-through frames and %0d last replicas",
+                     retired, pass_lkup_sent, rpl_last_sent));
     if (stat_q(CntReplicaSent, NQ) != rpl_sent) fail("ReplicaSent count differs");
     if (local_aggregate_resv_out != 0) fail($sformatf("%0d replica lines still reserved", local_aggregate_resv_out));
     begin
@@ -1122,14 +1146,17 @@ module tb_emit;
     pass_exp.delete();
     pass_tag_exp.delete();
     rpl_exp.delete();
+    rpl_tag_exp.delete();
     credit_packet_exp.delete();
     pass_q.delete();
     pass_tag_q.delete();
     rpl_q.delete();
+    rpl_tag_q.delete();
     credit_packet_q.delete();
     pass_sent = 0;
     pass_lkup_sent = 0;
-    pass_retired = 0;
+    rpl_last_sent = 0;
+    retired = 0;
     rpl_sent  = 0;
     credit_packet_sent = 0;
     rel_at.delete();
@@ -1198,8 +1225,8 @@ module tb_emit;
     $display("COVER cut_through=%0d read_back=%0d order_block=%0d drop=%0d stall_in_frame=%0d",
              n_cut, n_back, n_order_block, n_drop, n_stall_in_frame);
     $display(
-        "PASS %s (%0d cycles, %0d aggregates, %0d local, %0d pass, %0d of them retired, %0d replicas, %0d credits)",
-        test_name, cyc, sum(agg_sent), sum(local_aggregate_sent), pass_sent, pass_retired, rpl_sent, credit_packet_sent);
+        "PASS %s (%0d cycles, %0d aggregates, %0d local, %0d pass, %0d replicas, %0d retired, %0d credits)",
+        test_name, cyc, sum(agg_sent), sum(local_aggregate_sent), pass_sent, rpl_sent, retired, credit_packet_sent);
     $finish;
   end
 

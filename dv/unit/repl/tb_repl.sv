@@ -38,6 +38,8 @@ module tb_repl;
   logic out_valid;
   logic out_ready;
   pna_beat_t out;
+  logic out_retire;
+  logic out_ver;
   logic child_wr_valid;
   logic child_wr_ready;
   pna_child_wr_t child_wr;
@@ -79,6 +81,8 @@ module tb_repl;
       .out_valid_o         (out_valid),
       .out_ready_i         (out_ready),
       .out_o               (out),
+      .out_retire_o        (out_retire),
+      .out_ver_o           (out_ver),
       .child_wr_valid_i    (child_wr_valid),
       .child_wr_ready_o    (child_wr_ready),
       .child_wr_i          (child_wr),
@@ -170,8 +174,9 @@ module tb_repl;
   int last_ctx_cyc;
   int rpl_in_done[2];
   int retired[2];
+  int buffer_retired[2];  // retired on retire_valid_o rather than with a replica
   int inflight[2];  // frames counted in flight with this tag and not yet retired
-  int done_out[2];  // Replicate frames whose last replica has left
+  int no_copies[2];  // frames taken in whose group is empty
   int discarded[2];
   int stat_repl;
   int discards;
@@ -287,9 +292,12 @@ module tb_repl;
   endfunction
 
   // Copies are computed from the child table when they are compared; the tests never rewrite a child
-  // entry that a frame in the buffer still uses.
-  function automatic bit take_copy(ref repl_frame q[$], input bytes_t got);
+  // entry that a frame in the buffer still uses. A frame's last copy ends it.
+  function automatic bit take_copy(ref repl_frame q[$], input bytes_t got, output bit last_copy,
+                                   output bit ver);
     repl_frame f;
+    last_copy = 1'b0;
+    ver = 1'b0;
     if (q.size() == 0) return 1'b0;
     f = q[0];
     if (!same(got, m.copy(f.data, f.grp, f.copies.size()))) return 1'b0;
@@ -297,21 +305,30 @@ module tb_repl;
     if (f.copies.size() == int'(f.grp.count)) begin
       void'(q.pop_front());
       frames_out++;
-      done_out[f.ver]++;
+      last_copy = 1'b1;
+      ver = f.ver;
       used_lines -= lines_of(f.data.size());
     end
     return 1'b1;
   endfunction
 
+  // A frame retires once the emitter has sent its last replica, so that beat carries the retire tag
+  // and the frame's version to the emitter, and no other beat carries the tag.
   task automatic check_output();
+    bit matched;
+    bit last_copy;
+    bit ver;
     if (out_in_frame && !out_valid) fail("replica interrupted before its last beat");
     if (out_valid && out_ready) begin
       if (!out.last && out.len_m1 != 6'd63) fail("short beat before the last");
+      if (!out.last && out_retire !== 1'b0) fail("retire tag before the last beat of a replica");
       for (int i = 0; i <= int'(out.len_m1); i++) out_bytes.push_back(out.data[8*i+:8]);
       out_in_frame = !out.last;
       if (out.last) begin
         copies_out++;
-        if (!take_copy(exp_rpl, out_bytes) && !take_copy(exp_local_aggregate, out_bytes)) begin
+        matched = take_copy(exp_rpl, out_bytes, last_copy, ver);
+        if (!matched) matched = take_copy(exp_local_aggregate, out_bytes, last_copy, ver);
+        if (!matched) begin
           if (exp_rpl.size() != 0)
             fail($sformatf(
                  "replica %0d does not match Replicate frame %0d copy %0d: %s",
@@ -333,6 +350,17 @@ module tb_repl;
                  )
                  ));
           else fail($sformatf("unexpected replica of %0d bytes", out_bytes.size()));
+        end
+        if (out_retire !== last_copy)
+          fail($sformatf(
+               "retire tag %0b at the end of a replica, expected %0b", out_retire, last_copy));
+        if (last_copy) begin
+          if (out_ver !== ver)
+            fail($sformatf("last replica tagged version %0b, expected %0b", out_ver, ver));
+          retired[ver]++;
+          inflight[ver]--;
+          if (inflight[ver] < 0)
+            fail($sformatf("version %0d retired more frames than it counted in", ver));
         end
         out_bytes.delete();
       end
@@ -376,7 +404,7 @@ module tb_repl;
           used_lines -= lines_of(rpl_cur.stated);
         end else if (rpl_cur.grp.count == 0) begin
           zero_copy_frames++;
-          done_out[rpl_cur.ver]++;
+          no_copies[rpl_cur.ver]++;
           used_lines -= lines_of(rpl_cur.stated);
         end
       end
@@ -401,7 +429,7 @@ module tb_repl;
         lines_written += local_aggregate_cur.beats();
         if (local_aggregate_cur.grp.count == 0) begin
           zero_copy_frames++;
-          done_out[local_aggregate_cur.ver]++;
+          no_copies[local_aggregate_cur.ver]++;
           used_lines -= local_aggregate_cur.beats();
         end
       end
@@ -461,12 +489,14 @@ module tb_repl;
       if (resv_valid) resv_out += int'(resv_lines);
       if (cancel_valid) resv_out -= int'(cancel_lines);
 
-      // Retirement and statistics
+      // Retirement of frames without replicas, and statistics
       if (retire_valid) begin
         retired[retire_ver]++;
+        buffer_retired[retire_ver]++;
         inflight[retire_ver]--;
-        if (retired[retire_ver] > done_out[retire_ver] + discarded[retire_ver])
-          fail($sformatf("frame of version %0d retired before its last replica left", retire_ver));
+        if (buffer_retired[retire_ver] > no_copies[retire_ver] + discarded[retire_ver])
+          fail($sformatf(
+               "version %0d retired more frames without replicas than were taken in", retire_ver));
         if (inflight[retire_ver] < 0)
           fail($sformatf("version %0d retired more frames than it counted in", retire_ver));
       end
@@ -825,8 +855,9 @@ module tb_repl;
       rpl_in_done[v] = 0;
       local_aggregate_taken[v] = 0;
       retired[v] = 0;
+      buffer_retired[v] = 0;
       inflight[v] = 0;
-      done_out[v] = 0;
+      no_copies[v] = 0;
       discarded[v] = 0;
     end
     stat_repl = 0;
