@@ -364,6 +364,12 @@ only while the arbiter is locked to the aggregate, so the packer takes it with a
 a ``local`` aggregate that ready is ``local_aggregate_ready_i``, an input, and it reaches only the read address and a
 few flops of line state, not the carry register, whose load enable never depends on a ready.
 
+A looked-up pass-through frame and a replicated frame retire in the cycle after their last beat is taken
+on ``m_axis``. The retire tag and the version ride with that beat through the ``m_axis`` stage, from
+``pass_retire_i`` and ``pass_ver_i`` for a pass-through frame and from ``rpl_retire_i`` and ``rpl_ver_i``
+on the last beat of a frame's last replica. One beat leaves per cycle, so ``retire_valid_o`` carries at
+most one retirement per cycle, whichever source the beat came from.
+
 The last beat of an aggregate carries a tag through the ``m_axis`` stage, as the last beat of a looked-up
 pass-through frame carries its retire tag. The transmit state that a drain in ``pna_ctx`` waits on
 (``agg_tx_busy``) is set at the start and cleared when the tagged beat is taken on ``m_axis``, or for a
@@ -588,10 +594,15 @@ A local aggregate takes the live version in the cycle its first beat is written,
 ``local_aggregate_take_valid_o`` and ``local_aggregate_take_ver_o`` in that cycle so that ``pna_tblmgr`` counts it in flight. It
 then reads its group in that version from the next cycle, with the request held in flops, even if the read
 is granted after the commit that replaced it, and keeps the entry in its record. Later beats wait until that
-read has been granted, which costs at least one cycle after the first beat. Every frame of the ring retires
-through ``retire_valid_o`` when the last beat of its last copy is handed to the emitter, or at once if its
-group is empty, and a Replicate frame also when it is discarded at ``tlast``. These retirements can meet in
-one cycle, so they are counted per version and sent one a cycle.
+read has been granted, which costs at least one cycle after the first beat.
+
+A frame with children retires in the emitter. The copy engine tags the last beat of its last copy with the
+frame's version (``out_retire_o``, ``out_ver_o``), and the frame retires when that beat is taken on
+``m_axis``. A frame whose group is empty retires through ``retire_valid_o`` when the copy engine reaches
+its record, and a Replicate frame also when it is discarded at ``tlast``. These two can meet in one cycle,
+so they are counted per version and sent one a cycle, version 0 first. Empty frames come out of the
+32-entry record FIFO at most one a cycle and discards at most every other cycle, because every frame has
+two beats at least. The two counts together therefore never exceed 34, and each is 6 bits wide.
 
 Nothing in ``pna_repl`` sees the state of a queue. An aggregate whose first beat has been written is
 therefore written whole and copied to every child of its version, whatever happens to its queue meanwhile.
@@ -1181,8 +1192,10 @@ A frame that is dropped, accumulated or taken in as a credit retires in ``pna_pa
 leaves the FIFO. A looked-up pass-through frame carries its tag on its last beat through the output buffer
 and the ``m_axis`` register of ``pna_emit``, and retires in the cycle after that beat is taken on ``m_axis``.
 Retiring it any earlier would let a commit post its result while a frame of the old version still waits for
-a stopped output. A Replicate frame or a local aggregate retires when the last beat of its last replica is
-handed to the emitter, when it is discarded at ``tlast``, or when its empty group frees it.
+a stopped output. A Replicate frame or a local aggregate carries its tag in the same way on the last beat
+of its last replica, from the replica buffer through the ``m_axis`` register, and retires in the cycle
+after that beat is taken on ``m_axis``. One that is discarded at ``tlast``, or whose group is empty,
+retires in ``pna_repl``.
 
 The group table keeps two entries per group and three flags per group (live entry, written since the last
 commit, switched by the last commit). A read with the live tag, or of a group that the last commit did not

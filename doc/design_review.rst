@@ -626,6 +626,31 @@ show it.
      - minor
      - A block of at most eight macros gets a core of at least three times its macros with their halos.
      - ``make pnr``
+   * - J3
+     - While the output is stopped, 32 local aggregates of an empty group fill the record FIFO of
+       ``pna_repl`` behind a frame of 64 children, and two-beat Replicate frames that fail their length
+       check wait behind them. When the output resumes, the empty frames retire one a cycle and the
+       discards add one about every third cycle, while the retirement port sends one a cycle and takes
+       version 0 first. The three-bit count of a version passes 7, eight retirements are lost, and a
+       commit waiting for them never drains.
+     - serious
+     - The counts are sized from the depth of the record FIFO. Empty frames leave it at most one a cycle
+       and discards come at most every other cycle, so the two counts together stay within 34. They are
+       6 bits wide, and an assertion checks the bound beside the overflow check.
+     - ``unit:repl/retire_burst``
+   * - J4
+     - A two-beat Replicate frame to a group of one child is looked up while ``m_axis`` is stopped, and a
+       ``group_set`` that gives the group a new child is committed. The replica buffer retired the frame
+       when the last beat of its last replica was handed to the emitter, so the commit posted its result
+       while the replica still waited in the emitter's two-beat output stage, and the replica then left
+       with the child of the old version.
+     - serious
+     - The last beat of a frame's last replica carries the frame's version through the output stage, as
+       the last beat of a looked-up pass-through frame does, and the frame retires when that beat is
+       taken on ``m_axis``. Frames without children and discarded frames still retire in ``pna_repl``.
+       One beat leaves per cycle, so the emitter never has two retirements in one cycle, and no latency
+       changes.
+     - ``top:commit_replica``, ``unit:repl``, ``unit:emit``
    * - J5
      - Two-beat CREDIT frames arrive back to back, one record every other cycle, while other queues are
        opened or replayed. The configuration write of each open or replay took the single-port

@@ -653,15 +653,14 @@ every frame looked up under the previous version, and every ``local`` aggregate 
 version's group entry, has left the engine (dropped, consumed into a slot, passed through, taken in as a
 credit, or its last replica sent). A pass-through frame has passed through, and a replica has been sent,
 once its last beat has been taken on ``m_axis``, so a commit waits as long as such a frame waits for the
-output. The commit then
-reclaims the old version's nodes and source prefixes, frees the indices of the rules deleted in the batch,
-and posts its result with the new version number. The version number is 0 after reset, and each commit
-returns the previous number plus one, modulo 2\ :sup:`32`. ``VERSION`` gives the live number, so it takes the new number when
-the commit makes the pending version live, before the drain. A ``VERSION`` read taken after a ``STATUS``
-read that showed ``COMMIT_BUSY`` for the commit returns the new number. ``COMMIT_BUSY`` is set from the
-cycle in which the commit makes the pending version live until its result is posted, and a commit that
-still waits behind earlier commands does not set it. Commands after a commit wait until
-its result is posted, so at most two versions are live.
+output. The commit then reclaims the old version's nodes and source prefixes, frees the indices of the rules
+deleted in the batch, and posts its result with the new version number. The version number is 0 after reset,
+and each commit returns the previous number plus one, modulo 2\ :sup:`32`. ``VERSION`` gives the live
+number, so it takes the new number when the commit makes the pending version live, before the drain. A
+``VERSION`` read taken after a ``STATUS`` read that showed ``COMMIT_BUSY`` for the commit returns the new
+number. ``COMMIT_BUSY`` is set from the cycle in which the commit makes the pending version live until its
+result is posted, and a commit that still waits behind earlier commands does not set it. Commands after a
+commit wait until its result is posted, so at most two versions are live.
 
 Queue commands are not versioned: they take effect in command order.
 

@@ -92,7 +92,7 @@ Unit testbenches
 
 Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
 knobs. In the last CI run all 127 lines of the unit test lists passed. The line ``retire_burst`` of
-``pna_repl`` was added after that run. It fails and is a listed known failure (see ``pna_repl``).
+``pna_repl`` was added after that run, and it passes since its fault was fixed (see ``pna_repl``).
 
 pna_parse
 ~~~~~~~~~
@@ -465,7 +465,9 @@ from ``emit_tb_pkg``: the aggregate as the specification defines it (SL minus on
 - 1], the result as payload) and the credit packet from the job and the registers. The scoreboard checks
 every frame, the order within each class, the priority at frame boundaries, the absence of gaps in
 generated frames, one statistics event per frame, one slot free per aggregate that left, and that every
-parent credit taken was used by an aggregate that left or was dropped before it started. In every cycle in
+parent credit taken was used by an aggregate that left or was dropped before it started. Pass-through
+frames and replicas are offered with and without a retire tag, and each tagged frame must retire with its
+version in the cycle after its last beat is taken on ``m_axis``, with no other retirement. In every cycle in
 which an aggregate beat is on ``m_axis``, the transmit state (``agg_tx_busy_o``, ``agg_tx_qid_o``) must name
 the aggregate's queue, because the drain of ``pna_ctx`` waits on it.
 
@@ -610,7 +612,10 @@ pna_repl
 
 The model (``tb_repl_pkg``) holds the group table per version as the specification states it (a pending
 version written by group_set, made live by commit, the previous version kept for frames looked up before the
-commit) and computes every copy of a frame.
+commit) and computes every copy of a frame. A frame leaves the engine with its last replica, so the
+testbench, standing in for the emitter, requires the retire tag and the frame's version on the last beat of
+its last copy and on no other beat. ``retire_valid_o`` may retire only frames without children and
+discarded frames, and every frame must retire exactly once.
 
 .. list-table::
    :header-rows: 1
@@ -679,13 +684,13 @@ commit) and computes every copy of a frame.
        in must retire exactly once
      - model
 
-``retire_burst`` fails on this revision and is listed in ``dv/unit/known_failures.txt``. The burst raises
-the retirement count of one version to eight, which the three-bit count of ``pna_repl`` cannot hold, so
-the assertion ``retire_no_overflow`` fires. Run with the assertion failure allowed to continue
-(``+verilator+error+limit+100``), the test ends with 49 frames of version 0 retired against 57 taken in,
-so eight retirements are lost and a ``commit`` waiting for them would never drain. With the count widened
-to six bits in a copy of the RTL, outside the suite, all 16 lines of the unit pass. The line takes under a
-second of simulation. We also ran ``random``, ``local_aggregate``, ``local_aggregate_version`` and ``grp_share`` on seeds 301
+``retire_burst`` failed when it was written (design review, J3). The burst raised the retirement count of
+one version to eight, which the three-bit count of ``pna_repl`` could not hold, so the assertion
+``retire_no_overflow`` fired. Run with the assertion failure allowed to continue
+(``+verilator+error+limit+100``), the test ended with 49 frames of version 0 retired against 57 taken in,
+so eight retirements were lost and a ``commit`` waiting for them would never drain. The counts are now 6
+bits wide, and the line passes with at most 33 frames taken in and not yet retired. All 16 lines of the
+unit pass. The line takes under a second of simulation. We also ran ``random``, ``local_aggregate``, ``local_aggregate_version`` and ``grp_share`` on seeds 301
 to 306 by hand, all passing, and CI does not repeat them.
 
 pna_tblmgr
@@ -1618,16 +1623,15 @@ in these lines, so every distance from 1 to 30 was reached with the output stopp
 
 ``commit_replica`` checks the rule of Tables and versions in the interface specification that a commit
 waits until the last replica of every frame looked up under the old version has been sent, in the same way
-as ``commit_passthrough`` does for pass-through frames. It fails in all four rounds and is a listed known
-failure. In each round the commit result was read 1,500 to 1,700 cycles after the commit was written,
-while the replica still waited for ``m_axis``, and the replica then left with the child of the old
-version. The replica buffer counts the frame as gone when its last beat is handed to the emitter, whose
-two-beat output stage then holds the whole replica. The line takes about a second of simulation. We ran
-``commit_passthrough``, ``sr_group_commit`` and ``repl_two_level`` at the small build beside it, all
-passing, and not the rest of the suite, because the change adds only a test. In a copy of the RTL, outside
-the suite, we carried the retirement of a last replica through the emitter's output stage as for a
-pass-through frame, and ``commit_replica`` then passed with 16 other lines of the small build that carry
-replicas, commits or output stalls.
+as ``commit_passthrough`` does for pass-through frames. It failed in all four rounds when it was written
+(design review, J4). In each round the commit result was read 1,500 to 1,700 cycles after the commit was
+written, while the replica still waited for ``m_axis``, and the replica then left with the child of the old
+version. The replica buffer counted the frame as gone when its last beat was handed to the emitter, whose
+two-beat output stage then held the whole replica. The last beat of a frame's last replica now carries the
+frame's retire tag through that stage, and the line passes. It takes about a second of simulation. After
+that fix and the wider retirement counts of ``pna_repl`` (J3) we ran the whole top-level suite once, and
+all 122 lines of the three builds passed, with Scapy and tshark for the capture checks. The completion
+latency stayed at 24 cycles (``latency``, full build).
 
 ``credit_flood`` and the unit test ``intake_queue_event`` of ``pna_credit`` check that no parent credit record is
 lost when two-beat CREDIT frames arrive back to back, which Input backpressure allows without a stall.
@@ -2288,8 +2292,8 @@ RAM wrappers.
      - 4-bit counts, FlipGuard 2
      - prove, unbounded
      - PASS
-     - The 16-bit counts of the build. Whether pna_parse and pna_repl retire every frame exactly once,
-       which the top-level suite checks.
+     - The 16-bit counts of the build. Whether pna_parse, pna_repl and pna_emit retire every frame
+       exactly once, which the top-level suite checks.
    * - ``credit_grant`` (``pna_credit_grant``)
      - Against a per-queue grant model: after 4 cycles without an update, G read for each queue equals
        slots + credit_batch x (batches completed since the last open or replay), the job flag is set
@@ -2341,8 +2345,8 @@ RAM wrappers.
      - PASS
      - The SID trie, whose root halves and copy-on-write nodes carry its versions, which ``sid_version``
        proves. Whether pna_parse tags its lookups as assumed, which the top-level suite checks. The
-       pass-through retires of ``pna_emit`` are tied off here (``tblmgr_ver`` proves the counts with all
-       three sources).
+       retires of ``pna_emit`` are tied off here (``tblmgr_ver`` proves the counts with all three
+       sources).
    * - ``sid_version`` (``pna_sid_lpm_trie``, ``pna_tblmgr_ver``)
      - Ownership of the trie's words, against a shadow of one watched word (any word of any node or leaf
        bank), which is pending when the allocator has handed it out since the last commit, shared when it
