@@ -690,8 +690,9 @@ one version to eight, which the three-bit count of ``pna_repl`` could not hold, 
 (``+verilator+error+limit+100``), the test ended with 49 frames of version 0 retired against 57 taken in,
 so eight retirements were lost and a ``commit`` waiting for them would never drain. The counts are now 6
 bits wide, and the line passes with at most 33 frames taken in and not yet retired. All 16 lines of the
-unit pass. The line takes under a second of simulation. We also ran ``random``, ``local_aggregate``, ``local_aggregate_version`` and ``grp_share`` on seeds 301
-to 306 by hand, all passing, and CI does not repeat them.
+unit pass, and the line takes under a second of simulation. On this revision we also ran ``random``,
+``local_aggregate``, ``local_aggregate_version`` and ``grp_share`` on seeds 301 to 306 and
+``retire_burst`` on seeds 301 to 308 by hand, all passing, and CI does not repeat them.
 
 pna_tblmgr
 ~~~~~~~~~~
