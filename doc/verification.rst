@@ -684,7 +684,7 @@ discarded frames, and every frame must retire exactly once.
        in must retire exactly once
      - model
 
-``retire_burst`` failed when it was written (design review, J3). The burst raised the retirement count of
+``retire_burst`` failed when it was written (design review J3). The burst raised the retirement count of
 one version to eight, which the three-bit count of ``pna_repl`` could not hold, so the assertion
 ``retire_no_overflow`` fired. Run with the assertion failure allowed to continue
 (``+verilator+error+limit+100``), the test ended with 49 frames of version 0 retired against 57 taken in,
@@ -1625,14 +1625,15 @@ in these lines, so every distance from 1 to 30 was reached with the output stopp
 ``commit_replica`` checks the rule of Tables and versions in the interface specification that a commit
 waits until the last replica of every frame looked up under the old version has been sent, in the same way
 as ``commit_passthrough`` does for pass-through frames. It failed in all four rounds when it was written
-(design review, J4). In each round the commit result was read 1,500 to 1,700 cycles after the commit was
+(design review J4). In each round the commit result was read 1,500 to 1,700 cycles after the commit was
 written, while the replica still waited for ``m_axis``, and the replica then left with the child of the old
 version. The replica buffer counted the frame as gone when its last beat was handed to the emitter, whose
 two-beat output stage then held the whole replica. The last beat of a frame's last replica now carries the
 frame's retire tag through that stage, and the line passes. It takes about a second of simulation. After
-that fix and the wider retirement counts of ``pna_repl`` (J3) we ran the whole top-level suite once, and
-all 122 lines of the three builds passed, with Scapy and tshark for the capture checks. The completion
-latency stayed at 24 cycles (``latency``, full build).
+that fix and the wider retirement counts of ``pna_repl`` (J3) we ran the whole top-level suite once, with
+Scapy and tshark for the capture checks. Of its 136 lines in the three builds, 135 passed, and
+``credit_flood``, a listed known failure, failed at the intake FIFO of ``pna_credit`` as listed. The
+completion latency stayed at 24 cycles (``latency``, full build).
 
 ``credit_flood`` and the unit test ``intake_queue_event`` of ``pna_credit`` check that no parent credit record is
 lost when two-beat CREDIT frames arrive back to back, which Input backpressure allows without a stall.
