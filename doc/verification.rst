@@ -1631,7 +1631,7 @@ version. The replica buffer counted the frame as gone when its last beat was han
 two-beat output stage then held the whole replica. The last beat of a frame's last replica now carries the
 frame's retire tag through that stage, and the line passes. It takes about a second of simulation. After
 that fix and the wider retirement counts of ``pna_repl`` (J3) we ran the whole top-level suite once, with
-Scapy and tshark for the capture checks. Of its 136 lines in the three builds, 135 passed, and
+Scapy and tshark for the capture checks. Of its 146 lines in the three builds, 145 passed, and
 ``credit_flood``, a listed known failure, failed at the intake FIFO of ``pna_credit`` as listed. The
 completion latency stayed at 24 cycles (``latency``, full build).
 
