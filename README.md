@@ -221,29 +221,26 @@ H8). The other runs did not pass or did not finish:
 
 ## Release status
 
-Release 1.0 is held, because `make pnr` has not passed: `pna_acl`, `pna_repl` and `pna_ctx` at their full
-size and `pna_accum` at the small build do not finish detailed routing in this machine's memory, the
-`release` block of `pna_sid_lpm` fails macro placement, and `pna_emit` and six blocks of `pna_sid_lpm`
-have not been laid out with the `make pnr` settings (Layout above). `make ci` passes on this
-revision (lint, elab, the tests once on coverage builds with the coverage check, the planted faults and the
-formal proofs). `make gls` passed on the release RTL before the RAM models stopped holding their read data
-and before the port-path and fault fixes since, and has not been run on this revision.
+Release 1.0 is held, because `make pnr` has not passed: `pna_repl` and `pna_ctx` at their full size and
+`pna_accum` at the small build have not finished a layout with the `make pnr` settings, and the blocks of
+`pna_sid_lpm` and `pna_emit` at the small build that are not in the Layout table above have not finished
+theirs. `make ci` passes on this revision (lint, elab, the tests once on coverage builds with the coverage
+check, the planted faults and the formal proofs). `make gls` passed on the release RTL before the RAM models
+stopped holding their read data and before the port-path and fault fixes since, and has not been run on
+this revision.
 
 ## Known issues
 
 Each line is a missing feature, a failing check or a weakness, with its reason.
 
-- `make pnr` does not pass, so the release is held. With the `make pnr` settings, `pna_csr`, `pna_tblmgr`,
-  `pna_credit` (small build) and both blocks of `pna_parse` routed with no DRC violation and no negative
-  slack at either corner (`make pnr`, Layout above); `pna_tblmgr`, `pna_credit` and the release block of
-  `pna_parse` on RTL that has changed since. `pna_acl` passed global routing with no setup or hold violation,
-  but its detailed route ran out of the machine's memory (23.3 GB after the first pass, 11,071 violations),
-  and `pna_repl` needed 22 GB in its first pass. The detailed router takes about 0.55 MB per instance, so
-  `pna_acl`, `pna_repl` and `pna_ctx` at their full size and `pna_accum` even at the small build (46,066
-  instances) do not route on a machine of 24 GB. `pna_ctx` passed at the small build, and the `alloc` and `root` blocks of
-  `pna_sid_lpm` passed. Its `release` block failed macro placement (no tiling for five macros in its small core), and
-  `pna_emit` at the small build and the other six blocks of `pna_sid_lpm` have not been laid out with
-  these settings.
+- `make pnr` does not pass, so the release is held. With the `make pnr` settings, `pna_csr`, `pna_acl`,
+  `pna_tblmgr`, `pna_credit` (small build), `pna_ctx` (small build), both blocks of `pna_parse` and the
+  blocks of `pna_sid_lpm` in the Layout table routed with no DRC violation and no negative slack at either
+  corner (`make pnr`, Layout above); `pna_tblmgr`, `pna_credit` and the release block of `pna_parse` on RTL
+  that has changed since. The detailed router takes about 0.55 MB per instance, so `pna_acl`, `pna_repl` and
+  `pna_ctx` at their full size and `pna_accum` even at the small build (46,066 instances) do not route in
+  24 GB of memory alone. `pna_acl` routed with a swap file in 2 hours, and `pna_repl`, `pna_ctx` at the full
+  size and `pna_accum` need runs of that kind, each of three hours or more.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
