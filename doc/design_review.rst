@@ -598,8 +598,8 @@ Review of the SID table capacity and the units behind the decision
 
 A third code review read ``pna_sid_lpm`` with ``pna_tblmgr``, ``pna_ctx``, ``pna_credit``, ``pna_accum``,
 ``pna_repl`` and ``pna_acl``, and turned each suspected fault into a failing test before it was reported.
-The layouts of the remaining blocks found J2. J6 is an assertion that could never fail, and no test can
-show it.
+Tests written from the specification found the gaps in J7, and the layouts of the remaining blocks found
+J2, J8 and J9. J6 is an assertion that could never fail, and no test can show it.
 
 .. list-table::
    :header-rows: 1
@@ -674,6 +674,32 @@ show it.
      - The sign of each of the four sums is registered beside it, and the assertion checks the one that
        the add writes.
      - ``unit:credit``, ``make test-top``
+   * - J7
+     - Tests written from the specification, section by section, found rules it left open: when a slot
+       is freed (and so when its credit packet is due), whether a latch cancels credit packets, whether a
+       replay's dropped aggregate counts in AggDropped, whether a closing queue is closed or draining
+       for the REDUCE checks, when ``COMMIT_BUSY`` is set, the wrap of the version number, the ``up``
+       prefix bits below its length, what the ACL update figures count, and every condition a Replicate
+       frame waits for at the replica buffer.
+     - minor
+     - Each is specified as the RTL behaves, which the tests checked.
+     - ``top:out_priority``, ``top:agg_dropped``, ``top:drain_order``, ``top:res_full_hold``,
+       ``top:cmd_reject``, ``top:hdr_matrix``, ``top:hold_repl``
+   * - J8
+     - Laid out alone, the ``lookup`` block of ``pna_sid_lpm`` failed setup at WC by 233 ps from a bank's
+       read data to the next bank's address, because both are block ports with 30 % of the period given
+       to the other side, where the unit has a macro pin (218 ps clock-to-output, 50 ps setup) behind a
+       bank mux.
+     - minor
+     - The ports between ``lookup`` and the bank block leave 20 % of the period to the macro side and 80 %
+       to the logic side.
+     - ``make pnr``
+   * - J9
+     - The ``update`` block of ``pna_sid_lpm`` (2,939 ports) stopped at pin placement, because its core,
+       sized from its cells, had an edge for 2,580 pins.
+     - minor
+     - The core is sized for its pins as well, at about ten pins per um of edge with a quarter more.
+     - ``make pnr``
 
 SID trie strides and storage
 ----------------------------
