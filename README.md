@@ -201,6 +201,7 @@ threads (22.6 GB resident at the peak, 11,071 violations after the first pass an
 | `pna_sid_lpm_walk` | block of `pna_sid_lpm` | +521 | +91 | +908 | +40 | 0 | 0 | 0 | 7,546 | 45.5 % | 0 | pass |
 | `pna_sid_lpm_rebuild` | block of `pna_sid_lpm` | +160 | +98 | +592 | +50 | 0 | 0 | 0 | 6,894 | 43.5 % | 0 | pass |
 | `pna_sid_lpm_lookup` | block of `pna_sid_lpm` | +43 | +53 | +556 | +26 | 0 | 0 | 0 | 15,863 | 42.8 % | 0 | pass |
+| `pna_sid_lpm_mknode` | block of `pna_sid_lpm` | +40 | +85 | +541 | +49 | 0 | 0 | 0 | 3,592 | 43.4 % | 0 | pass |
 
 TNS is the total negative slack of setup and hold at both corners. Every run in the table used the `make
 pnr` settings. `pna_tblmgr` and `pna_credit` ran before their port paths were taken off their RAM and load
@@ -217,7 +218,7 @@ H8). The other runs did not pass or did not finish:
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. It was not run at the full size with the `make pnr` settings, because its detailed route would not fit in memory; the small build passed instead (table above). |
 | `pna_emit` | small | 1 | Before the `make pnr` settings: setup WNS -63.5 ps after global routing, on a path cut in the RTL since (design review G4). Not laid out with the `make pnr` settings. |
 | `pna_accum` | small | 1 | Stopped at clock tree synthesis. It has 46,066 instances at the small build, because its lane ALU does not scale with the size parameters, so its detailed route would need about 25 GB. |
-| `pna_sid_lpm` | blocks | 1 for each block, 2 for `release` and `lookup` | `alloc`, `root`, `release`, `walk`, `rebuild` and `lookup` passed (table above). The first `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so a block of at most eight macros now gets a core of at least three times its macros with their halos (design review J2). The first `lookup` (17,568 cells) routed clean and failed setup at WC by 233 ps (TNS -7.8 ns), on paths from a bank's read data through the next level's address calculation to the next bank's address, both block ports with the 30 % budget. In the unit these ports are macro pins behind a bank mux, so the ports between `lookup` and the bank block now leave 20 % of the period to the macro side (`syn/config.mk`, BLOCK PORT BUDGETS), and the second `lookup` passed. The first `update` stopped at pin placement, because its 2,939 ports did not fit on the edge of its core, which is now sized for its pins as well. |
+| `pna_sid_lpm` | blocks | 1 for each block, 2 for `release` and `lookup` | `alloc`, `root`, `release`, `walk`, `rebuild`, `lookup` and `mknode` passed (table above). The first `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so a block of at most eight macros now gets a core of at least three times its macros with their halos (design review J2). The first `lookup` (17,568 cells) routed clean and failed setup at WC by 233 ps (TNS -7.8 ns), on paths from a bank's read data through the next level's address calculation to the next bank's address, both block ports with the 30 % budget. In the unit these ports are macro pins behind a bank mux, so the ports between `lookup` and the bank block now leave 20 % of the period to the macro side (`syn/config.mk`, BLOCK PORT BUDGETS), and the second `lookup` passed. The first `update` stopped at pin placement, because its 2,939 ports did not fit on the edge of its core, which is now sized for its pins as well. |
 
 ## Release status
 
