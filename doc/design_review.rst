@@ -589,8 +589,9 @@ H8.
        queue event starts no job could never fire, and the ACL's check that no waiting rule is pending
        fired on a legal command taken in the cycle of a reclaim answer.
      - minor
-     - The first checks the job load one cycle after the take, the second the masks where the command
-       reads them. Four assertions that could never fire or repeated another were made real or removed.
+     - The first checks that no job runs for a queue with a queue event in its take or load cycle, the
+       second the masks where the command reads them. Four assertions that could never fire or repeated
+       another were made real or removed.
      - ``unit:acl/reclaim_cmd``, ``unit:credit``
 
 Review of the SID table capacity and the units behind the decision

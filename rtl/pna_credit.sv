@@ -242,7 +242,7 @@ module pna_credit
   `PNA_ASSERT_KNOWN(slot_free_valid_known, slot_free_valid_i)
   `PNA_ASSERT_KNOWN(parent_credit_take_valid_known, parent_credit_take_valid_i)
   `PNA_ASSERT_KNOWN(child_rd_ready_known, child_rd_ready_i)
-  `PNA_ASSERT(one_cfg_user, !(intake_gnt && jobs_gnt))
+  `PNA_ASSERT(intake_kept, (intake_req && !intake_gnt) |=> (intake_req && $stable(intake_addr)))
   `PNA_ASSERT(held_not_overwritten, held_load |-> (!held_q || cfg_write))
   `PNA_ASSERT(held_written_next_cycle, held_q |-> (cfg_write && (cfg_addr == held_qid_q)))
   `PNA_COVER(event_write_held, held_load && !held_q)

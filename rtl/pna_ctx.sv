@@ -303,7 +303,8 @@ module pna_ctx
   `PNA_ASSERT(lpm_lag, 32'(LookupCntW'(lkup_seen_q - lpm_seen_q)) <= MaxLookups)
   `PNA_ASSERT(dec_lag, 32'(LookupCntW'(lkup_seen_q - dec_seen_q)) <= MaxLookups + 2)
   `PNA_ASSERT(dec_spacing, dec_valid_o |=> !dec_valid_o)
-  `PNA_ASSERT(ctx_one_access, !(lk_ctx_re && dc_ctx_we))
+  // A write-back held for a speculative read must get the port in the next cycle
+  `PNA_ASSERT(ctx_read_spacing, lk_ctx_re |=> !lk_ctx_re)
   `PNA_ASSERT(queue_event_one_cycle, queue_event_valid_o |=> !queue_event_valid_o)
   `PNA_ASSERT_KNOWN(queue_event_valid_known, queue_event_valid_o)
 

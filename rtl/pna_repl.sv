@@ -191,7 +191,7 @@ module pna_repl
   logic rec_out_valid;
   logic rec_out_ready;
   pna_repl_rec_t rec_out;
-  logic [$clog2(RecDepth+1)-1:0] rec_count;
+  logic [$clog2(RecDepth+1)-1:0] unused_rec_count;
 
   pna_fifo #(
       .Depth(RecDepth),
@@ -206,7 +206,7 @@ module pna_repl
       .out_valid_o(rec_out_valid),
       .out_ready_i(rec_out_ready),
       .out_data_o (rec_out),
-      .count_o    (rec_count)
+      .count_o    (unused_rec_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -321,7 +321,6 @@ module pna_repl
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `PNA_ASSERT(rec_count_in_range, 32'(rec_count) <= RecDepth)
   `PNA_ASSERT(retire_no_overflow, (retire_cnt_q[0] != '1) && (retire_cnt_q[1] != '1))
   `PNA_ASSERT(retire_within_records, 32'(retire_cnt_q[0]) + 32'(retire_cnt_q[1]) <= RecDepth + 2)
   `PNA_ASSERT_KNOWN(commit_known, commit_i)

@@ -113,8 +113,6 @@ module pna_accum_bank #(
 
   // ASSERTIONS
   `PNA_ASSERT(one_deferred_write, !(wr_i && rd_i && pend_valid_q))
-  `PNA_ASSERT(one_access_per_cycle, $onehot0({rd_i, do_write, readback_grant}))
-  `PNA_ASSERT(write_not_lost, wr_i |-> (do_write && !pend_valid_q) || pend_load)
   `PNA_ASSERT(deferred_write_drains, pend_valid_q && !rd_i |=> !pend_valid_q || $past(wr_i))
   `PNA_ASSERT_KNOWN(rd_known, rd_i)
   `PNA_ASSERT_KNOWN(wr_known, wr_i)

@@ -344,6 +344,6 @@ module pna_acl_upd
       (state_q inside {StRowRead, StRowWrite, StRowHold}) |-> (!live_mask_i[cmd_q.rule] && !pend_mask_i[cmd_q.rule] && !waiting_q[cmd_q.rule]))
   `PNA_ASSERT(
       rewrite_one_bit,
-      (state_q == StRowWrite) |-> ((((qid_new ^ qid_rdata_i) & ~rule_bit) == '0) && (((slot_new ^ slot_rdata) & {GroupTables{~rule_bit}}) == '0)))
+      (state_q == StRowWrite) |-> ((((qid_wdata_o ^ qid_rdata_i) & ~rule_bit) == '0) && (((slot_wdata ^ slot_rdata) & {GroupTables{~rule_bit}}) == '0)))
 
 endmodule

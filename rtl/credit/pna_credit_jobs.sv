@@ -285,6 +285,27 @@ module pna_credit_jobs
           count: CreditW'(ent_batch_q[head_ptr_q])
       };
 
+  // Queue events of the last two cycles
+  logic              event_1q;
+  logic              event_2q;
+  logic [QAddrW-1:0] event_qid_1q;
+  logic [QAddrW-1:0] event_qid_2q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_1q <= 1'b0;
+      event_2q <= 1'b0;
+    end else begin
+      event_1q <= queue_event_valid_i;
+      event_2q <= event_1q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    event_qid_1q <= queue_event_q;
+    event_qid_2q <= event_qid_1q;
+  end
+
   `PNA_ASSERT(ring_bounded, 32'(used_q) <= Depth)
   `PNA_ASSERT(rsp_expected, child_rd_rsp_valid_i |-> (reads_q != '0))
   `PNA_ASSERT(rsp_slot_allocated, child_rd_rsp_valid_i |-> !filled_q[fill_ptr_q])
@@ -293,7 +314,9 @@ module pna_credit_jobs
               (child_rd_valid_o && !child_rd_ready_i) |=> (child_rd_valid_o && $stable
               (child_rd_idx_o)))
   `PNA_ASSERT(out_entry_kept, out_ring_q |-> (credit_packet_o == $past(head_entry)))
-  `PNA_ASSERT(cancelled_take_no_load, (take_valid_o && sel_kill) |=> !load_q)
+  // No job runs for a queue that had a queue_event in its take or load cycle, or since
+  `PNA_ASSERT(job_after_load_event, job_valid_q |-> !(event_1q && (event_qid_1q == job_qid_q)))
+  `PNA_ASSERT(job_after_take_event, job_valid_q |-> !(event_2q && (event_qid_2q == job_qid_q)))
   `PNA_ASSERT(
       credit_packet_stable,
       (credit_packet_valid_o && !credit_packet_ready_i) |=> (credit_packet_valid_o && $stable

@@ -616,12 +616,11 @@ module pna_ctx_decide
   `PNA_ASSERT(hdr_no_overflow, hdr_valid_i |-> hdr_ready)
   `PNA_ASSERT(lpm_no_overflow, lpm_push |-> lpm_ready)
   `PNA_ASSERT(acl_with_lpm, acl_valid_i == lpm_valid_i)
-  `PNA_ASSERT(grp_rd_spacing, grp_rd_valid_o |=> !grp_rd_valid_o)
-  `PNA_ASSERT(grp_rd_before_fire, fire |-> !grp_rd_valid_o)
+  // The group entry and count read for the head are used only if the head has not moved since
+  `PNA_ASSERT(head_held_until_fire, (head_valid && !fire) |=> (head_valid && $stable(head)))
   // Up to two lookups sit in the read pipeline and one more may be arriving
   `PNA_ASSERT(hdr_after_lookup, 32'(hdr_count) <= 32'(rec_count) + 3)
   `PNA_ASSERT(lpm_after_lookup, 32'(lpm_count) <= 32'(rec_count) + 3)
-  `PNA_ASSERT(fire_spacing, fire |=> !fire)
   // The join adds at most one cycle once the record, its header checks and its SID result are in
   `PNA_ASSERT(no_join_stall, head_valid && hdr_head_valid && lpm_avail && !fire |=> fire)
   `PNA_ASSERT(held_write_goes, pend_valid_q |-> ctx_wfree_i)

@@ -412,14 +412,18 @@ module pna_repl_wr
               local_aggregate_fire |-> ((resv_q != '0) || (resv_pend_q != '0)))
   `PNA_ASSERT(one_space_event, !(discard && (rpl_start || hold_set)))
   `PNA_ASSERT(one_source, !(rpl_fire && local_aggregate_fire))
-  `PNA_ASSERT(one_start_pending, (hold_q && rpl_first && rpl_valid_i) |-> !hold_set)
+  // The held reservation is released only by its own frame start
+  `PNA_ASSERT(held_frame_waits,
+              hold_q |-> (rpl_valid_i && rpl_first && (hold_lines_q == new_lines)))
   `PNA_ASSERT(rec_room, rec_valid_o |-> rec_ready_i)
   `PNA_ASSERT(frame_fits_buffer,
               (rpl_valid_i && rpl_first) |-> (32'(rpl_i.frame_bytes) <= RingLines * BeatBytes))
   `PNA_ASSERT(rpl_two_beats, rpl_start |-> !rpl_i.beat.last)
   `PNA_ASSERT(local_aggregate_two_beats, local_aggregate_start |-> !local_aggregate_i.beat.last)
-  `PNA_ASSERT(local_aggregate_entry_before_last,
-              (local_aggregate_fire && !local_aggregate_first) |-> (grp_st_q != GrpWait))
+  // The group entry of a local aggregate is asked until granted, with its own gid and version
+  `PNA_ASSERT(grp_rd_held, (grp_rd_valid_o && !grp_rd_ready_i) |=> grp_rd_valid_o)
+  `PNA_ASSERT(grp_rd_gid_held, (grp_rd_valid_o && !grp_rd_ready_i) |=> $stable(grp_rd_gid_o))
+  `PNA_ASSERT(grp_rd_ver_held, (grp_rd_valid_o && !grp_rd_ready_i) |=> $stable(grp_rd_ver_o))
   `PNA_ASSERT(
       local_aggregate_fits_buffer,
       local_aggregate_fire |-> (local_aggregate_first || (beats_q < (RingCntW + 1)'(RingLines))))
