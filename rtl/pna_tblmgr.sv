@@ -280,7 +280,9 @@ module pna_tblmgr
       StSkip: begin
         if (pop) begin
           remaining_d = remaining_q - 12'd1;
-          if (remaining_q == 12'd1) state_d = StPost;
+          if (remaining_q == 12'd1) begin
+            state_d = StPost;
+          end
         end
       end
 
@@ -311,7 +313,9 @@ module pna_tblmgr
       end
 
       StSidReq: begin
-        if (sid_cmd_ready_i) state_d = StSidWait;
+        if (sid_cmd_ready_i) begin
+          state_d = StSidWait;
+        end
       end
 
       StSidWait: begin
@@ -322,7 +326,9 @@ module pna_tblmgr
       end
 
       StAclReq: begin
-        if (acl_cmd_ready_i) state_d = StAclWait;
+        if (acl_cmd_ready_i) begin
+          state_d = StAclWait;
+        end
       end
 
       StAclWait: begin
@@ -333,7 +339,9 @@ module pna_tblmgr
       end
 
       StQueueReq: begin
-        if (qcmd_ready_i) state_d = StQueueWait;
+        if (qcmd_ready_i) begin
+          state_d = StQueueWait;
+        end
       end
 
       StQueueWait: begin
@@ -344,7 +352,9 @@ module pna_tblmgr
       end
 
       StStatReq: begin
-        if (stat_rd_ready_i) state_d = StStatWait;
+        if (stat_rd_ready_i) begin
+          state_d = StStatWait;
+        end
       end
 
       StStatWait: begin
@@ -357,7 +367,9 @@ module pna_tblmgr
       StChild: begin
         if (pop) begin
           remaining_d = remaining_q - 12'd1;
-          if (remaining_q == 12'd1) state_d = StChildWr;
+          if (remaining_q == 12'd1) begin
+            state_d = StChildWr;
+          end
         end
       end
 
@@ -379,7 +391,9 @@ module pna_tblmgr
       end
 
       StPost: begin
-        if (res_valid_o && res_ready_i) state_d = StIdle;
+        if (res_valid_o && res_ready_i) begin
+          state_d = StIdle;
+        end
       end
 
       default: state_d = StIdle;

@@ -195,14 +195,26 @@ module pna_sid_lpm_decide #(
   always_comb begin
     status = StatOk;
     if (is_int) begin
-      if (!del_i && int_present) status = StatDup;
-      if (del_i && !int_present) status = StatNotFound;
+      if (!del_i && int_present) begin
+        status = StatDup;
+      end
+      if (del_i && !int_present) begin
+        status = StatNotFound;
+      end
     end else begin
-      if (!del_i && qhit != '0) status = StatDup;
-      if (del_i && qhit == '0) status = StatNotFound;
+      if (!del_i && qhit != '0) begin
+        status = StatDup;
+      end
+      if (del_i && qhit == '0) begin
+        status = StatNotFound;
+      end
     end
-    if (status == StatOk && !del_i && 32'(count_i) >= MaxPrefixes) status = StatFull;
-    if (status == StatOk && 32'(defer_count_i) + MaxOld > DeferDepth) status = StatFull;
+    if (status == StatOk && !del_i && 32'(count_i) >= MaxPrefixes) begin
+      status = StatFull;
+    end
+    if (status == StatOk && 32'(defer_count_i) + MaxOld > DeferDepth) begin
+      status = StatFull;
+    end
 
     if (status != StatOk) begin
       route = RouteReject;
