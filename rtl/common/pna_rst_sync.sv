@@ -7,6 +7,8 @@ module pna_rst_sync #(
     output logic rst_no
 );
 
+  `include "pna_assert.svh"
+
   // PARAMETER CHECK
   if (Stages < 2) begin : g_stages_check
     $error("pna_rst_sync: Stages must be at least 2");
@@ -23,5 +25,10 @@ module pna_rst_sync #(
   end
 
   assign rst_no = sync_q[Stages-1];
+
+  // ASSERTIONS
+  `PNA_ASSERT_KNOWN(rst_known, rst_no)
+  // The output releases on a clock edge, no sooner than Stages edges after the input
+  `PNA_ASSERT(release_after_stages, $rose(rst_no) |-> $past(rst_ni, Stages))
 
 endmodule
