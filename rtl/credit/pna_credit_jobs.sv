@@ -285,6 +285,7 @@ module pna_credit_jobs
           count: CreditW'(ent_batch_q[head_ptr_q])
       };
 
+`ifndef SYNTHESIS
   // Queue events of the last two cycles
   logic              event_1q;
   logic              event_2q;
@@ -305,6 +306,7 @@ module pna_credit_jobs
     event_qid_1q <= queue_event_q;
     event_qid_2q <= event_qid_1q;
   end
+`endif
 
   `PNA_ASSERT(ring_bounded, 32'(used_q) <= Depth)
   `PNA_ASSERT(rsp_expected, child_rd_rsp_valid_i |-> (reads_q != '0))
