@@ -1540,9 +1540,9 @@ been run on this revision.
 
 The four tests from ``trunc_hold`` to ``cnt_burst`` (six lines) were written from the interface
 specification for three faults that an RTL review found, and drive them at the ports only. All six lines
-fail on this revision and are listed known failures. To see what the ports show past the engine's own
-assertions, we also ran them on builds made with Verilator's ``--no-assert``, which are not part of the
-suite:
+failed before the fixes of design review H1 to H3 and were listed known failures, and they pass since. To
+see what the ports showed past the engine's own assertions, we also ran them on builds made with
+Verilator's ``--no-assert``, which are not part of the suite:
 
 - ``trunc_hold`` and the three ``trunc_mix`` lines stop at the engine's assertion
   ``releases_spaced_two`` in their first round, because two truncated completing contributions (two beats
