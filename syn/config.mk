@@ -57,6 +57,13 @@ PNA_PORT_BUDGETS_sid_lpm_lookup := $(foreach port,$(PNA_BANK_REQUESTS),$(port)_o
                                    $(foreach port,$(PNA_BANK_READS),$(port)_i*=0.20)
 PNA_PORT_BUDGETS_sid_lpm_mem    := $(foreach port,$(PNA_BANK_REQUESTS),$(port)_i*=0.80) \
                                    $(foreach port,$(PNA_BANK_READS),$(port)_o*=0.80)
+# The update block takes the walk's results from the walk's flops and hands the rebuild a command that
+# the rebuild loads into flops at its start, so those ports leave 15 %.
+PNA_WALK_RESULTS     := wk_bottom wk_bucket wk_bucket_n wk_intw wk_path wk_path_priv wk_rt
+PNA_REBUILD_COMMANDS := cur leaf level new_hi new_lo old_hi old_lo start tgt tgt_leaf tgt_node tgt_v \
+                        wmode wnew wnew_v
+PNA_PORT_BUDGETS_sid_lpm_update := $(foreach port,$(PNA_WALK_RESULTS),$(port)_i*=0.15) \
+                                   $(foreach port,$(PNA_REBUILD_COMMANDS),rebuild_$(port)_o*=0.15)
 export PNA_PORT_BUDGETS = $(PNA_PORT_BUDGETS_$(PNA_BLOCK))
 
 ifeq ($(wildcard $(PNA_ROOT)/rtl/pna_$(PNA_UNIT).f)$(filter top,$(PNA_UNIT)),)
