@@ -690,10 +690,11 @@ J2, J8 and J9. J6 is an assertion that could never fail, and no test can show it
      - Laid out alone, the ``lookup`` block of ``pna_sid_lpm`` failed setup at WC by 233 ps from a bank's
        read data to the next bank's address, because both are block ports with 30 % of the period given
        to the other side, where the unit has a macro pin (218 ps clock-to-output, 50 ps setup) behind a
-       bank mux.
+       bank mux. The ``update`` block failed the same way by 142 ps, from the walk's results to the
+       rebuild's command, where the unit has the walk's flops and the flops that the rebuild loads.
      - minor
      - The ports between ``lookup`` and the bank block leave 20 % of the period to the macro side and 80 %
-       to the logic side.
+       to the logic side, and those of ``update`` to the walk and the rebuild leave 15 %.
      - ``make pnr``
    * - J9
      - The ``update`` block of ``pna_sid_lpm`` (2,939 ports) stopped at pin placement, because its core,
