@@ -123,12 +123,16 @@ module pna_credit_intake
     end
   end
 
+  // Reads take the configuration port ahead of queue events, so a second record no longer waits behind a
+  // first one and the count is left for the assertions of pna_fifo.
+  logic unused_fifo_count;
+  assign unused_fifo_count = ^fifo_count;
+
   // ASSERTIONS
   `PNA_ASSERT(fifo_has_room, in_push |-> in_ready)
   `PNA_ASSERT(credit_intake_qid_in_range, in_push |-> (32'(credit_intake_i.qid) < NumQueues))
   `PNA_ASSERT(gnt_when_req, cfg_gnt_i |-> cfg_req_o)
   `PNA_ASSERT_KNOWN(credit_intake_valid_known, credit_intake_valid_i)
-  `PNA_COVER(fifo_backlog, fifo_count > FifoCntW'(1))
   `PNA_COVER(event_at_read,
              cfg_gnt_i && queue_event_valid_i && (queue_event_qid_i == QAddrW'(head_rec.qid)))
 
