@@ -207,7 +207,9 @@ threads (22.6 GB resident at the peak, 11,071 violations after the first pass an
 TNS is the total negative slack of setup and hold at both corners. Every run in the table used the `make
 pnr` settings. `pna_tblmgr` and `pna_credit` ran before their port paths were taken off their RAM and load
 enables (architecture notes, Port paths), and `pna_credit` and `pna_parse_release` before parent credit records
-were checked against their frame's Tag (design review H6), so their RTL has changed since. `pna_csr` passed
+were checked against their frame's Tag (design review H6), and `pna_emit` before the replica's retire
+tag joined its output stage (design review J4), so their RTL has changed since. The RTL of `pna_acl` has
+changed since its run only in assertions. `pna_csr` passed
 at its third attempt. The first, before the `make pnr` settings, failed setup at WC by 67 ps on the path from
 the AXI4-Lite write valid into the command FIFO's write enable, which the RTL now takes from a register
 (design review G3), and the second failed macro placement, which led to the core sizing above (design review
