@@ -203,6 +203,7 @@ threads (22.6 GB resident at the peak, 11,071 violations after the first pass an
 | `pna_sid_lpm_rebuild` | block of `pna_sid_lpm` | +160 | +98 | +592 | +50 | 0 | 0 | 0 | 6,894 | 43.5 % | 0 | pass |
 | `pna_sid_lpm_lookup` | block of `pna_sid_lpm` | +43 | +53 | +556 | +26 | 0 | 0 | 0 | 15,863 | 42.8 % | 0 | pass |
 | `pna_sid_lpm_mknode` | block of `pna_sid_lpm` | +40 | +85 | +541 | +49 | 0 | 0 | 0 | 3,592 | 43.4 % | 0 | pass |
+| `pna_sid_lpm_update` | block of `pna_sid_lpm` | +36 | +88 | +483 | +38 | 0 | 0 | 0 | 14,898 | 19.8 % | 0 | pass |
 
 TNS is the total negative slack of setup and hold at both corners. Every run in the table used the `make
 pnr` settings. `pna_tblmgr` and `pna_credit` ran before their port paths were taken off their RAM and load
@@ -220,7 +221,7 @@ H8). The other runs did not pass or did not finish:
 | `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations at 22 GB. It was not run again, because its detailed route does not fit in this machine's memory. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. It was not run at the full size with the `make pnr` settings, because its detailed route would not fit in memory; the small build passed instead (table above). |
 | `pna_accum` | small | 1 | Stopped at clock tree synthesis. It has 46,066 instances at the small build, because its lane ALU does not scale with the size parameters, so its detailed route would need about 25 GB. |
-| `pna_sid_lpm` | blocks | 1 for each block, 2 for `release` and `lookup`, 3 for `update` | `alloc`, `root`, `release`, `walk`, `rebuild`, `lookup` and `mknode` passed (table above). The first `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so a block of at most eight macros now gets a core of at least three times its macros with their halos (design review J2). The first `lookup` (17,568 cells) routed clean and failed setup at WC by 233 ps (TNS -7.8 ns), on paths from a bank's read data through the next level's address calculation to the next bank's address, both block ports with the 30 % budget. In the unit these ports are macro pins behind a bank mux, so the ports between `lookup` and the bank block now leave 20 % of the period to the macro side (`syn/config.mk`, BLOCK PORT BUDGETS), and the second `lookup` passed. The first `update` stopped at pin placement, because its 2,939 ports did not fit on the edge of its core, which is now sized for its pins as well (design review J9). The second routed clean and failed setup at WC by 142 ps (TNS -8.2 ns) from the walk's bucket (`wk_bucket_i`) through the update's compare to the rebuild's command (`rebuild_new_hi_o`), again two block ports with the 30 % budget, where the unit has the walk's flops on one side and the flops that the rebuild loads at its start on the other. Those ports now leave 15 % (`syn/config.mk`, BLOCK PORT BUDGETS). |
+| `pna_sid_lpm` | blocks | 1 for each block, 2 for `release`, `lookup` and `mem`, 3 for `update` | `alloc`, `root`, `release`, `walk`, `rebuild`, `lookup`, `mknode` and `update` passed (table above). The first `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so a block of at most eight macros now gets a core of at least three times its macros with their halos (design review J2). The first `lookup` (17,568 cells) routed clean and failed setup at WC by 233 ps (TNS -7.8 ns), on paths from a bank's read data through the next level's address calculation to the next bank's address, both block ports with the 30 % budget. In the unit these ports are macro pins behind a bank mux, so the ports between `lookup` and the bank block now leave 20 % of the period to the macro side (`syn/config.mk`, BLOCK PORT BUDGETS), and the second `lookup` passed. The first `update` stopped at pin placement, because its 2,939 ports did not fit on the edge of its core, which is now sized for its pins as well (design review J9). The second routed clean and failed setup at WC by 142 ps (TNS -8.2 ns) from the walk's bucket (`wk_bucket_i`) through the update's compare to the rebuild's command (`rebuild_new_hi_o`), again two block ports with the 30 % budget, where the unit has the walk's flops on one side and the flops that the rebuild loads at its start on the other. Those ports now leave 15 % (`syn/config.mk`, BLOCK PORT BUDGETS), and the third `update` passed. The first `mem` (221 macros, 1,313 um2 of cells) failed macro placement in a core of 1.27 times its macros with their halos (the annealer found no placement for the macros of one node bank), so a block whose cells are under a tenth of its macro area now gets twice that area. |
 
 ## Release status
 
