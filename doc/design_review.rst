@@ -623,9 +623,11 @@ J2, J8 and J9. J6 is an assertion that could never fail, and no test can show it
      - ``unit:sid_lpm/wide_level10``, ``unit:sid_lpm/wide_level1``
    * - J2
      - The ``release`` block of ``pna_sid_lpm`` (471 cells, five macros) found no macro tiling in a core
-       sized at 13.8 % from its area alone.
+       sized at 13.8 % from its area alone, and the bank block (221 macros, few cells) found none at 1.27
+       times its macros with their halos.
      - minor
-     - A block of at most eight macros gets a core of at least three times its macros with their halos.
+     - A block of at most eight macros gets a core of at least three times its macros with their halos,
+       and a block whose cells are under a tenth of its macro area gets twice.
      - ``make pnr``
    * - J3
      - While the output is stopped, 32 local aggregates of an empty group fill the record FIFO of
