@@ -91,8 +91,8 @@ Unit testbenches
 ----------------
 
 Each table lists the lines of the unit's ``tests.txt``. Several lines can run one test with other seeds or
-knobs. In the last CI run all 127 lines of the unit test lists passed. The line ``retire_burst`` of
-``pna_repl`` was added after that run, and it passes since its fault was fixed (see ``pna_repl``).
+knobs. In the last CI run all 155 lines of the unit test lists passed, and no unit test is a listed known
+failure.
 
 pna_parse
 ~~~~~~~~~
@@ -2953,8 +2953,8 @@ Results
 ~~~~~~~
 
 The last run was the coverage stage of a run of ``.ci/run`` on a clean clone of this revision (see Run
-time), reported again with the two exclusions of the RAM models' noise generator. All 145 unit lines and all 92 top-level lines passed on the instrumented builds, and each left
-its data file.
+time). All 155 unit lines and all 146 top-level lines passed on the instrumented builds, and each left its
+data file.
 
 .. list-table::
    :header-rows: 1
@@ -2966,13 +2966,13 @@ its data file.
      - Lines excluded
      - Branches excluded
    * - pna_accum
-     - 181 / 181 (100.0 %)
-     - 78 / 78 (100.0 %)
+     - 180 / 180 (100.0 %)
+     - 76 / 76 (100.0 %)
      - 0
      - 0
    * - pna_acl
-     - 221 / 221 (100.0 %)
-     - 68 / 68 (100.0 %)
+     - 223 / 223 (100.0 %)
+     - 70 / 70 (100.0 %)
      - 1
      - 0
    * - common
@@ -2981,48 +2981,53 @@ its data file.
      - 4
      - 6
    * - pna_credit
-     - 340 / 340 (100.0 %)
-     - 124 / 124 (100.0 %)
+     - 370 / 370 (100.0 %)
+     - 138 / 138 (100.0 %)
      - 0
      - 0
    * - pna_csr
-     - 253 / 253 (100.0 %)
-     - 66 / 66 (100.0 %)
+     - 266 / 266 (100.0 %)
+     - 68 / 68 (100.0 %)
      - 12
      - 0
    * - pna_ctx
-     - 574 / 574 (100.0 %)
+     - 577 / 577 (100.0 %)
      - 148 / 148 (100.0 %)
      - 0
      - 0
    * - pna_emit
-     - 591 / 599 (98.7 %)
-     - 189 / 194 (97.4 %)
+     - 615 / 623 (98.7 %)
+     - 201 / 206 (97.6 %)
      - 0
      - 0
    * - pna_parse
-     - 345 / 345 (100.0 %)
-     - 128 / 128 (100.0 %)
+     - 359 / 359 (100.0 %)
+     - 134 / 134 (100.0 %)
      - 0
      - 0
    * - pna_repl
-     - 338 / 338 (100.0 %)
-     - 136 / 136 (100.0 %)
+     - 341 / 341 (100.0 %)
+     - 138 / 138 (100.0 %)
      - 0
      - 2
    * - pna_sid_lpm
-     - 1,778 / 1,780 (99.9 %)
-     - 501 / 502 (99.8 %)
+     - 1,794 / 1,796 (99.9 %)
+     - 503 / 504 (99.8 %)
      - 8
      - 2
    * - pna_tblmgr
-     - 320 / 320 (100.0 %)
+     - 328 / 328 (100.0 %)
      - 126 / 126 (100.0 %)
      - 1
      - 0
+   * - pna_top
+     - 3 / 3 (100.0 %)
+     - 2 / 2 (100.0 %)
+     - 0
+     - 0
    * - whole RTL
-     - 5,005 / 5,015 (99.8 %)
-     - 1,594 / 1,600 (99.6 %)
+     - 5,120 / 5,130 (99.8 %)
+     - 1,634 / 1,640 (99.6 %)
      - 26
      - 10
 
@@ -3152,10 +3157,9 @@ Run time
 ~~~~~~~~
 
 We ran the whole of ``.ci/run`` on a clean clone of this revision, with an empty ``HOME`` and ``taskset -c
-0,1``, while a detailed route of 20 GB ran on the shared eight-core machine at a higher priority than the
-tests. It passed in 44.1 minutes (2,645 seconds), with every stage running two jobs at a time. The revision
-before this one's fixes and tests passed in 55.6 minutes on two cores with two layouts running, and in 20.4
-minutes on eight idle cores, with 145 unit and 92 top-level lines.
+0,1``, while two layouts ran on the shared eight-core machine at a higher priority than the tests. It
+passed in 42.9 minutes (2,571 seconds), with every stage running two jobs at a time. The revision before
+this one's fixes and tests passed in 44.1 minutes the same way, with 149 unit and 116 top-level lines.
 
 .. list-table::
    :header-rows: 1
@@ -3168,33 +3172,28 @@ minutes on eight idle cores, with 145 unit and 92 top-level lines.
    * - ``lint``
      - Verilator and slang at the three builds
      - PASS
-     - 22
+     - 24
    * - ``elab``
      - Yosys at the three builds
      - PASS
      - 31
    * - ``coverage``
-     - 13 instrumented builds (565 s), 149 unit lines and 116 top-level lines (no known failure), merge and
+     - 13 instrumented builds (542 s), 155 unit lines and 146 top-level lines (no known failure), merge and
        report
      - PASS
-     - 1,234
+     - 1,286
    * - ``mutants``
      - the 34 rows of the planted-fault table: 29 killed, M03 proved by the ``accum_miter`` proof, M08 and
        M12 waived, M30 and M43 proved by eqy
      - PASS
-     - 1,164
+     - 1,061
    * - ``formal``
      - 25 SymbiYosys tasks, two at a time, and ``tb_formal`` (seed 1)
      - PASS
-     - 181
+     - 160
 
-The rest is the Python environment for Scapy. Of the proofs ``ctx_slot`` with fan-in 3 (51 s),
-``emit_ctl`` (47 s) and ``emit_sched`` (43 s) took the longest, each under a tenth of its limit. Nothing
-had to leave CI to fit in 120 minutes. The five ``latch_bound`` and ``credit_decided`` lines were merged
-after this run. A second run the same way, on the revision with them, passed in 42.9 minutes (2,573
-seconds: coverage 1,153 s, mutants 1,170 s, formal 190 s).
-The seven lines from ``hdr_matrix`` to ``drain_order`` came after both runs. They take about 11 seconds
-on one core on plain builds.
+The rest is the Python environment for Scapy. Nothing had to leave CI to fit in 120 minutes. Only
+documents and layout settings changed after the clone of this run.
 
 Gate-level test
 ---------------
