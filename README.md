@@ -221,14 +221,13 @@ H8). The other runs did not pass or did not finish:
 | `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations at 22 GB. It was not run again, because its detailed route does not fit in this machine's memory. |
 | `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. It was not run at the full size with the `make pnr` settings, because its detailed route would not fit in memory; the small build passed instead (table above). |
 | `pna_accum` | small | 1 | Stopped at clock tree synthesis. It has 46,066 instances at the small build, because its lane ALU does not scale with the size parameters, so its detailed route would need about 25 GB. |
-| `pna_sid_lpm` | blocks | 1 for each block, 2 for `release`, `lookup` and `mem`, 3 for `update` | `alloc`, `root`, `release`, `walk`, `rebuild`, `lookup`, `mknode` and `update` passed (table above). The first `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so a block of at most eight macros now gets a core of at least three times its macros with their halos (design review J2). The first `lookup` (17,568 cells) routed clean and failed setup at WC by 233 ps (TNS -7.8 ns), on paths from a bank's read data through the next level's address calculation to the next bank's address, both block ports with the 30 % budget. In the unit these ports are macro pins behind a bank mux, so the ports between `lookup` and the bank block now leave 20 % of the period to the macro side (`syn/config.mk`, BLOCK PORT BUDGETS), and the second `lookup` passed. The first `update` stopped at pin placement, because its 2,939 ports did not fit on the edge of its core, which is now sized for its pins as well (design review J9). The second routed clean and failed setup at WC by 142 ps (TNS -8.2 ns) from the walk's bucket (`wk_bucket_i`) through the update's compare to the rebuild's command (`rebuild_new_hi_o`), again two block ports with the 30 % budget, where the unit has the walk's flops on one side and the flops that the rebuild loads at its start on the other. Those ports now leave 15 % (`syn/config.mk`, BLOCK PORT BUDGETS), and the third `update` passed. The first `mem` (221 macros, 1,313 um2 of cells) failed macro placement in a core of 1.27 times its macros with their halos (the annealer found no placement for the macros of one node bank), so a block whose cells are under a tenth of its macro area now gets twice that area. |
+| `pna_sid_lpm` | blocks | 1 for each block, 2 for `release`, `lookup` and `mem`, 3 for `update` | `alloc`, `root`, `release`, `walk`, `rebuild`, `lookup`, `mknode` and `update` passed (table above). The first `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so a block of at most eight macros now gets a core of at least three times its macros with their halos (design review J2). The first `lookup` (17,568 cells) routed clean and failed setup at WC by 233 ps (TNS -7.8 ns), on paths from a bank's read data through the next level's address calculation to the next bank's address, both block ports with the 30 % budget. In the unit these ports are macro pins behind a bank mux, so the ports between `lookup` and the bank block now leave 20 % of the period to the macro side (`syn/config.mk`, BLOCK PORT BUDGETS), and the second `lookup` passed. The first `update` stopped at pin placement, because its 2,939 ports did not fit on the edge of its core, which is now sized for its pins as well (design review J9). The second routed clean and failed setup at WC by 142 ps (TNS -8.2 ns) from the walk's bucket (`wk_bucket_i`) through the update's compare to the rebuild's command (`rebuild_new_hi_o`), again two block ports with the 30 % budget, where the unit has the walk's flops on one side and the flops that the rebuild loads at its start on the other. Those ports now leave 15 % (`syn/config.mk`, BLOCK PORT BUDGETS), and the third `update` passed. The first `mem` (221 macros, 1,313 um2 of cells) failed macro placement in a core of 1.27 times its macros with their halos (the annealer found no placement for the macros of one node bank), so a block whose cells are under a tenth of its macro area now gets twice that area. The second `mem` placed its macros in a core of 250,000 um2 and failed setup at WC by 1,000 ps after clock tree synthesis (4,446 endpoints), from the banks' read data to the block's read-data ports, which leave it only 20 % of the period across a die about 500 um wide. It was stopped during the repair after global routing at -850 ps. In the unit those paths end in the lookup logic beside the banks, so the bank block does not lay out alone with port budgets, and `pna_sid_lpm` needs a run of the banks together with the lookup. |
 
 ## Release status
 
 Release 1.0 is held, because `make pnr` has not passed: `pna_repl` and `pna_ctx` at their full size and
-`pna_accum` at the small build have not finished a layout with the `make pnr` settings, and the blocks of
-`pna_sid_lpm` and `pna_emit` at the small build that are not in the Layout table above have not finished
-theirs. `make ci` passes on this revision (lint, elab, the tests once on coverage builds with the coverage
+`pna_accum` at the small build have not finished a layout with the `make pnr` settings, and the bank block
+of `pna_sid_lpm` (`mem`) failed setup at WC by 1,000 ps, laid out alone (Layout above). `make ci` passes on this revision (lint, elab, the tests once on coverage builds with the coverage
 check, the planted faults and the formal proofs). `make gls` passed on the release RTL before the RAM models
 stopped holding their read data and before the port-path and fault fixes since, and has not been run on
 this revision.
@@ -238,13 +237,16 @@ this revision.
 Each line is a missing feature, a failing check or a weakness, with its reason.
 
 - `make pnr` does not pass, so the release is held. With the `make pnr` settings, `pna_csr`, `pna_acl`,
-  `pna_tblmgr`, `pna_credit` (small build), `pna_ctx` (small build), both blocks of `pna_parse` and the
-  blocks of `pna_sid_lpm` in the Layout table routed with no DRC violation and no negative slack at either
+  `pna_tblmgr`, `pna_credit` (small build), `pna_ctx` (small build), `pna_emit` (small build), both blocks of
+  `pna_parse` and eight of the nine blocks of `pna_sid_lpm` routed with no DRC violation and no negative slack at either
   corner (`make pnr`, Layout above); `pna_tblmgr`, `pna_credit` and the release block of `pna_parse` on RTL
   that has changed since. The detailed router takes about 0.55 MB per instance, so `pna_acl`, `pna_repl` and
   `pna_ctx` at their full size and `pna_accum` even at the small build (46,066 instances) do not route in
   24 GB of memory alone. `pna_acl` routed with a swap file in 2 hours, and `pna_repl`, `pna_ctx` at the full
-  size and `pna_accum` need runs of that kind, each of three hours or more.
+  size and `pna_accum` need runs of that kind, each of three hours or more. The bank block of `pna_sid_lpm`
+  failed setup at WC by 1,000 ps after clock tree synthesis when laid out alone, because its read data must
+  reach its ports across the macro array within 20 % of the period; the banks need a run together with the
+  lookup.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
