@@ -856,8 +856,7 @@ The 18 tests of the unit testbench (``make unit UNIT=acl``) pass, among them ``e
 rules live, then replaced in batches of 64) and ``chunk_edges`` (prefixes ending on every chunk boundary
 and one bit either side).
 
-Unit synthesis (``syn/synth.sh``, slow corner, 600 MHz, before placement, data pins only) gives 27,304
-cells, 2,737 flops and 3,168 um2 of cells besides the 13 macros, with no negative slack:
+In unit synthesis (``make synth``) no path of ``pna_acl`` has negative slack:
 
 .. list-table::
    :header-rows: 1
@@ -1277,8 +1276,8 @@ Budgets
      - Source of the figure
    * - clock
      - 600 MHz (1,667 ps), ASAP7 slow corner
-     - not signed off
-     - estimates below
+     - README, Measured results, Synthesis and Layout
+     - ``make synth``, ``make pnr``
    * - input and output
      - one beat per cycle each
      - one beat per cycle, the accumulator never stalls
@@ -1314,22 +1313,20 @@ Budgets
      - measured in the ``pna_emit`` testbench
    * - completion
      - 24 cycles from the last beat of the completing contribution to the first aggregate beat
-     - 24 cycles at 64 bytes, 17 at 512 bytes
+     - met (README, Measured results)
      - top-level ``latency`` test
    * - intake
      - 99 % of offered beats over 200,000 cycles
-     - 100.00 % (200,000 of 200,000), with 25 of the 64 queues signed saturating
+     - met (README, Measured results), with 25 of the 64 queues signed saturating
      - top-level ``intake`` test
    * - SID storage
      - 160 bits per prefix on the benchmark
-     - 157.3 bits per prefix (644,224 bits for 4,096 prefixes), copy-on-write reserve and release lists
-       included, of which 102.6 bits per prefix are in use at the end
+     - met (README, Measured results), copy-on-write reserve and release lists included, of which 102.6
+       bits per prefix are in use at the end
      - ``pna_sid_lpm`` ``storage`` test
    * - hitless update
      - 64-command batch, no misroute, at most 2 % of lookup slots lost
-     - no misroute, and no input cycle stalled during the batch window (33,868 cycles at seed 23, 34,300
-       at seed 71) or over as many cycles of the same traffic without a batch. Updates use only bank
-       cycles that lookups leave free.
+     - met (README, Measured results). Updates use only bank cycles that lookups leave free.
      - top-level ``hitless`` test
    * - pool bank use
      - about 15.4 of 20 bank accesses per 10 cycles at 512 bytes and fan-in 8 (reviewed plan), with no
@@ -1349,90 +1346,8 @@ To gain that cycle, ``pna_accum`` drives the forwarded line straight from its wr
 register. The path from the ALU's select stage through the forward into the emit buffer's write port is
 therefore one of the paths to watch at synthesis.
 
-No layout has been run. ``make synth`` runs the stock OpenROAD flow on ASAP7 at the full build. Every unit
-is synthesized alone and its large fan-outs are rebuilt as buffer trees (fan-out repair), with 500 ps
-(30 % of the period) left to the logic outside each port. ``pna_top`` is then joined from its own netlist and
-the repaired unit netlists, and timed without a second repair. The nets of ``pna_top`` run from one unit's
-port buffer to another's, and the largest has four loads, so the joined timing gives the real paths between
-units. Timing is taken at the slow corner before placement, with no wire load, and only data pins are
-timed, because the reset nets are buffered at placement. Every slack is therefore an upper bound. Cells,
-area and flops are counted after the repair.
-
-The units at the full build:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Cell area (um2)
-     - Macros
-     - Worst slack (ps)
-   * - ``pna_accum``
-     - 65,697
-     - 5,985
-     - 8,546
-     - 28 fakeram7_256x32, 32 fakeram7_256x256
-     - +356
-   * - ``pna_acl``
-     - 26,216
-     - 2,737
-     - 3,297
-     - 12 fakeram7_64x256, 1 fakeram7_256x256
-     - +375
-   * - ``pna_credit``
-     - 94,875
-     - 13,540
-     - 12,952
-     - 1 fakeram7_256x34, 16 fakeregfile_32x46
-     - +314
-   * - ``pna_csr``
-     - 35,122
-     - 5,688
-     - 4,882
-     - 16 fakeregfile_32x46, 24 fakeregfile_128x64
-     - +570
-   * - ``pna_ctx``
-     - 34,999
-     - 4,701
-     - 4,779
-     - 28 fakeram7_64x28, 64 fakeram7_64x25, 16 fakeram7_64x21
-     - +445
-   * - ``pna_emit``
-     - 42,837
-     - 4,200
-     - 5,269
-     - 16 fakeregfile_32x46, 8 fakeregfile_64x64
-     - +66
-   * - ``pna_parse``
-     - 43,158
-     - 7,033
-     - 6,087
-     - 24 fakeregfile_32x46
-     - +310
-   * - ``pna_repl``
-     - 30,108
-     - 4,160
-     - 3,981
-     - 4 fakeram7_256x256, 32 fakeram7_256x32, 8 fakeram7_64x21
-     - +265
-   * - ``pna_sid_lpm``
-     - 153,071
-     - 23,622
-     - 21,809
-     - 46 fakeram7_128x64, 136 fakeram7_64x25, 3 fakeram7_256x32, 20 fakeram7_64x21
-     - +28
-   * - ``pna_tblmgr``
-     - 5,358
-     - 682
-     - 691
-     - none
-     - +500
-
-No unit has a failing path before placement (``make synth``, figures in the README). The worst path of the
-whole engine is in the SID lookup, from one level's node bank to the next level's bank address, and the
-worst path between units runs from ``pna_emit`` to ``pna_repl``.
+The synthesis and layout of the engine, how they are run and their figures, are given in the README under
+Synthesis and Layout.
 
 Port paths
 ~~~~~~~~~~
@@ -1555,7 +1470,8 @@ The two RAMs of ``pna_ctx`` keep their port paths for these reasons:
   cycles. A read in every cycle that the head waits for its result would take those cycles from the walk,
   and the command would finish later. The write enable carries ``lpm_valid_i`` for the same reason.
 
-Area and power have not been measured beyond the cell and macro counts above.
+Power has not been measured. Area is given only as the cell and macro counts of the README's Synthesis and
+Layout sections.
 
 Differences from the reviewed plan
 ----------------------------------
@@ -1605,8 +1521,3 @@ The plan that went through the design review was changed in these places, each f
   256 rules did not fit, and a delete could be refused for good (review of the ACL, R1). Eleven chunk
   tables hold any 256 rules in 262,144 bits, and an ``acl_add`` rewrites its bit column in every row
   instead.
-
-Not yet done
-------------
-
-- Timing closure at 600 MHz, the full-size synthesis of ``pna_top``, layout and the gate-level check from X.

@@ -106,9 +106,9 @@ runs, but commands are executed only after the walk ends. At the end of the walk
 set.
 
 ``rst_ni`` is released to the engine through a two-stage synchronizer, and the AXI4-Lite ready outputs are
-registered. An access presented in the first cycle after ``rst_ni`` rises is therefore taken at the fourth
-rising edge of ``clk_i`` after the rise. Later, an access is taken at the second rising edge after it is
-presented, provided the response to the previous access on its channel has been taken.
+registered. An access presented in any of the first three cycles after ``rst_ni`` rises is therefore taken
+at the fourth rising edge of ``clk_i`` after the rise. Later, an access is taken at the second rising edge
+after it is presented, provided the response to the previous access on its channel has been taken.
 
 ``rst_ni`` is the ``ARESETn`` of both streams. A frame cut by reset on ``m_axis`` is incomplete and the
 egress neighbour must discard it, because it has seen no ``tlast``. The ingress neighbour is reset with the
@@ -181,7 +181,7 @@ A frame that hits a local SID must have a well-formed SRH. It is malformed when 
 - Last Entry is above 7, or SL is above Last Entry;
 - the SRH is shorter than 8 + 16 (Last Entry + 1) bytes;
 - H is above 192 bytes, or the IPv6 payload length is below the SRH length;
-- the frame ends before byte H;
+- the frame is shorter than H bytes;
 - for REDUCE and CREDIT, DA differs from Segment List[SL];
 - for REDUCE, SL is 0.
 
@@ -326,6 +326,23 @@ A complete slot is eligible to emit when its queue is open and not latched and:
 A ``local`` aggregate does not leave on ``m_axis``. It enters the replica buffer and is replicated to group
 ``local_gid``, as a REPLICATE frame would be.
 
+The emitter holds one aggregate at a time. An aggregate whose slot completes while the emit buffer is busy
+waits in the pool and is read back once the buffer is free, so a run of completions, of one queue or of
+several, leaves at about the rate below.
+
+.. list-table:: Cycles per aggregate in a run of completions at fan-in 1 and ``credit_batch`` 1 (``make test-top``, test ``agg_rate``)
+   :header-rows: 1
+
+   * - Destination
+     - 64-byte payloads
+     - 512-byte payloads
+   * - sink or ``up``
+     - 15.6
+     - 29.8
+   * - ``local``, one child
+     - 18.3
+     - 32.1
+
 Credits
 -------
 
@@ -366,6 +383,9 @@ staged for output. An accepted credit packet from the parent adds its count, sat
        Segment List[0] the return SID
    * - 78 to 93
      - record, big-endian: qid (16 bits), epoch (16 bits), count (32 bits), 8 zero bytes
+
+A credit packet carries ``ETH_DST``, ``ETH_SRC``, ``SRC_ADDR`` and ``HOP_LIMIT`` as they stand when its first
+beat enters the emitter's two-beat output stage.
 
 Producer ACL
 ------------
@@ -445,7 +465,11 @@ pass-through frames.
 - Credit packets to one producer leave in grant order.
 - Replicas of one frame leave in child order.
 
-Order across these classes, and across queues, is free.
+At each frame boundary the output starts the first ready frame in this order. A credit packet is ready once
+its job has built it. An aggregate read back from the pool is ready once all its lines are in the emit
+buffer, and one that becomes ready in the cycle in which a replica or pass-through frame starts goes after
+that frame, so frames of later classes can leave ahead of a complete aggregate. The order across queues is
+free.
 
 Input backpressure
 ------------------
@@ -457,7 +481,8 @@ queue holds it:
   cadence. A frame that is not looked up takes no lookup slot.
 - Table updates use only the lookup slots that frames leave idle.
 - Every frame waits in the 32-beat ingress FIFO, in arrival order, until its decision. The decision is due
-  at most 18 cycles after the frame's beat 0 is accepted, and the FIFO covers this at full rate.
+  at most 18 cycles after the frame's beat 0 is accepted, or 5 cycles after its header's last beat is
+  accepted, whichever is later. The FIFO covers this at full rate.
 - Contributions, CREDIT frames and dropped frames then leave the FIFO at one beat per cycle and never wait.
 
 Pass-through and Replicate frames leave the ingress FIFO, in arrival order, into an output buffer. It holds at
@@ -558,6 +583,8 @@ header.
      - ``stat_read``
      - 2
      - w1 [7:0] qid, [12:8] counter id, [16] global (1 reads the global counter and ignores qid)
+
+Bits of a command word outside the fields in the table above are ignored.
 
 The ARG layouts accepted by ``sid_add`` are REDUCE (8, 6, 16, 0), REPLICATE (8, 0, 0, 0), CREDIT (8, 0, 0, 0)
 and LOCATOR (0, 0, 0, 0).
@@ -893,6 +920,11 @@ example with a run of 2-beat contributions that pass their decisions and fail th
 ``tlast``. During such a run the read, and every command behind it, waits until the run ends. A global
 ``stat_read`` never waits. The egress ids are LocalAgg, AggSent, CreditSent and AggDropped, and the other
 ids marked Q are ingress ids.
+
+ContribOk and the errors found at the decision count at the frame's decision. A length error found at
+``tlast`` counts when the frame's last beat leaves the ingress FIFO, and CreditIn and the stale epoch of a
+credit record count once the record has been checked, a few cycles after that. Both can be long after the
+queue has latched while the output holds the FIFO.
 
 .. list-table::
    :header-rows: 1

@@ -976,6 +976,12 @@ one parent credit per aggregate after a random delay.
      - small
      - fan-in 1 to a sink and to a parent
      - model
+   * - agg_rate
+     - full
+     - fan-in-1 queues fed back to back at 64 and 512 bytes, to a sink, to a parent and to ``local``, then
+       four sink queues interleaved. Prints ``AGG_RATE``, the cycles per aggregate once a backlog has
+       formed and the worst completion to first beat
+     - model
    * - replay_inflight
      - medium
      - a replay while a credit packet is on its way to a producer, which discards it afterwards

@@ -1244,6 +1244,107 @@ class tb_tests;
     e.finish();
   endtask
 
+  // Aggregate rate of fan-in-1 queues whose contributions come back to back, with the output never
+  // stalled and parent credits always held. Each case runs alone and reports the mean cycles between
+  // aggregate first beats once a backlog has formed, and the worst completion to first beat.
+  static task automatic agg_rate(tb_env e);
+    int contribs = 300;
+    int slots = 64;
+    int credit_batch = 1;
+    int skip = 8;  // aggregates left out of the mean while the backlog forms
+    int sizes[2] = '{64, 512};
+    int dests[3] = '{DestSink, DestUp, DestLocal};
+    string dest_names[3] = '{"sink", "up", "local"};
+    int next_qid = 0;
+    void'($value$plusargs("contribs=%d", contribs));
+    void'($value$plusargs("slots=%d", slots));
+    void'($value$plusargs("credit_batch=%d", credit_batch));
+    e.setup_engine();
+    group(e, 7, 1, 128'hfc00_000d_0007_0000_0000_0000_0000_0000);
+    e.cmd_("commit");
+    e.sync();
+    e.parent_on = 0;
+    e.record_kinds = 1;
+
+    // one queue per destination and size
+    foreach (dests[d]) begin
+      foreach (sizes[k]) begin
+        tb_qcfg c = qcfg(
+            next_qid, 1, slots, sizes[k], OpSum, TypeS32, 0, dests[d], credit_batch, next_qid + 1
+        );
+        int qids[$] = '{next_qid};
+        if (dests[d] == DestUp) c.up_credits = 65535;
+        if (dests[d] == DestLocal) c.local_gid = 7;
+        e.open_queue_(c, 0);
+        agg_rate_case(e, qids, contribs, skip, $sformatf("%s %0dB", dest_names[d], sizes[k]),
+                      (dests[d] == DestLocal) ? "replica" : "aggregate", slots);
+        next_qid++;
+      end
+    end
+
+    // four sink queues with their contributions interleaved, as many in all as one queue had
+    begin
+      int qids[$];
+      for (int q = 0; q < 4; q++) begin
+        tb_qcfg c = qcfg(next_qid, 1, slots, 64, OpSum, TypeS32, 0, DestSink, credit_batch, next_qid + 1);
+        e.open_queue_(c, 0);
+        qids.push_back(next_qid);
+        next_qid++;
+      end
+      agg_rate_case(e, qids, contribs / 4, skip, "sink 64B, 4 queues", "aggregate", slots);
+    end
+    e.finish();
+  endtask
+
+  static task automatic agg_rate_case(tb_env e, int qids[$], int contribs, int skip, string name,
+                                      string kind, int slots);
+    int first_beat[$];
+    int first_in = -1;
+    int prev = -1;
+    int last_out = 0;
+    int out_beats = 0;
+    real interval;
+    e.latency_max = 0;
+    e.latency_samples = 0;
+    e.clear_port_log();
+    e.port_log_on = 1;
+    foreach (qids[i]) set_limit(e, qids[i], contribs);
+    e.run_traffic(200000);
+    foreach (qids[i]) wait_producers_done(e, qids[i], 1000);
+    e.drain(300);
+    e.port_log_on = 0;
+
+    // first beat of every aggregate of the case, from the port record
+    foreach (e.log_out[t]) begin
+      int n = e.log_out[t];
+      if (first_in < 0 && e.log_in[t] >= 0) first_in = t;
+      if (n < 0) continue;
+      out_beats++;
+      last_out = t;
+      if (n == prev) continue;
+      prev = n;
+      if (e.out_kind.exists(n) && e.out_kind[n] == kind) first_beat.push_back(t);
+    end
+    if (first_beat.size() != contribs * qids.size()) begin
+      e.error($sformatf(
+              "agg_rate %s: %0d aggregates seen, expected %0d",
+              name,
+              first_beat.size(),
+              contribs * qids.size()
+              ));
+      return;
+    end
+    if (first_beat.size() < skip + 2) begin
+      e.error($sformatf("agg_rate %s: too few aggregates for a mean", name));
+      return;
+    end
+    interval = real'(first_beat[$] - first_beat[skip]) / real'(first_beat.size() - 1 - skip);
+    $display(
+        "AGG_RATE %s: one aggregate every %0.1f cycles, worst completion to first beat %0d cycles (%0d contributions, %0d slots, %0d cycles from the first input beat to the last aggregate, output busy %0.1f%%)",
+        name, interval, e.latency_max, first_beat.size(), slots, first_beat[$] - first_in,
+        100.0 * real'(out_beats) / real'(last_out - first_beat[0] + 1));
+  endtask
+
   // A replay while a credit packet is still on its way to a producer
   static task automatic replay_inflight(tb_env e);
     int epoch = 1;
@@ -8164,6 +8265,7 @@ class tb_tests;
       "latch_staged": latch_staged(e);
       "parent_zero": parent_zero(e);
       "fanin1": fanin1(e);
+      "agg_rate": agg_rate(e);
       "replay_inflight": replay_inflight(e);
       "back_to_back": back_to_back(e);
       "close_reopen": close_reopen(e);

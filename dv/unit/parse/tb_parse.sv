@@ -376,7 +376,7 @@ module tb_parse;
         hdr_delay_max = cycle - f.beat_cycle[f.hdr_end_beat];
       end
     end
-    if (f.beat_cycle.size() > f.hdr_end_beat && cycle > f.beat_cycle[f.hdr_end_beat] + 3) begin
+    if (f.beat_cycle.size() > f.hdr_end_beat && cycle > f.beat_cycle[f.hdr_end_beat] + 2) begin
       fail($sformatf(
            "frame %0d header report at %0d, header done at %0d",
            f.id,
