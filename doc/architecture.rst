@@ -84,8 +84,8 @@ the frame. A frame that is looked up issues its lookup one cycle after beat 0 wa
 the SA prefix, the SRH Tag and the table version live at that moment. The same request goes to
 ``pna_sid_lpm`` and to ``pna_ctx``, which starts reading the queue descriptor and the producer context at
 once, using the fixed REDUCE argument layout. The header checks that need beats 1 and 2 (the segment list
-against the DA, the header length) follow as a header report, at most three cycles after the header's
-last beat. Every beat, looked up or not, is written into the ingress FIFO as it arrives.
+against the DA, the header length) follow as a header report after the header's last beat. Every beat,
+looked up or not, is written into the ingress FIFO as it arrives.
 
 ``pna_ctx`` joins the three inputs of a lookup (its own reads, the header report and the SID result), runs
 the checks in the order of the specification, and returns one decision per lookup to ``pna_parse``, in
@@ -190,8 +190,8 @@ so a data beat always spans two raw beats. A frame whose length differs from the
 accumulator beat per raw beat, and the final one carries ``last`` and the length error.
 
 The input ready is registered. It is high when initialization has ended, the FIFO (with the write in progress
-and one more possible beat) is below 32 words, and the frame queue holds at most 28 entries. The head waits
-for its decision at most 18 cycles after its beat 0, so at full rate the FIFO holds about 20 beats. It
+and one more possible beat) is below 32 words, and the frame queue holds at most 28 entries. At full rate
+the head waits for its decision at most 18 cycles after its beat 0, so the FIFO holds about 20 beats. It
 fills beyond that only while the release waits for room in the output buffer, because the accumulator,
 credit and drop paths never wait. The input is therefore held only when the output buffer has been full,
 and at most two cycles after it was last full (measured in the ``pna_parse`` ``outbuf`` test).
@@ -1296,7 +1296,7 @@ Budgets
      - assertion ``result_latency``, and checked on every lookup in the ``pna_sid_lpm`` testbench
    * - decision
      - 18 cycles after beat 0 (17 after the lookup)
-     - 17 cycles after the lookup at worst
+     - met while the header's beats come back to back (README, Measured results)
      - checked on every decision in the ``pna_ctx`` testbench
    * - decision to first accumulator beat
      - 1 cycle
@@ -1470,8 +1470,8 @@ The two RAMs of ``pna_ctx`` keep their port paths for these reasons:
   cycles. A read in every cycle that the head waits for its result would take those cycles from the walk,
   and the command would finish later. The write enable carries ``lpm_valid_i`` for the same reason.
 
-Power has not been measured. Area is given only as the cell and macro counts of the README's Synthesis and
-Layout sections.
+Power has not been measured. Area has been measured only at synthesis, and the README gives it under
+Synthesis.
 
 Differences from the reviewed plan
 ----------------------------------

@@ -330,7 +330,7 @@ The emitter holds one aggregate at a time. An aggregate whose slot completes whi
 waits in the pool and is read back once the buffer is free, so a run of completions, of one queue or of
 several, leaves at about the rate below.
 
-.. list-table:: Cycles per aggregate in a run of completions at fan-in 1 and ``credit_batch`` 1 (``make test-top``, test ``agg_rate``)
+.. list-table:: Cycles per aggregate at fan-in 1 and ``credit_batch`` 1, with the output always ready and parent credits held (``make test-top``, test ``agg_rate``)
    :header-rows: 1
 
    * - Destination
@@ -457,19 +457,20 @@ whose group is empty in its version is counted in LocalAgg and sends no copy, an
 Output ordering
 ---------------
 
-The output arbitrates at frame boundaries, in priority order: credit packets, aggregates, replicas,
-pass-through frames.
+At each frame boundary the output starts the first ready frame in priority order: credit packets,
+aggregates, replicas, pass-through frames. A credit packet is ready once its job has built it. An aggregate
+read back from the pool is ready once all its lines are in the emit buffer, and one that becomes ready in
+the cycle in which a replica or pass-through frame starts goes after that frame, so frames of later classes
+can leave ahead of a complete aggregate.
+
+Within a class, frames leave in these orders:
 
 - Pass-through frames keep their relative order.
 - Aggregates of one queue leave in slot order.
 - Credit packets to one producer leave in grant order.
 - Replicas of one frame leave in child order.
 
-At each frame boundary the output starts the first ready frame in this order. A credit packet is ready once
-its job has built it. An aggregate read back from the pool is ready once all its lines are in the emit
-buffer, and one that becomes ready in the cycle in which a replica or pass-through frame starts goes after
-that frame, so frames of later classes can leave ahead of a complete aggregate. The order across queues is
-free.
+The order across queues is free.
 
 Input backpressure
 ------------------
@@ -490,7 +491,7 @@ most 34 beats: 32 in its RAM and two in the skid behind it. Frames leave the buf
 at a time, and a frame behind a waiting head waits too:
 
 - A pass-through frame at the head waits for the output arbiter, which starts it only when no credit
-  packet, aggregate or replica is due (see Output ordering) and sends it as ``m_axis_tready_i`` allows.
+  packet, aggregate or replica is ready (see Output ordering) and sends it as ``m_axis_tready_i`` allows.
 - A Replicate frame at the head waits for the replica buffer, which takes it once it has room for the whole
   frame, has one of its 32 frame records free, and is not writing a ``local`` aggregate. When a frame and an
   aggregate both wait, they take turns. Its first beat is taken one cycle after it is offered, or later
@@ -584,7 +585,7 @@ header.
      - 2
      - w1 [7:0] qid, [12:8] counter id, [16] global (1 reads the global counter and ignores qid)
 
-Bits of a command word outside the fields in the table above are ignored.
+Bits of a command word outside the fields of the two tables above are ignored.
 
 The ARG layouts accepted by ``sid_add`` are REDUCE (8, 6, 16, 0), REPLICATE (8, 0, 0, 0), CREDIT (8, 0, 0, 0)
 and LOCATOR (0, 0, 0, 0).
@@ -922,9 +923,9 @@ example with a run of 2-beat contributions that pass their decisions and fail th
 ids marked Q are ingress ids.
 
 ContribOk and the errors found at the decision count at the frame's decision. A length error found at
-``tlast`` counts when the frame's last beat leaves the ingress FIFO, and CreditIn and the stale epoch of a
-credit record count once the record has been checked, a few cycles after that. Both can be long after the
-queue has latched while the output holds the FIFO.
+``tlast`` counts when the frame's last beat leaves the ingress FIFO, and CreditIn and a credit record's
+ErrStale count once the record has been checked, a few cycles after that. While the output holds the FIFO,
+these counts can come long after the queue has latched.
 
 .. list-table::
    :header-rows: 1

@@ -87,7 +87,7 @@ Figures from the full build (256 queues, 4,096 pool lines, fan-in 64) unless a l
 | Lookup storage: at most 160 bits per prefix on the benchmark | 157.3 bits per prefix | `make unit UNIT=sid_lpm`, test `storage` |
 | Hitless update: 64-command batch under full-rate traffic, no misroute, at most 2% of lookup slots lost | 0 misrouted, 0.00% lost in the batch window, 0.00% for the same traffic without a batch, so the batch's own share is 0.00% | `make test-top`, test `hitless` |
 | SID and ACL lookup result at most 15 cycles after issue | 15 cycles | assertions in `pna_sid_lpm` and `pna_acl`, every `sid_lpm` and `acl` unit test |
-| Decision at most 18 cycles after beat 0, or 5 cycles after the header's last beat where that is later | 18 cycles (17 after the lookup issue), and 5 after the header's last beat (2 to the header report, 3 from it to the decision) | checks in the `parse` and `ctx` unit testbenches |
+| Decision at most 18 cycles after beat 0, or 5 cycles after the header's last beat where that is later | 18 cycles (17 after the lookup issue), and 5 after the header's last beat | `make unit UNIT=parse` (header report) and `make unit UNIT=ctx` (decision), checked on every frame |
 | The input never stalls on one queue's state | no stall outside the specification's rule (input held only while 32 beats of pass-through and Replicate frames wait) in any phase | `make test-top`, test `input_stall` |
 | 600 MHz at the ASAP7 slow corner | met before placement, worst slack +296 ps in the whole engine; not met in layout (see Layout) | `make synth`, `make pnr` |
 | Gate-level: the synthesized netlist passes one top-level test and leaves reset from X with every control output known | passed at the small build (289,313 cells) on the release RTL before this revision's changes: `reduce_basic` in Verilator, and the reset from X in Icarus with every control output known from the second cycle of reset; not run on this revision | `make gls` |
