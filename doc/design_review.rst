@@ -600,7 +600,7 @@ Review of the SID table capacity and the units behind the decision
 A third code review read ``pna_sid_lpm`` with ``pna_tblmgr``, ``pna_ctx``, ``pna_credit``, ``pna_accum``,
 ``pna_repl`` and ``pna_acl``, and turned each suspected fault into a failing test before it was reported.
 Tests written from the specification found the gaps in J7, and the layouts of the remaining blocks found
-J2, J8 and J9. J6 is an assertion that could never fail, and no test can show it.
+J2, J8 and J9. A check of the port constraints found J10. J6 is an assertion that could never fail, and no test can show it.
 
 .. list-table::
    :header-rows: 1
@@ -703,6 +703,19 @@ J2, J8 and J9. J6 is an assertion that could never fail, and no test can show it
        sized from its cells, had an edge for 2,580 pins.
      - minor
      - The core is sized for its pins as well, at about ten pins per um of edge with a quarter more.
+     - ``make pnr``
+   * - J10
+     - Every unit layout gave its inputs and its outputs the same minimum delay of 83 ps. The input figure
+       lets the receiving unit count on data that changes no earlier than 83 ps after the clock, while the
+       output figure asks nothing of the driving unit, so the two sides of a boundary assumed 166 ps
+       that nothing supplied. Each unit met hold alone while a path between two of them could fail. On
+       the routed ``pna_tblmgr`` at BC, 413 outputs changed earlier than the 83 ps that its neighbours
+       counted on, the worst by 19.9 ps.
+     - serious
+     - The two sides share one hold budget of 25 ps: an input takes ``-min 25`` and an output
+       ``-min -25``, in the SDC and again when the ports are referred to the built tree. 25 ps is below a
+       fast-corner flop's clock to output, so a flop that drives a port needs no added delay, and the
+       receiving unit repairs its own late flops. Every unit and block is laid out again.
      - ``make pnr``
 
 SID trie strides and storage

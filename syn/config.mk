@@ -46,6 +46,14 @@ ifneq ($(PNA_BLOCK),)
 endif
 export VERILOG_TOP_PARAMS = $(if $(PNA_BLOCK),$(PNA_BLOCK_PARAMS),$(PNA_UNIT_PARAMS))
 
+# PORT BUDGETS
+# A port leaves 30 % of the period to the logic on the other side, so that every unit is timed alone.
+# Hold across a boundary is one budget, spent once. The driving unit keeps its outputs stable for
+# PNA_IO_HOLD ps after the reference flop's clock, and the receiving unit counts on no more.
+# 25 ps is below the 32 ps fast-corner clock to output of DFFHQNx1, the library's fastest flop.
+export PNA_IO_MAX  = 0.30
+export PNA_IO_HOLD = 25
+
 # BLOCK PORT BUDGETS
 # Split at the node banks, the lookup and the bank block of pna_sid_lpm meet where the unit has a macro pin
 # and at most a bank mux: the macro's clock-to-output is 218 ps and its setup 50 ps. Those ports leave 20 %

@@ -18,16 +18,17 @@ create_clock -name clk_ports -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
 
 # PORT BUDGETS
-# A unit port leaves 30 % of the period to the logic on the other side of it, so every unit is
-# timed alone. The minimum delays are for hold.
-set io_max [expr {0.30 * $clk_period}]
-set io_min [expr {0.05 * $clk_period}]
+# Set in syn/config.mk, where they are explained. A port leaves PNA_IO_MAX of the period to the logic
+# on the other side. The hold budget PNA_IO_HOLD is taken by the receiving side and supplied by the
+# driving side, hence the opposite signs.
+set io_max [expr {$::env(PNA_IO_MAX) * $clk_period}]
+set io_hold $::env(PNA_IO_HOLD)
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -max $io_max -clock clk_ports $data_inputs
-set_input_delay -min $io_min -clock clk_ports $data_inputs
+set_input_delay -min $io_hold -clock clk_ports $data_inputs
 set_output_delay -max $io_max -clock clk_ports [all_outputs]
-set_output_delay -min $io_min -clock clk_ports [all_outputs]
+set_output_delay -min [expr {-$io_hold}] -clock clk_ports [all_outputs]
 
 # Ports that face a macro of a split unit (syn/config.mk, BLOCK PORT BUDGETS)
 if { [info exists ::env(PNA_PORT_BUDGETS)] } {

@@ -45,15 +45,15 @@ proc clock_tree_synthesis { args } {
 
   # PORT BUDGETS
   set period [get_property [get_clocks clk] period]
-  set io_max [expr { 0.30 * $period }]
-  set io_min [expr { 0.05 * $period }]
+  set io_max [expr { $::env(PNA_IO_MAX) * $period }]
+  set io_hold $::env(PNA_IO_HOLD)
   set data_inputs [all_inputs -no_clocks]
   unset_input_delay -clock clk_ports $data_inputs
   unset_output_delay -clock clk_ports [all_outputs]
   set_input_delay -max $io_max -clock clk -reference_pin $reference $data_inputs
-  set_input_delay -min $io_min -clock clk -reference_pin $reference $data_inputs
+  set_input_delay -min $io_hold -clock clk -reference_pin $reference $data_inputs
   set_output_delay -max $io_max -clock clk -reference_pin $reference [all_outputs]
-  set_output_delay -min $io_min -clock clk -reference_pin $reference [all_outputs]
+  set_output_delay -min [expr { -$io_hold }] -clock clk -reference_pin $reference [all_outputs]
   if { [info exists ::env(PNA_PORT_BUDGETS)] } {
     foreach budget $::env(PNA_PORT_BUDGETS) {
       lassign [split $budget =] pattern fraction

@@ -109,7 +109,7 @@ Synthesis by `make synth` (stock OpenROAD flow, ASAP7, slow corner, before place
 pins only). `pna_parse`, `pna_emit` and `pna_csr` were synthesized on the revision before this one, and the
 other units and the whole engine on the release RTL. Every unit has changed since, in its port paths
 (architecture notes) and in the fixes of the design review's H1 to H6, and `make synth` has not been run on
-this revision. The layouts above synthesize each unit again in the same flow. Each unit is synthesized and fan-out repaired alone, with 30% of the period given
+this revision. The layouts below synthesize each unit again in the same flow. Each unit is synthesized and fan-out repaired alone, with 30% of the period given
 to the outside of its ports, and the whole engine is timed on the repaired unit netlists joined by the top
 level's own nets, which are point to point. Cells, area and flops are counted after the repair.
 
@@ -141,9 +141,17 @@ no negative setup or hold slack at either corner. `syn/pnr_summary.py` reads eac
 a missing report, section or line.
 
 A unit's ports are timed against the flops of its neighbours, which sit at the leaves of the same clock
-tree. Until the tree is built, the SDC gives the port delays a virtual clock with 200 ps of latency. The
-tree that the flow builds in `pna_repl` is about 600 ps deep at WC, so with that figure alone nearly every
-input failed hold after clock tree synthesis, and the hold buffers crowded the macro edges until detailed
+tree. Each port leaves 30 % of the period to the logic on the other side, for setup. For hold, the two
+sides of a boundary share one budget of 25 ps (`syn/config.mk`, PORT BUDGETS). An input counts on its data
+changing no earlier than 25 ps after the clock at the unit's reference flop, and an output must keep its
+data that long. A path between two units therefore meets hold when each unit meets its own checks and the
+two reference flops have the same clock latency, which the top-level clock tree must provide. The figure is
+below the 32 ps fast-corner clock to output of the library's fastest flop, so an output seldom needs added
+delay, and each unit repairs the hold of its own late flops behind its inputs.
+
+Until the tree is built, the SDC gives the port delays a virtual clock with 200 ps of latency. The tree
+that the flow builds in `pna_repl` is about 600 ps deep at WC, so with that figure alone nearly every input
+failed hold after clock tree synthesis, and the hold buffers crowded the macro edges until detailed
 placement failed. Once the tree is built, `make pnr` therefore refers the port delays, with the same
 budgets, to the clock pin of the flop whose latency is nearest the unit's mean (`syn/cts_ports.tcl`), so
 that the ports follow the tree at both corners. The macros get 6 um halos and a 6 um placement blockage,
@@ -151,7 +159,7 @@ and the cells are placed at a density of 0.50 with two sites of padding in globa
 detailed placement, which leaves the hold buffers room at the macro pins. The clock tree options stay the
 flow's defaults, since none of those we tried narrowed the spread of the macro latencies. The figures below
 were measured on `pna_repl` at WC after clock tree synthesis, before (2 um halos, ports on the SDC's
-virtual clock) and with the `make pnr` settings.
+virtual clock) and with these settings, while the inputs still took 83 ps of hold budget.
 
 | `pna_repl`, WC | Before | After |
 |---|---:|---:|
@@ -166,6 +174,26 @@ setup for the same reason. After it, the setup WNS at WC is +131 ps after the re
 flop means differ by 14 ps. The macros spread over 266 ps, because the tree drives up to four
 macros from one buffer, so the earliest macro leads the flop mean by 139 ps and 82 macro pins fail hold at
 BC before the repair.
+
+The earlier layouts gave the inputs and the outputs the same minimum delay of 83 ps. The receiving unit
+counted on 83 ps that the driving unit was never asked to supply, so each unit met hold alone while a path
+between two units could fail (design review J10). The table shows this on `pna_tblmgr` at BC, for its worst
+output path (`status_q[4]` to `res_o[68]`) and its worst input path (`rst_ni` to `u_ver.inflight_q[10]`).
+The first three rows time the routed database of `make pnr` at the 83 ps budget again in OpenSTA with the
+output and input minimum delays set as the row says, and the last row is the layout of `make pnr` with the
+25 ps budget.
+
+| `pna_tblmgr`, BC | Output path slack (ps) | Input path slack (ps) |
+|---|---:|---:|
+| Layout at the 83 ps budget, as it was timed | +146.5 | +77.8 |
+| The same, with the outputs held to the 83 ps that the inputs counted on | -19.9 (413 outputs fail) | +77.8 |
+| The same, with the 25 ps budget | +38.1 | +19.4 |
+| Layout with the 25 ps budget | +38.1 | +19.4 |
+
+The layout at the 83 ps budget passed with a hold WNS of +29 ps at BC while 413 of its outputs changed
+earlier than its neighbours counted on. With 25 ps on both sides its outputs keep at least 38 ps of slack
+without added delay, and the budget is spent on the receiving side, where the worst input slack falls from
++77.8 to +19.4 ps.
 
 The die of each run is sized from its cells and from its macros with their halos (`syn/floorplan_area.tcl`),
 at 40 % utilization or less. With a fixed 40 %, the macro placer could not fit the cells of `pna_csr` among
@@ -188,46 +216,58 @@ threads (22.6 GB resident at the peak, 11,071 violations after the first pass an
 
 | Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `pna_tblmgr` | full | +412 | +69 | +592 | +31 | 0 | 0 | 0 | 5,186 | 43.6 % | 0 | pass |
-| `pna_credit` | small | +268 | +69 | +764 | +4 | 0 | 0 | 0 | 12,436 | 31.1 % | 5 | pass |
-| `pna_parse_intake` | block of `pna_parse` | +527 | +68 | +635 | +40 | 0 | 0 | 0 | 4,121 | 47.9 % | 0 | pass |
-| `pna_parse_release` | block of `pna_parse` | +59 | +63 | +415 | +31 | 0 | 0 | 0 | 18,862 | 27.2 % | 13 | pass |
-| `pna_csr` | full | +110 | +54 | +484 | +20 | 0 | 0 | 0 | 31,390 | 26.2 % | 42 | pass |
-| `pna_acl` | full | +71 | +54 | +821 | +16 | 0 | 0 | 0 | 29,578 | 40.8 % | 13 | pass |
-| `pna_ctx` | small | +98 | +50 | +504 | +31 | 0 | 0 | 0 | 28,042 | 19.4 % | 71 | pass |
-| `pna_emit` | small | +28 | +65 | +456 | +15 | 0 | 0 | 0 | 33,357 | 33.1 % | 10 | pass |
-| `pna_sid_lpm_alloc` | block of `pna_sid_lpm` | +136 | +72 | +683 | +38 | 0 | 0 | 0 | 10,866 | 43.1 % | 0 | pass |
-| `pna_sid_lpm_root` | block of `pna_sid_lpm` | +380 | +77 | +531 | +44 | 0 | 0 | 0 | 1,800 | 45.5 % | 0 | pass |
-| `pna_sid_lpm_release` | block of `pna_sid_lpm` | +638 | +83 | +826 | +27 | 0 | 0 | 0 | 551 | 6.2 % | 5 | pass |
-| `pna_sid_lpm_walk` | block of `pna_sid_lpm` | +521 | +91 | +908 | +40 | 0 | 0 | 0 | 7,546 | 45.5 % | 0 | pass |
-| `pna_sid_lpm_rebuild` | block of `pna_sid_lpm` | +160 | +98 | +592 | +50 | 0 | 0 | 0 | 6,894 | 43.5 % | 0 | pass |
-| `pna_sid_lpm_lookup` | block of `pna_sid_lpm` | +43 | +53 | +556 | +26 | 0 | 0 | 0 | 15,863 | 42.8 % | 0 | pass |
-| `pna_sid_lpm_mknode` | block of `pna_sid_lpm` | +40 | +85 | +541 | +49 | 0 | 0 | 0 | 3,592 | 43.4 % | 0 | pass |
-| `pna_sid_lpm_update` | block of `pna_sid_lpm` | +36 | +88 | +483 | +38 | 0 | 0 | 0 | 14,898 | 19.8 % | 0 | pass |
+| `pna_tblmgr` | full | +494 | +20 | +587 | +19 | 0 | 0 | 0 | 5,127 | 44.1 % | 0 | pass |
+| `pna_credit` | small | +346 | +39 | +793 | +2 | 0 | 0 | 0 | 12,573 | 31.0 % | 5 | pass |
+| `pna_parse_intake` | block of `pna_parse` | +544 | +6 | +635 | +11 | 0 | 0 | 0 | 4,133 | 34.1 % | 0 | pass |
+| `pna_sid_lpm_root` | block of `pna_sid_lpm` | +380 | +19 | +531 | +20 | 0 | 0 | 0 | 1,800 | 45.5 % | 0 | pass |
+| `pna_sid_lpm_release` | block of `pna_sid_lpm` | +637 | +32 | +826 | +6 | 0 | 0 | 0 | 575 | 6.2 % | 5 | pass |
+| `pna_sid_lpm_walk` | block of `pna_sid_lpm` | +521 | +44 | +908 | +28 | 0 | 0 | 0 | 7,546 | 45.5 % | 0 | pass |
+| `pna_sid_lpm_mknode` | block of `pna_sid_lpm` | +40 | +27 | +541 | +24 | 0 | 0 | 0 | 3,592 | 43.4 % | 0 | pass |
 
 TNS is the total negative slack of setup and hold at both corners. Every run in the table used the `make
-pnr` settings. `pna_tblmgr` and `pna_credit` ran before their port paths were taken off their RAM and load
-enables (architecture notes, Port paths), and `pna_credit` and `pna_parse_release` before parent credit records
-were checked against their frame's Tag (design review H6), and `pna_emit` before the replica's retire
-tag joined its output stage (design review J4), so their RTL has changed since. The RTL of `pna_acl` has
-changed since its run only in assertions. `pna_csr` passed
-at its third attempt. The first, before the `make pnr` settings, failed setup at WC by 67 ps on the path from
-the AXI4-Lite write valid into the command FIFO's write enable, which the RTL now takes from a register
-(design review G3), and the second failed macro placement, which led to the core sizing above (design review
-H8). The other runs did not pass or did not finish:
+pnr` settings with the 25 ps hold budget, on the RTL of this revision.
+
+These units and blocks have not been laid out with the 25 ps budget. Their last layouts, at the 83 ps
+budget and some on earlier RTL, routed clean with the figures below (setup WNS at WC, hold WNS at WC, setup
+WNS at BC, hold WNS at BC, in ps). Those hold figures do not show that their boundaries meet hold, so none
+of them counts as a pass.
+
+| Unit | Size | Figures at the 83 ps budget |
+|---|---|---|
+| `pna_parse_release` | block of `pna_parse` | +59 / +63 / +415 / +31 |
+| `pna_csr` | full | +110 / +54 / +484 / +20 |
+| `pna_acl` | full | +71 / +54 / +821 / +16 |
+| `pna_ctx` | small | +98 / +50 / +504 / +31 |
+| `pna_emit` | small | +28 / +65 / +456 / +15 |
+| `pna_sid_lpm_alloc` | block of `pna_sid_lpm` | +136 / +72 / +683 / +38 |
+| `pna_sid_lpm_rebuild` | block of `pna_sid_lpm` | +160 / +98 / +592 / +50 |
+| `pna_sid_lpm_lookup` | block of `pna_sid_lpm` | +43 / +53 / +556 / +26 |
+| `pna_sid_lpm_update` | block of `pna_sid_lpm` | +36 / +88 / +483 / +38 |
+
+The runs below did not pass or did not finish, each at the 83 ps budget. None of them has been run with the
+25 ps budget.
 
 | Unit | Size | Attempts | Outcome |
 |---|---|---|---|
-| `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock. The third, with the `make pnr` settings, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations at 22 GB. It was not run again, because its detailed route does not fit in this machine's memory. |
-| `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL, failed detailed placement beside its slot-count macros, before the `make pnr` settings. It was not run at the full size with the `make pnr` settings, because its detailed route would not fit in memory; the small build passed instead (table above). |
-| `pna_accum` | small | 1 | Stopped at clock tree synthesis. It has 46,066 instances at the small build, because its lane ALU does not scale with the size parameters, so its detailed route would need about 25 GB. |
-| `pna_sid_lpm` | blocks | 1 for each block, 2 for `release`, `lookup` and `mem`, 3 for `update` | `alloc`, `root`, `release`, `walk`, `rebuild`, `lookup`, `mknode` and `update` passed (table above). The first `release` (471 cells, 5 macros) failed macro placement: the placer found no tiling for its macros and their halos in a core sized at 13.8 %, so a block of at most eight macros now gets a core of at least three times its macros with their halos (design review J2). The first `lookup` (17,568 cells) routed clean and failed setup at WC by 233 ps (TNS -7.8 ns), on paths from a bank's read data through the next level's address calculation to the next bank's address, both block ports with the 30 % budget. In the unit these ports are macro pins behind a bank mux, so the ports between `lookup` and the bank block now leave 20 % of the period to the macro side (`syn/config.mk`, BLOCK PORT BUDGETS), and the second `lookup` passed. The first `update` stopped at pin placement, because its 2,939 ports did not fit on the edge of its core, which is now sized for its pins as well (design review J9). The second routed clean and failed setup at WC by 142 ps (TNS -8.2 ns) from the walk's bucket (`wk_bucket_i`) through the update's compare to the rebuild's command (`rebuild_new_hi_o`), again two block ports with the 30 % budget, where the unit has the walk's flops on one side and the flops that the rebuild loads at its start on the other. Those ports now leave 15 % (`syn/config.mk`, BLOCK PORT BUDGETS), and the third `update` passed. The first `mem` (221 macros, 1,313 um2 of cells) failed macro placement in a core of 1.27 times its macros with their halos (the annealer found no placement for the macros of one node bank), so a block whose cells are under a tenth of its macro area now gets twice that area. The second `mem` placed its macros in a core of 250,000 um2 and failed setup at WC by 1,000 ps after clock tree synthesis (4,446 endpoints), from the banks' read data to the block's read-data ports, which leave it only 20 % of the period across a die about 500 um wide. It was stopped during the repair after global routing at -850 ps. In the unit those paths end in the lookup logic beside the banks, so the bank block does not lay out alone with port budgets, and `pna_sid_lpm` needs a run of the banks together with the lookup. |
+| `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock. The third, with the port referral and the halos above, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations at 22 GB, and it was stopped there for lack of memory. |
+| `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL and before the port referral, failed detailed placement beside its slot-count macros. The small build runs instead. |
+| `pna_accum` | small | 1 | Stopped at clock tree synthesis. It has 46,066 instances at the small build, because its lane ALU does not scale with the size parameters, so its detailed route needs about 25 GB. |
+| `pna_sid_lpm_mem` | block of `pna_sid_lpm` | 2 | The first (221 macros, 1,313 um2 of cells) failed macro placement in a core of 1.27 times its macros with their halos, so a block whose cells are under a tenth of its macro area now gets twice that area (design review J2). The second placed its macros in a core of 250,000 um2 and failed setup at WC by 1,000 ps after clock tree synthesis (4,446 endpoints), from the banks' read data to the block's read-data ports, which leave it only 20 % of the period across a die about 500 um wide. It was stopped during the repair after global routing at -850 ps. In the unit those paths end in the lookup logic beside the banks, so the bank block does not lay out alone with port budgets, and `pna_sid_lpm` needs a run of the banks together with the lookup. |
+
+The other blocks of `pna_sid_lpm` routed clean at the 83 ps budget after these fixes of earlier attempts: a block of at most eight
+macros gets a core of at least three times its macros with their halos (`release`, design review J2), the
+ports between `lookup` and the bank block leave 20 % of the period to the macro side and those of `update`
+to the walk and the rebuild 15 % (design review J8), and a core is sized for its pins as well (`update`,
+design review J9).
 
 ## Release status
 
-Release 1.0 is held, because `make pnr` has not passed: `pna_repl` and `pna_ctx` at their full size and
-`pna_accum` at the small build have not finished a layout with the `make pnr` settings, and the bank block
-of `pna_sid_lpm` (`mem`) failed setup at WC by 1,000 ps, laid out alone (Layout above). `make ci` passes on this revision (lint, elab, the tests once on coverage builds with the coverage
+Release 1.0 is held, because `make pnr` has not passed with the 25 ps hold budget (Layout above). 7 of the 19
+runs of `make pnr` have passed with it. The release block of `pna_parse`, `pna_csr`, `pna_acl`, `pna_ctx`
+(small build), `pna_emit` (small build) and the `alloc`, `rebuild`, `lookup` and `update` blocks of
+`pna_sid_lpm` have not been laid out again with it. `pna_repl` and `pna_ctx` at their full size and
+`pna_accum` at the small build have never finished a layout, and the bank block of `pna_sid_lpm` failed setup
+at WC by 1,000 ps, laid out alone. `make ci` passes on this revision (lint, elab, the tests once on coverage builds with the coverage
 check, the planted faults and the formal proofs). `make gls` passed on the release RTL before the RAM models
 stopped holding their read data and before the port-path and fault fixes since, and has not been run on
 this revision.
@@ -236,17 +276,19 @@ this revision.
 
 Each line is a missing feature, a failing check or a weakness, with its reason.
 
-- `make pnr` does not pass, so the release is held. With the `make pnr` settings, `pna_csr`, `pna_acl`,
-  `pna_tblmgr`, `pna_credit` (small build), `pna_ctx` (small build), `pna_emit` (small build), both blocks of
-  `pna_parse` and eight of the nine blocks of `pna_sid_lpm` routed with no DRC violation and no negative slack at either
-  corner (`make pnr`, Layout above); `pna_tblmgr`, `pna_credit` and the release block of `pna_parse` on RTL
-  that has changed since. The detailed router takes about 0.55 MB per instance, so `pna_acl`, `pna_repl` and
-  `pna_ctx` at their full size and `pna_accum` even at the small build (46,066 instances) do not route in
-  24 GB of memory alone. `pna_acl` routed with a swap file in 2 hours, and `pna_repl`, `pna_ctx` at the full
-  size and `pna_accum` need runs of that kind, each of three hours or more. The bank block of `pna_sid_lpm`
-  failed setup at WC by 1,000 ps after clock tree synthesis when laid out alone, because its read data must
-  reach its ports across the macro array within 20 % of the period; the banks need a run together with the
-  lookup.
+- `make pnr` does not pass, so the release is held. With the 25 ps hold budget shared by the two sides of each
+  unit boundary, `pna_tblmgr`, `pna_credit` (small build), the intake block of `pna_parse` and the `root`,
+  `release`, `walk` and `mknode` blocks of `pna_sid_lpm` routed with no DRC violation and no negative slack at
+  either corner (`make pnr`, Layout above). The release block of `pna_parse`, `pna_csr`, `pna_acl`, `pna_ctx`
+  (small build), `pna_emit` (small build) and the `alloc`, `rebuild`, `lookup` and `update` blocks of
+  `pna_sid_lpm` have not been laid out with that budget, and their earlier layouts at the 83 ps budget do not
+  show that their boundaries meet hold. The detailed router takes about 0.55 MB per instance, so `pna_acl`,
+  `pna_repl` and `pna_ctx` at their full size and `pna_accum` even at the small build (46,066 instances) do
+  not route in 24 GB of memory alone. `pna_acl` routed with a swap file in 2 hours, and `pna_repl`, `pna_ctx`
+  at the full size and `pna_accum` need runs of that kind, each of three hours or more. The bank block of
+  `pna_sid_lpm` failed setup at WC by 1,000 ps after clock tree synthesis when laid out alone, because its
+  read data must reach its ports across the macro array within 20 % of the period, and the banks need a run
+  together with the lookup.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
