@@ -219,10 +219,16 @@ threads (22.6 GB resident at the peak, 11,071 violations after the first pass an
 | `pna_tblmgr` | full | +494 | +20 | +587 | +19 | 0 | 0 | 0 | 5,127 | 44.1 % | 0 | pass |
 | `pna_credit` | small | +346 | +39 | +793 | +2 | 0 | 0 | 0 | 12,573 | 31.0 % | 5 | pass |
 | `pna_parse_intake` | block of `pna_parse` | +544 | +6 | +635 | +11 | 0 | 0 | 0 | 4,133 | 34.1 % | 0 | pass |
+| `pna_csr` | full | +111 | +43 | +484 | +20 | 0 | 0 | 0 | 31,415 | 26.2 % | 42 | pass |
+| `pna_ctx` | small | +88 | +12 | +520 | +14 | 0 | 0 | 0 | 28,076 | 19.4 % | 71 | pass |
+| `pna_sid_lpm_alloc` | block of `pna_sid_lpm` | +136 | +13 | +683 | +18 | 0 | 0 | 0 | 10,866 | 43.1 % | 0 | pass |
 | `pna_sid_lpm_root` | block of `pna_sid_lpm` | +380 | +19 | +531 | +20 | 0 | 0 | 0 | 1,800 | 45.5 % | 0 | pass |
 | `pna_sid_lpm_release` | block of `pna_sid_lpm` | +637 | +32 | +826 | +6 | 0 | 0 | 0 | 575 | 6.2 % | 5 | pass |
 | `pna_sid_lpm_walk` | block of `pna_sid_lpm` | +521 | +44 | +908 | +28 | 0 | 0 | 0 | 7,546 | 45.5 % | 0 | pass |
+| `pna_sid_lpm_rebuild` | block of `pna_sid_lpm` | +160 | +40 | +592 | +24 | 0 | 0 | 0 | 6,894 | 43.5 % | 0 | pass |
+| `pna_sid_lpm_lookup` | block of `pna_sid_lpm` | +43 | +10 | +556 | +6 | 0 | 0 | 0 | 15,863 | 42.8 % | 0 | pass |
 | `pna_sid_lpm_mknode` | block of `pna_sid_lpm` | +40 | +27 | +541 | +24 | 0 | 0 | 0 | 3,592 | 43.4 % | 0 | pass |
+| `pna_sid_lpm_update` | block of `pna_sid_lpm` | +36 | +12 | +483 | +6 | 0 | 0 | 0 | 14,898 | 19.8 % | 0 | pass |
 
 TNS is the total negative slack of setup and hold at both corners. Every run in the table used the `make
 pnr` settings with the 25 ps hold budget, on the RTL of this revision.
@@ -235,14 +241,8 @@ of them counts as a pass.
 | Unit | Size | Figures at the 83 ps budget |
 |---|---|---|
 | `pna_parse_release` | block of `pna_parse` | +59 / +63 / +415 / +31 |
-| `pna_csr` | full | +110 / +54 / +484 / +20 |
 | `pna_acl` | full | +71 / +54 / +821 / +16 |
-| `pna_ctx` | small | +98 / +50 / +504 / +31 |
 | `pna_emit` | small | +28 / +65 / +456 / +15 |
-| `pna_sid_lpm_alloc` | block of `pna_sid_lpm` | +136 / +72 / +683 / +38 |
-| `pna_sid_lpm_rebuild` | block of `pna_sid_lpm` | +160 / +98 / +592 / +50 |
-| `pna_sid_lpm_lookup` | block of `pna_sid_lpm` | +43 / +53 / +556 / +26 |
-| `pna_sid_lpm_update` | block of `pna_sid_lpm` | +36 / +88 / +483 / +38 |
 
 The runs below did not pass or did not finish, each at the 83 ps budget. None of them has been run with the
 25 ps budget.
@@ -262,12 +262,11 @@ design review J9).
 
 ## Release status
 
-Release 1.0 is held, because `make pnr` has not passed with the 25 ps hold budget (Layout above). 7 of the 19
-runs of `make pnr` have passed with it. The release block of `pna_parse`, `pna_csr`, `pna_acl`, `pna_ctx`
-(small build), `pna_emit` (small build) and the `alloc`, `rebuild`, `lookup` and `update` blocks of
-`pna_sid_lpm` have not been laid out again with it. `pna_repl` and `pna_ctx` at their full size and
-`pna_accum` at the small build have never finished a layout, and the bank block of `pna_sid_lpm` failed setup
-at WC by 1,000 ps, laid out alone. `make ci` passes on this revision (lint, elab, the tests once on coverage builds with the coverage
+Release 1.0 is held, because `make pnr` has not passed with the 25 ps hold budget (Layout above). 12 of the 19
+runs of `make pnr` have passed with it. The release block of `pna_parse`, `pna_acl` and `pna_emit` (small
+build) have not been laid out again with it. `pna_repl` and `pna_ctx` at their full size and `pna_accum` at
+the small build have never finished a layout, and the bank block of `pna_sid_lpm` failed setup at WC by 1,000
+ps, laid out alone. `make ci` passes on this revision (lint, elab, the tests once on coverage builds with the coverage
 check, the planted faults and the formal proofs). `make gls` passed on the release RTL before the RAM models
 stopped holding their read data and before the port-path and fault fixes since, and has not been run on
 this revision.
@@ -277,18 +276,17 @@ this revision.
 Each line is a missing feature, a failing check or a weakness, with its reason.
 
 - `make pnr` does not pass, so the release is held. With the 25 ps hold budget shared by the two sides of each
-  unit boundary, `pna_tblmgr`, `pna_credit` (small build), the intake block of `pna_parse` and the `root`,
-  `release`, `walk` and `mknode` blocks of `pna_sid_lpm` routed with no DRC violation and no negative slack at
-  either corner (`make pnr`, Layout above). The release block of `pna_parse`, `pna_csr`, `pna_acl`, `pna_ctx`
-  (small build), `pna_emit` (small build) and the `alloc`, `rebuild`, `lookup` and `update` blocks of
-  `pna_sid_lpm` have not been laid out with that budget, and their earlier layouts at the 83 ps budget do not
-  show that their boundaries meet hold. The detailed router takes about 0.55 MB per instance, so `pna_acl`,
-  `pna_repl` and `pna_ctx` at their full size and `pna_accum` even at the small build (46,066 instances) do
-  not route in 24 GB of memory alone. `pna_acl` routed with a swap file in 2 hours, and `pna_repl`, `pna_ctx`
-  at the full size and `pna_accum` need runs of that kind, each of three hours or more. The bank block of
-  `pna_sid_lpm` failed setup at WC by 1,000 ps after clock tree synthesis when laid out alone, because its
-  read data must reach its ports across the macro array within 20 % of the period, and the banks need a run
-  together with the lookup.
+  unit boundary, `pna_tblmgr`, `pna_credit` (small build), the intake block of `pna_parse`, `pna_csr`,
+  `pna_ctx` (small build) and the `alloc`, `root`, `release`, `walk`, `rebuild`, `lookup`, `mknode` and
+  `update` blocks of `pna_sid_lpm` routed with no DRC violation and no negative slack at either corner (`make
+  pnr`, Layout above). The release block of `pna_parse`, `pna_acl` and `pna_emit` (small build) have not been
+  laid out with that budget, and their earlier layouts at the 83 ps budget do not show that their boundaries
+  meet hold. The detailed router takes about 0.55 MB per instance, so `pna_acl`, `pna_repl` and `pna_ctx` at
+  their full size and `pna_accum` even at the small build (46,066 instances) do not route in 24 GB of memory
+  alone. `pna_acl` routed with a swap file in 2 hours, and `pna_repl`, `pna_ctx` at the full size and
+  `pna_accum` need runs of that kind, each of three hours or more. The bank block of `pna_sid_lpm` failed
+  setup at WC by 1,000 ps after clock tree synthesis when laid out alone, because its read data must reach its
+  ports across the macro array within 20 % of the period, and the banks need a run together with the lookup.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
