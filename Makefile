@@ -223,14 +223,12 @@ gls:
 # LAYOUT (outside CI)
 # ---------------------------------------------------------------------------
 # Each unit through detailed route at 600 MHz, at the size named after it (UNIT:SIZE[:BLOCK]). A unit
-# past about 40,000 cells at the full size runs at the small build. pna_parse and pna_sid_lpm, which have
-# no size parameter, run block by block, each block with the sizes that its unit passes it
-# (syn/config.mk). PNR_RUNS picks other runs.
-PNA_PARSE_BLOCKS   := intake release
-PNA_SID_LPM_BLOCKS := lookup mem update root walk rebuild mknode release alloc
+# past about 40,000 cells at the full size runs at the small build. pna_sid_lpm, which has no size
+# parameter, runs block by block, each block with the sizes that the unit passes it (syn/config.mk).
+# PNR_RUNS picks other runs.
+PNA_SID_LPM_BLOCKS := search update root walk rebuild mknode release alloc
 PNR_RUNS ?= tblmgr:full acl:full repl:full credit:small emit:small ctx:full csr:full accum:small \
-            $(foreach block,$(PNA_PARSE_BLOCKS),parse:full:parse_$(block)) \
-            $(foreach block,$(PNA_SID_LPM_BLOCKS),sid_lpm:full:sid_lpm_$(block))
+            parse:full $(foreach block,$(PNA_SID_LPM_BLOCKS),sid_lpm:full:sid_lpm_$(block))
 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr $(PNR_RUNS)

@@ -663,13 +663,19 @@ short:
   address itself is late;
 - the bucket position (leaves before the branch, two words for a bucket of two) is added up in cycle 13,
   from counts registered at the level of the bucket, and the leaf and bank-12 reads start from
-  registers. Compare and select share cycle 14 to make room for this.
+  registers. Compare and select share cycle 14 to make room for this;
+- the banks take the wrappers' Compact mapping (see Memories), so a bank of several rows of macros
+  adds only an AND-OR after its macros' read data, and its macros cover little area.
 
-Banks 2 to 4 have 64 words, not the 32 that the benchmark needs. Every bank is a row of macros in the ASAP7
-build (see Memories), so the depth is set by capacity, not by timing. A single-child node takes a child block
-of two words, and with the 4-word reserve a 32-word bank 2 refuses an insert after 30 prefixes in the worst
-plan. At 64 words that plan holds 62, and the bound of 49 prefixes comes from a node whose 17-word child
-block takes a 32-word block that a later insert copies (interface specification, Tables and versions).
+The lookup pipeline and the banks form one module, ``pna_sid_lpm_search``, because the path from a bank
+through the lookup to the next bank's address is a single-cycle path and must be timed whole.
+
+Banks 2 to 4 have 64 words, not the 32 that the benchmark needs. A bank of up to 64 words is one row of
+64-word macros in the ASAP7 build (see Memories), so the depth is set by capacity, not by timing. A
+single-child node takes a child block of two words, and with the 4-word reserve a 32-word bank 2 refuses an
+insert after 30 prefixes in the worst plan. At 64 words that plan holds 62, and the bound of 49 prefixes comes
+from a node whose 17-word child block takes a 32-word block that a later insert copies (interface
+specification, Tables and versions).
 
 The latency is exactly 15 cycles (assertion ``result_latency``). A lookup uses each bank at most once in
 two cycles, which leaves every bank a free cycle in two. The update engine takes a bank only in a cycle in
@@ -966,6 +972,14 @@ as elaborated from the RTL. In the ASAP7 build the wrappers tile each array onto
 from flops only when its flops take less area than those macros, at about 0.55 um2 per bit against 61.7 um2
 for the smallest macro (fakeram7_64x21), which holds for about a hundred bits or fewer. The flow refuses flop
 arrays above 4,096 bits in any case.
+
+The banks of the SID trie set ``Compact`` on ``pna_ram_sp``, because their read data reaches the next
+bank's address in the same cycle. The wrapper then takes, among the macros that cover the depth in at most
+four rows, the one whose macros with their 6 um placement halos take the least area, and it registers one
+read select per macro, beside that macro, in place of one row number for the whole array. The read mux is
+then an AND-OR that waits only for the macros' data. For a 704 x 94 bank this gives 9 fakeram7_256x32 in
+three rows instead of 44 fakeram7_64x25 in eleven, and 2,880 x 64 leaf banks take four fakeram7_2048x39
+each instead of 23 fakeram7_128x64. The trie's banks come to 67 macros instead of 221.
 
 Read data of both wrappers is valid only in the cycle after a read (``req_i`` without ``we_i`` on
 ``pna_ram_sp``, ``re_i`` on ``pna_ram_1r1w``) and undefined in every other cycle, including the cycle after

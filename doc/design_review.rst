@@ -718,6 +718,75 @@ J2, J8 and J9. A check of the port constraints found J10. J6 is an assertion tha
        receiving unit repairs its own late flops. Every unit and block is laid out again.
      - ``make pnr``
 
+Layout of every block at 600 MHz
+--------------------------------
+
+``make pnr`` failed on ``pna_repl``, on ``pna_emit`` at the small build and on the bank block of
+``pna_sid_lpm``. Reading the three runs and the block split found K1 to K5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - ``pna_sid_lpm`` was laid out with its lookup and its banks as two blocks, and their ports gave 20 %
+       of the period to the macro side. A level's path runs from its bank's clock through the read mux and
+       the lookup logic to the next bank's address in one cycle, so the split timed neither half of the
+       real path. The bank block alone failed setup at WC by about 1,000 ps on its read-data ports. Laid
+       out as one block, with the banks on the macros of least area with their halos (105 macros, the
+       leaf banks in 23 rows), the path missed by 352 ps after placement. About 500 ps of it was the
+       buffer tree from a bank's row-select flop to the 94 bits of its read mux.
+     - serious
+     - The lookup and the banks are one module, ``pna_sid_lpm_search``, laid out as one block. The banks
+       set ``Compact`` on ``pna_ram_sp``: the macro kind with the least area with its halos among those of
+       at most four rows, and a read select flop at each macro, so the read mux is an AND-OR after the
+       macros' data. The banks take 67 macros instead of 221. The macros go around the core in lookup
+       order (K2). The port budgets of J8 between the lookup and the banks are gone with the split.
+     - ``make pnr`` (``sid_lpm_search``, still failing, see K2), every ``sid_lpm`` unit test and ``make
+       formal`` (``sid_version``)
+   * - K2
+     - In a core of twice its macros with their halos (J2), 438 um wide, the clock tree of the search
+       block put its macros 433 ps apart, and the block failed setup at WC by 169 ps after global routing.
+       In a core sized like every other block's (354 um), the macro placer left a level's bank up to
+       376 um from the next level's, and the block failed by 81 ps, from bank 8 to the address of bank 9.
+     - minor
+     - The rule of J2 for a block of nearly all macros is gone, since no block of more than 128 macros is
+       laid out alone. A script places the banks of the search block around its core in lookup order
+       (``syn/macros_sid_lpm_search.tcl``). The block then met setup and hold after global routing, with
+       +0.6 ps of setup slack at WC. Its detailed route still fails: the leaf banks stand 12 um apart
+       with their pins facing each other, the router found no path to some of those pins, and it ran
+       the machine out of memory. Not fixed.
+     - ``make pnr`` (``sid_lpm_search``), failing
+   * - K3
+     - ``pna_emit`` at the small build failed setup at WC by 2 ps after global routing, on
+       ``local_aggregate_o``: the store's bypass select drives the 512 bits of the mux in front of the
+       packer from one flop, through a buffer tree of about 260 ps.
+     - minor
+     - The select has a flop for each 64 bits, kept apart in synthesis.
+     - ``make pnr`` (``emit``), every ``emit`` unit test
+   * - K4
+     - The detailed route of ``pna_repl`` (55,917 instances) had reached 20.1 GB at 30 % of its first pass
+       when it was ended beside another route, and no route of the unit had finished on the 24 GB
+       machine. The 32 small macros of the child table, their halos and their eight-way read mux took
+       much of its core.
+     - minor
+     - The child table sets ``Compact`` and takes four fakeram7_2048x39 in one row without a read mux.
+       The unit then had 43,821 instances and routed alone with a peak of 22.3 GB on four threads.
+     - ``make pnr`` (``repl``), every ``repl`` unit test
+   * - K5
+     - Routed, ``pna_repl`` failed hold at BC by 14 ps (TNS 99 ps) on the write data of the child table,
+       straight from flops whose clock leads the macros' by up to 31 ps, against the macros' 50 ps hold
+       time. The repair before routing had left those paths at zero slack.
+     - minor
+     - The hold repair of ``pna_repl`` keeps a margin of 20 ps (``HOLD_SLACK_MARGIN``). After global
+       routing every hold path had +20 ps and setup +10 ps.
+     - ``make pnr`` (``repl``)
+
 SID trie strides and storage
 ----------------------------
 

@@ -55,16 +55,8 @@ export PNA_IO_MAX  = 0.30
 export PNA_IO_HOLD = 25
 
 # BLOCK PORT BUDGETS
-# Split at the node banks, the lookup and the bank block of pna_sid_lpm meet where the unit has a macro pin
-# and at most a bank mux: the macro's clock-to-output is 218 ps and its setup 50 ps. Those ports leave 20 %
-# of the period to the macro side and 80 % to the logic side, instead of the 30 % of every other port.
-# Each entry is a port pattern and the fraction of the period given to the other side.
-PNA_BANK_REQUESTS := rt_req rt_addr node_req node_addr leaf_req leaf_addr
-PNA_BANK_READS    := rt_rdata node_rdata leaf_rdata
-PNA_PORT_BUDGETS_sid_lpm_lookup := $(foreach port,$(PNA_BANK_REQUESTS),$(port)_o*=0.20) \
-                                   $(foreach port,$(PNA_BANK_READS),$(port)_i*=0.20)
-PNA_PORT_BUDGETS_sid_lpm_mem    := $(foreach port,$(PNA_BANK_REQUESTS),$(port)_i*=0.80) \
-                                   $(foreach port,$(PNA_BANK_READS),$(port)_o*=0.80)
+# Each entry is a port pattern and the fraction of the period given to the other side, where it is not
+# the 30 % of every other port.
 # The update block takes the walk's results from the walk's flops and hands the rebuild a command that
 # the rebuild loads into flops at its start, so those ports leave 15 %.
 PNA_WALK_RESULTS     := wk_bottom wk_bucket wk_bucket_n wk_intw wk_path wk_path_priv wk_rt
@@ -128,6 +120,21 @@ PNA_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x34 f
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNA_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNA_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
+
+# MACRO ORDER
+# The banks of the search block of pna_sid_lpm go around its core in lookup order, placed by a script
+# after the macro placer (syn/macros_sid_lpm_search.tcl).
+ifeq ($(PNA_BLOCK),sid_lpm_search)
+  export POST_MACRO_PLACE_TCL = $(PNA_ROOT)/syn/macros_sid_lpm_search.tcl
+endif
+
+# HOLD MARGIN
+# pna_repl writes its child table straight from flops whose clock leads the macros' by up to 31 ps at BC,
+# against the macros' hold time of 50 ps. Repaired to zero slack before routing, those paths ended 14 ps
+# short after it, so the repair of that unit keeps a margin.
+ifeq ($(PNA_UNIT)$(PNA_BLOCK),repl)
+  export HOLD_SLACK_MARGIN = 20
+endif
 
 # MACRO HALOS AND CLOCK TREE
 # Wider halos and padded cells leave the hold buffers room at the macro pins (82 hold endpoints on pna_repl

@@ -29,11 +29,6 @@ set core_area [expr { 1.25 * ($halo_area + $cell_area / $::env(PLACE_DENSITY)) }
 if { $macro_count > 0 && $macro_count <= 8 && $core_area < 3.0 * $halo_area } {
   set core_area [expr { 3.0 * $halo_area }]
 }
-# A block that is nearly all macros gets twice its macros with their halos: the annealer found no
-# placement for the 221 macros of the bank block of pna_sid_lpm at 1.27 times.
-if { $cell_area < 0.1 * $macro_area && $core_area < 2.0 * $halo_area } {
-  set core_area [expr { 2.0 * $halo_area }]
-}
 # PIN PERIMETER
 # The pin placer puts a pin on every second track of M4 and M5, about ten pins per um of die edge (2,580
 # places on the 254 um edge of the update block of pna_sid_lpm, which has 2,939 ports). A block with many

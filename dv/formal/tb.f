@@ -26,6 +26,7 @@ rtl/acl/pna_acl_upd.sv
 rtl/pna_acl.sv
 rtl/sid_lpm/pna_sid_lpm_lookup.sv
 rtl/sid_lpm/pna_sid_lpm_mem.sv
+rtl/sid_lpm/pna_sid_lpm_search.sv
 rtl/sid_lpm/pna_sid_lpm_alloc.sv
 rtl/sid_lpm/pna_sid_lpm_rebuild.sv
 rtl/sid_lpm/pna_sid_lpm_mknode.sv

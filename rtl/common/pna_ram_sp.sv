@@ -1,8 +1,11 @@
 // Single-port RAM wrapper with a one-cycle read.
 module pna_ram_sp #(
-    parameter  int unsigned Depth = 256,
-    parameter  int unsigned Width = 32,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth   = 256,
+    parameter  int unsigned Width   = 32,
+    // 1 maps the array onto few macros for its placed area and a short read mux, with a read select
+    // flop at each macro
+    parameter  bit          Compact = 1'b0,
+    localparam int unsigned AddrW   = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -17,9 +20,11 @@ module pna_ram_sp #(
 
 `ifdef PNA_ASAP7
   // ASAP7 MACROS
-  // The macro that wastes the fewest bits is chosen at elaboration. An array is built from flops
-  // only when that takes less area than its macros, which holds for about a hundred bits or fewer,
-  // and the flow refuses flop arrays above 4,096 bits in any case.
+  // The macro kind is chosen at elaboration. By default it is the kind that wastes the fewest bits.
+  // For Compact it is the kind whose macros with their placement halos cover the least area, among
+  // those that need at most CompactRows rows, because every row adds a level to the read mux. An array
+  // is built from flops only when that takes less area than its macros, which holds for about a
+  // hundred bits or fewer, and the flow refuses flop arrays above 4,096 bits in any case.
   localparam int unsigned NumKinds = 9;
   localparam int unsigned KindDepth[NumKinds] = '{256, 64, 2048, 256, 256, 128, 64, 64, 64};
   // Macro areas, 0.01 um2
@@ -34,18 +39,35 @@ module pna_ram_sp #(
       7866,
       6171
   };
+  // Macro areas with a 6 um placement halo on each side, as the layout places them, 0.01 um2
+  localparam int unsigned KindSiteArea[NumKinds] = '{
+      434400,
+      266070,
+      577414,
+      113022,
+      109944,
+      96499,
+      47934,
+      45198,
+      40623
+  };
   localparam int unsigned FlopBitArea = 55;  // 0.01 um2, flop and read mux per bit
   localparam int unsigned KindWidth[NumKinds] = '{256, 256, 39, 34, 32, 64, 28, 25, 21};
 
+  localparam int unsigned CompactRows = 4;
+
   function automatic int unsigned pick_kind();
     int unsigned best = 0;
-    longint unsigned best_bits = '1;
+    longint unsigned best_cost = '1;
     for (int unsigned k = 0; k < NumKinds; k++) begin
       longint unsigned rows = (Depth + KindDepth[k] - 1) / KindDepth[k];
       longint unsigned cols = (Width + KindWidth[k] - 1) / KindWidth[k];
-      longint unsigned bits = rows * cols * KindDepth[k] * KindWidth[k];
-      if (bits < best_bits) begin
-        best_bits = bits;
+      longint unsigned cost = rows * cols * KindDepth[k] * KindWidth[k];
+      if (Compact) begin
+        cost = rows * cols * KindSiteArea[k] + ((rows > CompactRows) ? 64'd1 << 40 : 64'd0);
+      end
+      if (cost < best_cost) begin
+        best_cost = cost;
         best = k;
       end
     end
@@ -75,7 +97,6 @@ module pna_ram_sp #(
     end
   end else begin : g_macros
     logic [RowW-1:0] row;
-    logic [RowW-1:0] row_q;
     logic [MacroAddrW-1:0] macro_addr;
     localparam int unsigned PadCopies = (Cols * MacroWidth + Width - 1) / Width;
     logic [Cols*MacroWidth-1:0] wdata_pad;
@@ -91,15 +112,49 @@ module pna_ram_sp #(
       assign row = '0;
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        row_q <= '0;
-      end else if (req_i && !we_i) begin
-        row_q <= row;
-      end
-    end
+    // READ MUX
+    if (Compact && Rows > 1) begin : g_compact_mux
+      logic [Rows-1:0][Cols-1:0] pick_q;
+      logic [Cols*MacroWidth-1:0] rdata_any;
 
-    assign rdata_o = rdata_row[row_q][Width-1:0];
+      // The select flops of one row are kept apart, so that each sits at its own macro's outputs
+      for (genvar r = 0; r < Rows; r++) begin : g_pick_rows
+        for (genvar c = 0; c < Cols; c++) begin : g_pick_cols
+          (* keep *)
+          always_ff @(posedge clk_i or negedge rst_ni) begin
+            if (!rst_ni) begin
+              pick_q[r][c] <= 1'b0;
+            end else if (req_i && !we_i) begin
+              pick_q[r][c] <= row == RowW'(r);
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        rdata_any = '0;
+        for (int r = 0; r < Rows; r++) begin
+          for (int c = 0; c < Cols; c++) begin
+            rdata_any[c*MacroWidth+:MacroWidth] |= rdata_row[r][c*MacroWidth+:MacroWidth] &
+                {MacroWidth{pick_q[r][c]}};
+          end
+        end
+      end
+
+      assign rdata_o = rdata_any[Width-1:0];
+    end else begin : g_row_mux
+      logic [RowW-1:0] row_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          row_q <= '0;
+        end else if (req_i && !we_i) begin
+          row_q <= row;
+        end
+      end
+
+      assign rdata_o = rdata_row[row_q][Width-1:0];
+    end
 
     for (genvar r = 0; r < Rows; r++) begin : g_rows
       logic ce;

@@ -41,10 +41,12 @@ module pna_emit_store
   // and the write enable comes from flops.
   localparam int unsigned SpareRow = BufRamLines;
 
+  localparam int unsigned BypassSlices = DataW / 64;
+
   logic ram_line;
   logic [BufRamAddrW-1:0] ram_waddr;
   logic [DataW-1:0] ram_rdata;
-  logic bypass_q;
+  logic [BypassSlices-1:0] bypass_q;
   logic [DataW-1:0] wr_data_q;
   logic bypass_hit;
 
@@ -71,19 +73,25 @@ module pna_emit_store
   // they are written.
   assign bypass_hit = wr_live_i && (wr_idx_i == rd_idx_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bypass_q <= 1'b0;
-    end else begin
-      bypass_q <= bypass_hit;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     wr_data_q <= wr_data_i;
   end
 
-  assign rd_data_o = bypass_q ? wr_data_q : ram_rdata;
+  // The bypass select has one flop per 64 bits, kept apart, so that no deep buffer tree lies between
+  // the select and the 512-bit mux that feeds the packer.
+  for (genvar slice = 0; slice < BypassSlices; slice++) begin : g_bypass
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bypass_q[slice] <= 1'b0;
+      end else begin
+        bypass_q[slice] <= bypass_hit;
+      end
+    end
+
+    assign rd_data_o[slice*64+:64] = bypass_q[slice] ? wr_data_q[slice*64+:64] :
+        ram_rdata[slice*64+:64];
+  end
 
   // ---------------------------------------------------------------------------
   // PRESENCE

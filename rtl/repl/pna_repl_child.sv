@@ -92,9 +92,12 @@ module pna_repl_child
     end
   end
 
+  // Four deep macros in one row. The kind that wastes the fewest bits takes 32 small macros, whose
+  // halos took over a third of the unit's die.
   pna_ram_sp #(
-      .Depth(NumChildren),
-      .Width(SidW)
+      .Compact(1'b1),
+      .Depth  (NumChildren),
+      .Width  (SidW)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

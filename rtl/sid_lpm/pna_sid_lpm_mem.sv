@@ -62,6 +62,10 @@ module pna_sid_lpm_mem #(
   assign acc_gnt_o      = |acc_sel;
   assign acc_gnt_node_o = |acc_sel[Banks-1:1];
 
+  // BANK MAPPING
+  // Each level's read data becomes the next level's bank address in the same cycle (the lookup), so
+  // every bank takes the wrapper's Compact mapping.
+
   // ROOT TABLE
   // One RAM per version half, so that the pending half is written while a lookup reads the live one.
   // Both halves read in every cycle that may carry a lookup, known from the cadence flop, and an
@@ -89,8 +93,9 @@ module pna_sid_lpm_mem #(
     assign addr     = we ? acc_addr_i[RootBits-1:0] : rt_addr[RootBits-1:0];
 
     pna_ram_sp #(
-        .Depth(1 << RootBits),
-        .Width(RtW)
+        .Compact(1'b1),
+        .Depth  (1 << RootBits),
+        .Width  (RtW)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -129,8 +134,9 @@ module pna_sid_lpm_mem #(
     assign addr = busy_i[k] ? RowW'(node_addr_i[k]) : RowW'(acc_addr_i);
 
     pna_ram_sp #(
-        .Depth(Depth),
-        .Width(NodeW)
+        .Compact(1'b1),
+        .Depth  (Depth),
+        .Width  (NodeW)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -156,8 +162,9 @@ module pna_sid_lpm_mem #(
     assign addr     = leaf_req_i[j] ? leaf_addr_i[j] : acc_addr_i[LPtrW-1:1];
 
     pna_ram_sp #(
-        .Depth(LeafDepth / 2),
-        .Width(LeafW)
+        .Compact(1'b1),
+        .Depth  (LeafDepth / 2),
+        .Width  (LeafW)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

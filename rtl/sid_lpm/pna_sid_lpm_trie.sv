@@ -92,57 +92,13 @@ module pna_sid_lpm_trie #(
     $error("pna_sid_lpm_trie: prefixes must be at least as long as the root index");
   end
 
-  logic                            upd_init_busy;
-  logic                            upd_cmd_ready;
-
-  // LOOKUP PIPELINE
-  logic                            rt_req;
-  logic [RootBits:0]               rt_addr;
-  logic [RtBits-1:0]               rt_rdata;
-  logic [Levels+1:1]               node_req;
-  logic [Levels+1:1][   NPtrW-1:0] node_addr;
-  logic [Levels+1:1][NodeBits-1:0] node_rdata;
-  logic [       1:0]               leaf_req;
-  logic [       1:0][   LPtrW-2:0] leaf_addr;
-  logic [       1:0][LeafBits-1:0] leaf_rdata;
-  logic [ Banks-1:0]               busy;
-
-  pna_sid_lpm_lookup #(
-      .KeyW    (KeyW),
-      .RootBits(RootBits),
-      .Stride  (Stride),
-      .Levels  (Levels),
-      .DataW   (DataW),
-      .NPtrW   (NPtrW),
-      .LPtrW   (LPtrW),
-      .NodeW   (NodeBits),
-      .LeafW   (LeafBits),
-      .RtW     (RtBits)
-  ) u_lookup (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lkup_valid_i(lkup_valid_i),
-      .lkup_key_i  (lkup_key_i),
-      .lkup_ver_i  (lkup_ver_i),
-      .rt_req_o    (rt_req),
-      .rt_addr_o   (rt_addr),
-      .rt_rdata_i  (rt_rdata),
-      .node_req_o  (node_req),
-      .node_addr_o (node_addr),
-      .node_rdata_i(node_rdata),
-      .leaf_req_o  (leaf_req),
-      .leaf_addr_o (leaf_addr),
-      .leaf_rdata_i(leaf_rdata),
-      .busy_o      (busy),
-      .res_valid_o (res_valid_o),
-      .res_hit_o   (res_hit_o),
-      .res_data_o  (res_data_o)
-  );
+  logic upd_init_busy;
+  logic upd_cmd_ready;
 
   assign init_busy_o = upd_init_busy;
   assign cmd_ready_o = upd_cmd_ready;
 
-  // BANKS
+  // LOOKUP PIPELINE AND BANKS
   logic             acc_req;
   logic             acc_we;
   logic [BankW-1:0] acc_bank;
@@ -153,9 +109,12 @@ module pna_sid_lpm_trie #(
   logic             acc_rvalid;
   logic [ AccW-1:0] acc_rdata;
 
-  pna_sid_lpm_mem #(
+  pna_sid_lpm_search #(
+      .KeyW     (KeyW),
       .RootBits (RootBits),
+      .Stride   (Stride),
       .Levels   (Levels),
+      .DataW    (DataW),
       .NPtrW    (NPtrW),
       .LPtrW    (LPtrW),
       .NodeW    (NodeBits),
@@ -166,19 +125,15 @@ module pna_sid_lpm_trie #(
       .AddrW    (AddrW),
       .NodeDepth(NodeDepth),
       .LeafDepth(LeafDepth)
-  ) u_mem (
+  ) u_search (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .rt_req_i      (rt_req),
-      .rt_addr_i     (rt_addr),
-      .rt_rdata_o    (rt_rdata),
-      .node_req_i    (node_req),
-      .node_addr_i   (node_addr),
-      .node_rdata_o  (node_rdata),
-      .leaf_req_i    (leaf_req),
-      .leaf_addr_i   (leaf_addr),
-      .leaf_rdata_o  (leaf_rdata),
-      .busy_i        (busy),
+      .lkup_valid_i  (lkup_valid_i),
+      .lkup_key_i    (lkup_key_i),
+      .lkup_ver_i    (lkup_ver_i),
+      .res_valid_o   (res_valid_o),
+      .res_hit_o     (res_hit_o),
+      .res_data_o    (res_data_o),
       .acc_req_i     (acc_req),
       .acc_we_i      (acc_we),
       .acc_bank_i    (acc_bank),
@@ -831,13 +786,13 @@ module pna_sid_lpm_trie #(
     al_write_free = (32'(a_acc_addr) < shadow_depth(32'(a_acc_bank))) &&
         (taken_q[a_acc_bank][a_acc_addr] == 0);
     for (int k = 1; k <= Levels + 1; k++) begin
-      node_read_shared[k] = shared(k, 32'(node_addr[k]));
+      node_read_shared[k] = shared(k, 32'(u_search.node_addr[k]));
     end
     for (int j = 0; j < 2; j++) begin
-      leaf_read_shared[j] = shared(Levels + 2, 32'({leaf_addr[j], 1'(j)}));
+      leaf_read_shared[j] = shared(Levels + 2, 32'({u_search.leaf_addr[j], 1'(j)}));
     end
-    lookup_reads_ok = ((node_req & ~node_read_shared) == '0) &&
-        ((leaf_req & ~leaf_read_shared) == '0);
+    lookup_reads_ok = ((u_search.node_req & ~node_read_shared) == '0) &&
+        ((u_search.leaf_req & ~leaf_read_shared) == '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,8 +5,9 @@
 // oracle would not do: the front end reads it as a constant x, which later passes may fold to
 // different values at each use.
 module pna_ram_sp #(
-    parameter  int unsigned Depth = 256,
-    parameter  int unsigned Width = 32,
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 32,
+    parameter bit Compact = 1'b0,  // macro mapping of the product wrapper, unused here
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,

@@ -173,13 +173,13 @@ module pna_sid_version_formal #(
 
   // Free values into the stand-ins, which only the proof reads
 `ifdef FORMAL
-  assign u_trie.u_mem.g_rt[0].u_ram.oracle = ram_data_i[0];
-  assign u_trie.u_mem.g_rt[1].u_ram.oracle = ram_data_i[Levels+6];
+  assign u_trie.u_search.u_mem.g_rt[0].u_ram.oracle = ram_data_i[0];
+  assign u_trie.u_search.u_mem.g_rt[1].u_ram.oracle = ram_data_i[Levels+6];
   for (genvar k = 1; k <= Levels + 1; k++) begin : g_node_data
-    assign u_trie.u_mem.g_node[k].u_ram.oracle = ram_data_i[k];
+    assign u_trie.u_search.u_mem.g_node[k].u_ram.oracle = ram_data_i[k];
   end
-  assign u_trie.u_mem.g_leaf[0].u_ram.oracle = ram_data_i[Levels+2];
-  assign u_trie.u_mem.g_leaf[1].u_ram.oracle = ram_data_i[Levels+3];
+  assign u_trie.u_search.u_mem.g_leaf[0].u_ram.oracle = ram_data_i[Levels+2];
+  assign u_trie.u_search.u_mem.g_leaf[1].u_ram.oracle = ram_data_i[Levels+3];
   assign u_trie.u_release.u_journal.oracle = ram_data_i[Levels+4];
   assign u_trie.u_release.u_deferred.oracle = ram_data_i[Levels+5];
   assign u_trie.u_alloc.answer = alloc_answer_i;
@@ -443,8 +443,8 @@ module pna_sid_version_formal #(
     end
   end
 
-  `PNA_ASSERT(ver_lookup_root_half,
-              lkup_valid_i -> (u_trie.rt_req && (u_trie.rt_addr[RootBits] == lkup_ver_i)))
+  `PNA_ASSERT(ver_lookup_root_half, lkup_valid_i -> (u_trie.u_search.rt_req &&
+              (u_trie.u_search.rt_addr[RootBits] == lkup_ver_i)))
   `PNA_ASSERT(ver_lookup_root_clean, lkup_valid_i -> !root_dirty_q[lkup_ver_i])
 
   // Reclaim: blocks come off the deferred list only in a reclaim, which starts only once the old

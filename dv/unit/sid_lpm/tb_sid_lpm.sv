@@ -292,8 +292,8 @@ module tb_sid_lpm;
 
   `define SNAP_NODE(
       b) \
-    depth_of[b] = $size(dut.u_trie.u_mem.g_node[b].u_ram.mem_q); \
-    for (int i = 0; i < depth_of[b]; i++) snap[b][i] = 94'(dut.u_trie.u_mem.g_node[b].u_ram.mem_q[i]);
+    depth_of[b] = $size(dut.u_trie.u_search.u_mem.g_node[b].u_ram.mem_q); \
+    for (int i = 0; i < depth_of[b]; i++) snap[b][i] = 94'(dut.u_trie.u_search.u_mem.g_node[b].u_ram.mem_q[i]);
 
   task automatic snapshot();
     `SNAP_NODE(1)
@@ -308,14 +308,14 @@ module tb_sid_lpm;
     `SNAP_NODE(10)
     `SNAP_NODE(11)
     `SNAP_NODE(12)
-    depth_of[LeafBank] = 2 * $size(dut.u_trie.u_mem.g_leaf[0].u_ram.mem_q);
+    depth_of[LeafBank] = 2 * $size(dut.u_trie.u_search.u_mem.g_leaf[0].u_ram.mem_q);
     for (int i = 0; i < depth_of[LeafBank] / 2; i++) begin
-      snap[LeafBank][2*i]   = 94'(dut.u_trie.u_mem.g_leaf[0].u_ram.mem_q[i]);
-      snap[LeafBank][2*i+1] = 94'(dut.u_trie.u_mem.g_leaf[1].u_ram.mem_q[i]);
+      snap[LeafBank][2*i]   = 94'(dut.u_trie.u_search.u_mem.g_leaf[0].u_ram.mem_q[i]);
+      snap[LeafBank][2*i+1] = 94'(dut.u_trie.u_search.u_mem.g_leaf[1].u_ram.mem_q[i]);
     end
     for (int i = 0; i < 512; i++) begin
-      snap_root[i]     = dut.u_trie.u_mem.g_rt[0].u_ram.mem_q[i];
-      snap_root[512+i] = dut.u_trie.u_mem.g_rt[1].u_ram.mem_q[i];
+      snap_root[i]     = dut.u_trie.u_search.u_mem.g_rt[0].u_ram.mem_q[i];
+      snap_root[512+i] = dut.u_trie.u_search.u_mem.g_rt[1].u_ram.mem_q[i];
     end
   endtask
 
@@ -736,12 +736,12 @@ module tb_sid_lpm;
     do_cmd(0, {block, 16'h0, 24'h1}, 64, 0);
 
     // Every bank of the trie, its copy-on-write reserve and the release lists
-    bank_bits = 2 * longint'($size(dut.u_trie.u_mem.g_rt[0].u_ram.mem_q)) *
-        $bits(dut.u_trie.u_mem.g_rt[0].u_ram.mem_q[0]);
+    bank_bits = 2 * longint'($size(dut.u_trie.u_search.u_mem.g_rt[0].u_ram.mem_q)) *
+        $bits(dut.u_trie.u_search.u_mem.g_rt[0].u_ram.mem_q[0]);
     for (int b = 1; b <= LeafBank; b++) begin
       bank_bits += longint'(bank_depth(b)) *
-          ((b == LeafBank) ? $bits(dut.u_trie.u_mem.g_leaf[0].u_ram.mem_q[0]) :
-           $bits(dut.u_trie.u_mem.g_node[1].u_ram.mem_q[0]));
+          ((b == LeafBank) ? $bits(dut.u_trie.u_search.u_mem.g_leaf[0].u_ram.mem_q[0]) :
+           $bits(dut.u_trie.u_search.u_mem.g_node[1].u_ram.mem_q[0]));
     end
     total_bits = bank_bits + longint'($size(dut.u_trie.u_release.u_deferred.mem_q)) *
         $bits(dut.u_trie.u_release.u_deferred.mem_q[0]) +

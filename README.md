@@ -108,8 +108,10 @@ batch's own share. The 2% limit applies to the batch window's total.
 Synthesis by `make synth` (stock OpenROAD flow, ASAP7, slow corner, before placement, no wire load, data
 pins only). `pna_parse`, `pna_emit` and `pna_csr` were synthesized on the revision before this one, and the
 other units and the whole engine on the release RTL. Every unit has changed since, in its port paths
-(architecture notes) and in the fixes of the design review's H1 to H6, and `make synth` has not been run on
-this revision. The layouts below synthesize each unit again in the same flow. Each unit is synthesized and fan-out repaired alone, with 30% of the period given
+(architecture notes), in the fixes of the design review's H1 to H6 and in the macros of K1 and K4. A plain
+`make synth` of the previous revision passed in 26 minutes on an eight-core machine, as that run reported,
+and `make synth` has not been run on this revision. The layouts below synthesize each unit again in the
+same flow. Each unit is synthesized and fan-out repaired alone, with 30% of the period given
 to the outside of its ports, and the whole engine is timed on the repaired unit netlists joined by the top
 level's own nets, which are point to point. Cells, area and flops are counted after the repair.
 
@@ -138,136 +140,97 @@ has +414 ps. Against the revision before the retimed lookup and the wrappers' ar
 and one SDC in `syn/constraints.sdc`) to detailed route, extracts the routed parasitics, and times setup and
 hold at the slow (WC) and fast (BC) corners. A run passes with every net routed, no router DRC violation and
 no negative setup or hold slack at either corner. `syn/pnr_summary.py` reads each run's reports and fails on
-a missing report, section or line.
+a missing report, section or line, and `make pnr` fails when any run fails. The runs go one after another,
+each on `PNR_CORES` threads (4 by default), and each under a wall-clock limit of `PNR_TIMEOUT` (4 hours).
 
 A unit's ports are timed against the flops of its neighbours, which sit at the leaves of the same clock
 tree. Each port leaves 30 % of the period to the logic on the other side, for setup. For hold, the two
-sides of a boundary share one budget of 25 ps (`syn/config.mk`, PORT BUDGETS). An input counts on its data
+sides of a boundary share one budget of 25 ps (`syn/config.mk`, PORT BUDGETS): an input counts on its data
 changing no earlier than 25 ps after the clock at the unit's reference flop, and an output must keep its
-data that long. A path between two units therefore meets hold when each unit meets its own checks and the
-two reference flops have the same clock latency, which the top-level clock tree must provide. The figure is
-below the 32 ps fast-corner clock to output of the library's fastest flop, so an output seldom needs added
-delay, and each unit repairs the hold of its own late flops behind its inputs.
+data that long. The figure is below the 32 ps fast-corner clock to output of the library's fastest flop.
+The SDC gives the port delays a virtual clock with 200 ps of latency until the tree is built, and then
+`syn/cts_ports.tcl` refers them, with the same budgets, to the clock pin of the flop whose latency is
+nearest the unit's mean, so that the ports follow the tree at both corners. The macros get 6 um halos and
+a 6 um placement blockage, and the cells are placed at a density of 0.50 with two sites of padding in
+global placement and one in detailed placement, which leaves the hold buffers room at the macro pins.
 
-Until the tree is built, the SDC gives the port delays a virtual clock with 200 ps of latency. The tree
-that the flow builds in `pna_repl` is about 600 ps deep at WC, so with that figure alone nearly every input
-failed hold after clock tree synthesis, and the hold buffers crowded the macro edges until detailed
-placement failed. Once the tree is built, `make pnr` therefore refers the port delays, with the same
-budgets, to the clock pin of the flop whose latency is nearest the unit's mean (`syn/cts_ports.tcl`), so
-that the ports follow the tree at both corners. The macros get 6 um halos and a 6 um placement blockage,
-and the cells are placed at a density of 0.50 with two sites of padding in global placement and one in
-detailed placement, which leaves the hold buffers room at the macro pins. The clock tree options stay the
-flow's defaults, since none of those we tried narrowed the spread of the macro latencies. The figures below
-were measured on `pna_repl` at WC after clock tree synthesis, before (2 um halos, ports on the SDC's
-virtual clock) and with these settings, while the inputs still took 83 ps of hold budget.
+The core of each run is sized from its cells and from its macros with their halos
+(`syn/floorplan_area.tcl`), at 40 % utilization or less. A block of at most eight macros gets at least
+three times its macros with their halos, and a core is sized for its pins as well.
 
-| `pna_repl`, WC | Before | After |
-|---|---:|---:|
-| Macro clock latency, min / mean / max (ps) | 479 / 583 / 719 | 506 / 631 / 772 |
-| Flop clock latency, min / mean / max (ps) | 579 / 602 / 670 | 609 / 645 / 703 |
-| Hold endpoints before repair (both corners) | 2,865 | 82 |
-| Hold buffers inserted at clock tree synthesis | not reached | 117 |
-| Detailed placement after the repair | failed (earlier layouts) | passed |
+Units past about 40,000 cells may be laid out at reduced sizes or block by block:
 
-Before the change, 2,617 of the 2,622 hold endpoints at WC started at an input port, and the outputs failed
-setup for the same reason. After it, the setup WNS at WC is +131 ps after the repair, and the macro and
-flop means differ by 14 ps. The macros spread over 266 ps, because the tree drives up to four
-macros from one buffer, so the earliest macro leads the flop mean by 139 ps and 82 macro pins fail hold at
-BC before the repair.
+- `pna_credit`, `pna_emit` and `pna_accum` run at the small build (16 queues, 256 pool lines, fan-in 2).
+  `pna_accum` has 46,066 instances even there, because its lane ALU does not scale with the sizes.
+- `pna_parse` (41,814 cells) runs whole, its ingress FIFO and top level included.
+- `pna_sid_lpm` (73,507 cells) runs block by block, each block with the sizes that the unit passes it
+  (`syn/config.mk`): the lookup pipeline with its banks (`search`), and the update engine's `update`
+  (with the steps below it), `root`, `walk`, `rebuild`, `mknode`, `release` and `alloc`. The ports
+  between `update` and the walk and the rebuild leave 15 % of the period (design review J8). The
+  update engines' request merges in `pna_sid_lpm_trie` and the command key mask and status code of
+  `pna_sid_lpm`, combinational logic between those blocks' ports, are not laid out.
 
-The earlier layouts gave the inputs and the outputs the same minimum delay of 83 ps. The receiving unit
-counted on 83 ps that the driving unit was never asked to supply, so each unit met hold alone while a path
-between two units could fail (design review J10). The table shows this on `pna_tblmgr` at BC, for its worst
-output path (`status_q[4]` to `res_o[68]`) and its worst input path (`rst_ni` to `u_ver.inflight_q[10]`).
-The first three rows time the routed database of `make pnr` at the 83 ps budget again in OpenSTA with the
-output and input minimum delays set as the row says, and the last row is the layout of `make pnr` with the
-25 ps budget.
+The lookup reads a level's bank and addresses the next level's bank in the same cycle, so the banks and
+the lookup are one block. A script places its banks around the core in lookup order
+(`syn/macros_sid_lpm_search.tcl`), and the banks use the RAM wrapper's `Compact` mapping (architecture
+notes, Memories). `pna_repl` writes its child table straight from flops into macros whose clock lags
+them at BC, so its hold repair keeps a margin of 20 ps (`syn/config.mk`, HOLD MARGIN).
 
-| `pna_tblmgr`, BC | Output path slack (ps) | Input path slack (ps) |
-|---|---:|---:|
-| Layout at the 83 ps budget, as it was timed | +146.5 | +77.8 |
-| The same, with the outputs held to the 83 ps that the inputs counted on | -19.9 (413 outputs fail) | +77.8 |
-| The same, with the 25 ps budget | +38.1 | +19.4 |
-| Layout with the 25 ps budget | +38.1 | +19.4 |
+The detailed router's peak memory was 14.3 GB for `pna_emit` at the small build (36,985 instances),
+19.9 GB for `pna_parse` (49,170), 22.3 GB for `pna_repl` (43,821) and 22.6 GB for `pna_acl`, each on four
+threads. Two routes at once do not fit in 24 GB, so the runs go one at a time.
 
-The layout at the 83 ps budget passed with a hold WNS of +29 ps at BC while 413 of its outputs changed
-earlier than its neighbours counted on. With 25 ps on both sides its outputs keep at least 38 ps of slack
-without added delay, and the budget is spent on the receiving side, where the worst input slack falls from
-+77.8 to +19.4 ps.
+The table gives every run of `make pnr`. TNS is the total negative slack of setup and hold at both corners,
+and every run used the 25 ps hold budget. "This revision" runs used the settings above on this revision's
+RTL. "Previous revision" runs were made on the revision before, whose RTL of that unit or block differs from
+this one only in the names inside the RAM wrapper, and with the settings above. The `pna_accum` row is the
+figure of a plain `make pnr` of the previous revision on an eight-core machine with 24 GB, as that run
+reported it.
 
-The die of each run is sized from its cells and from its macros with their halos (`syn/floorplan_area.tcl`),
-at 40 % utilization or less. With a fixed 40 %, the macro placer could not fit the cells of `pna_csr` among
-its 42 register files and their halos.
+| Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Run | Result |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
+| `pna_tblmgr` | full | +494 | +20 | +587 | +19 | 0 | 0 | 0 | 5,127 | 44.1 % | 0 | previous revision | pass |
+| `pna_acl` | full | | | | | | | | | | 13 | not run with the 25 ps budget here | no figure |
+| `pna_repl` | full | +106 | +42 | +417 | -14 | -99 | 0 | 0 | 31,010 | 40.6 % | 16 | this revision, before the hold margin | fail |
+| `pna_credit` | small | +346 | +39 | +793 | +2 | 0 | 0 | 0 | 12,573 | 31.0 % | 5 | previous revision | pass |
+| `pna_emit` | small | +22 | +18 | +457 | +16 | 0 | 0 | 0 | 32,890 | 33.0 % | 10 | this revision | pass |
+| `pna_ctx` | full | | | | | | | | | | 108 | not run with the 25 ps budget here | no figure |
+| `pna_csr` | full | +111 | +43 | +484 | +20 | 0 | 0 | 0 | 31,415 | 26.2 % | 42 | previous revision | pass |
+| `pna_accum` | small | +24 | +6 | +534 | +8 | 0 | 0 | 0 | 54,722 | 36.6 % | 36 | previous revision, reported | pass |
+| `pna_parse` | full | +44 | +4 | +598 | +10 | 0 | 0 | 0 | 42,534 | 28.4 % | 25 | this revision | pass |
+| `pna_sid_lpm_search` | block | | | | | | | | | 35.0 % | 67 | this revision | fail (detailed route) |
+| `pna_sid_lpm_update` | block | +36 | +12 | +483 | +6 | 0 | 0 | 0 | 14,898 | 19.8 % | 0 | previous revision | pass |
+| `pna_sid_lpm_root` | block | +380 | +19 | +531 | +20 | 0 | 0 | 0 | 1,800 | 45.5 % | 0 | previous revision | pass |
+| `pna_sid_lpm_walk` | block | +521 | +44 | +908 | +28 | 0 | 0 | 0 | 7,546 | 45.5 % | 0 | previous revision | pass |
+| `pna_sid_lpm_rebuild` | block | +160 | +40 | +592 | +24 | 0 | 0 | 0 | 6,894 | 43.5 % | 0 | previous revision | pass |
+| `pna_sid_lpm_mknode` | block | +40 | +27 | +541 | +24 | 0 | 0 | 0 | 3,592 | 43.4 % | 0 | previous revision | pass |
+| `pna_sid_lpm_release` | block | +637 | +32 | +826 | +6 | 0 | 0 | 0 | 575 | 6.2 % | 5 | previous revision | pass |
+| `pna_sid_lpm_alloc` | block | +136 | +13 | +683 | +18 | 0 | 0 | 0 | 10,866 | 43.1 % | 0 | previous revision | pass |
 
-A unit past about 40,000 cells at the full size runs at the small build (16 queues, 256 pool lines, fan-in
-2), where it has those parameters. `pna_acl`, `pna_parse`, `pna_repl` and `pna_sid_lpm` have no size
-parameter. `pna_parse` (41,814 cells) and `pna_sid_lpm` (73,507 cells) therefore run block by block, each
-block with the sizes that its unit passes it (`syn/config.mk`). The blocks of `pna_parse` are the intake
-and the release with its output buffer. Its ingress FIFO and the three small FIFOs at its top level are not
-laid out on their own.
+`pna_ctx` at the small build (28,076 cells, 71 macros) passed on the previous revision with +88 / +12 /
++520 / +14 ps, outside the list of `make pnr`.
 
-The detailed router needed about 0.55 MB of memory per instance on this flow (3.1 GB for `pna_tblmgr`,
-5.7 GB for `pna_credit` at the small build, 23.3 GB for `pna_acl`), which did not depend on its thread
-count (2 and 6 threads gave about the same memory at the same progress). A unit of about 35,000 instances or
-more therefore does not route in 24 GB of memory alone. `pna_acl` routed with a swap file beside it: its
-detailed route ran from the saved global route of its fifth attempt and took 2 hours 3 minutes on 4
-threads (22.6 GB resident at the peak, 11,071 violations after the first pass and none after the seventh).
-`pna_ctx` ran at the small build before that, although it is under 40,000 cells at the full size.
+The `pna_repl` row was laid out before its hold margin. Its 99 ps of hold TNS at BC are on the write data
+of the child table's macros, straight from flops, and the hold repair before routing had left those paths
+at zero slack. The run with the margin of 20 ps ended its repair after global routing with every hold
+path at +20 ps and setup at +10 ps. Its detailed route had not finished when this was written.
 
-| Unit | Size | Setup WNS WC (ps) | Hold WNS WC (ps) | Setup WNS BC (ps) | Hold WNS BC (ps) | TNS | DRC | Unrouted | Cells | Utilization | Macros | Result |
-|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `pna_tblmgr` | full | +494 | +20 | +587 | +19 | 0 | 0 | 0 | 5,127 | 44.1 % | 0 | pass |
-| `pna_credit` | small | +346 | +39 | +793 | +2 | 0 | 0 | 0 | 12,573 | 31.0 % | 5 | pass |
-| `pna_parse_intake` | block of `pna_parse` | +544 | +6 | +635 | +11 | 0 | 0 | 0 | 4,133 | 34.1 % | 0 | pass |
-| `pna_csr` | full | +111 | +43 | +484 | +20 | 0 | 0 | 0 | 31,415 | 26.2 % | 42 | pass |
-| `pna_ctx` | small | +88 | +12 | +520 | +14 | 0 | 0 | 0 | 28,076 | 19.4 % | 71 | pass |
-| `pna_sid_lpm_alloc` | block of `pna_sid_lpm` | +136 | +13 | +683 | +18 | 0 | 0 | 0 | 10,866 | 43.1 % | 0 | pass |
-| `pna_sid_lpm_root` | block of `pna_sid_lpm` | +380 | +19 | +531 | +20 | 0 | 0 | 0 | 1,800 | 45.5 % | 0 | pass |
-| `pna_sid_lpm_release` | block of `pna_sid_lpm` | +637 | +32 | +826 | +6 | 0 | 0 | 0 | 575 | 6.2 % | 5 | pass |
-| `pna_sid_lpm_walk` | block of `pna_sid_lpm` | +521 | +44 | +908 | +28 | 0 | 0 | 0 | 7,546 | 45.5 % | 0 | pass |
-| `pna_sid_lpm_rebuild` | block of `pna_sid_lpm` | +160 | +40 | +592 | +24 | 0 | 0 | 0 | 6,894 | 43.5 % | 0 | pass |
-| `pna_sid_lpm_lookup` | block of `pna_sid_lpm` | +43 | +10 | +556 | +6 | 0 | 0 | 0 | 15,863 | 42.8 % | 0 | pass |
-| `pna_sid_lpm_mknode` | block of `pna_sid_lpm` | +40 | +27 | +541 | +24 | 0 | 0 | 0 | 3,592 | 43.4 % | 0 | pass |
-| `pna_sid_lpm_update` | block of `pna_sid_lpm` | +36 | +12 | +483 | +6 | 0 | 0 | 0 | 14,898 | 19.8 % | 0 | pass |
-
-TNS is the total negative slack of setup and hold at both corners. Every run in the table used the `make
-pnr` settings with the 25 ps hold budget, on the RTL of this revision.
-
-These units and blocks have not been laid out with the 25 ps budget. Their last layouts, at the 83 ps
-budget and some on earlier RTL, routed clean with the figures below (setup WNS at WC, hold WNS at WC, setup
-WNS at BC, hold WNS at BC, in ps). Those hold figures do not show that their boundaries meet hold, so none
-of them counts as a pass.
-
-| Unit | Size | Figures at the 83 ps budget |
-|---|---|---|
-| `pna_parse_release` | block of `pna_parse` | +59 / +63 / +415 / +31 |
-| `pna_acl` | full | +71 / +54 / +821 / +16 |
-| `pna_emit` | small | +28 / +65 / +456 / +15 |
-
-The runs below did not pass or did not finish, each at the 83 ps budget. None of them has been run with the
-25 ps budget.
-
-| Unit | Size | Attempts | Outcome |
-|---|---|---|---|
-| `pna_repl` | full | 3 | The first two failed detailed placement at clock tree synthesis, with the ports on the SDC's virtual clock. The third, with the port referral and the halos above, passed clock tree synthesis (82 hold endpoints, 117 hold buffers) and global routing with no setup violation and 2 hold endpoints. Its first detailed-routing pass ended with 8,858 violations at 22 GB, and it was stopped there for lack of memory. |
-| `pna_ctx` | full | 2 | The first was stopped by the machine running out of memory in detailed routing (13 GB). The second, on an earlier RTL and before the port referral, failed detailed placement beside its slot-count macros. The small build runs instead. |
-| `pna_accum` | small | 1 | Stopped at clock tree synthesis. It has 46,066 instances at the small build, because its lane ALU does not scale with the size parameters, so its detailed route needs about 25 GB. |
-| `pna_sid_lpm_mem` | block of `pna_sid_lpm` | 2 | The first (221 macros, 1,313 um2 of cells) failed macro placement in a core of 1.27 times its macros with their halos, so a block whose cells are under a tenth of its macro area now gets twice that area (design review J2). The second placed its macros in a core of 250,000 um2 and failed setup at WC by 1,000 ps after clock tree synthesis (4,446 endpoints), from the banks' read data to the block's read-data ports, which leave it only 20 % of the period across a die about 500 um wide. It was stopped during the repair after global routing at -850 ps. In the unit those paths end in the lookup logic beside the banks, so the bank block does not lay out alone with port budgets, and `pna_sid_lpm` needs a run of the banks together with the lookup. |
-
-The other blocks of `pna_sid_lpm` routed clean at the 83 ps budget after these fixes of earlier attempts: a block of at most eight
-macros gets a core of at least three times its macros with their halos (`release`, design review J2), the
-ports between `lookup` and the bank block leave 20 % of the period to the macro side and those of `update`
-to the walk and the rebuild 15 % (design review J8), and a core is sized for its pins as well (`update`,
-design review J9).
+`pna_sid_lpm_search`, with its banks in lookup order, had no setup or hold violation left after the repair
+that follows global routing (worst setup slack +0.6 ps at WC). Its detailed route found no path to pins of
+the leaf banks, whose 166 um tall macros stand 12 um apart with their pins on the edge that faces the next
+one, and it was ended four minutes in by the machine running out of memory at 24.4 GB. With the banks where the macro
+placer put them, the block failed setup at WC by 81 ps after global routing, from bank 8 to the address of
+bank 9, and it was not routed (design review K1, K2).
 
 ## Release status
 
-Release 1.0 is held, because `make pnr` has not passed with the 25 ps hold budget (Layout above). 12 of the 19
-runs of `make pnr` have passed with it. The release block of `pna_parse`, `pna_acl` and `pna_emit` (small
-build) have not been laid out again with it. `pna_repl` and `pna_ctx` at their full size and `pna_accum` at
-the small build have never finished a layout, and the bank block of `pna_sid_lpm` failed setup at WC by 1,000
-ps, laid out alone. `make ci` passes on this revision (lint, elab, the tests once on coverage builds with the coverage
-check, the planted faults and the formal proofs). `make gls` passed on the release RTL before the RAM models
+Release 1.0 is held, because `make pnr` does not pass (Layout above). 13 of its 17 runs passed on this
+revision or, with the same RTL, on the previous one. `pna_sid_lpm_search` fails in detailed routing,
+`pna_repl` failed hold at BC by 14 ps before its hold margin, and `pna_acl` and `pna_ctx` at the full size
+have no layout with the 25 ps hold budget here. `make ci` passes on this revision (lint, elab, the tests once
+on coverage builds with the coverage check, the planted faults and the formal proofs). `make synth` passed
+on the previous revision and has not been run on this one, whose RTL changes the macros of the SID trie's
+banks and of the child table of `pna_repl`. `make gls` passed on the release RTL before the RAM models
 stopped holding their read data and before the port-path and fault fixes since, and has not been run on
 this revision.
 
@@ -275,18 +238,16 @@ this revision.
 
 Each line is a missing feature, a failing check or a weakness, with its reason.
 
-- `make pnr` does not pass, so the release is held. With the 25 ps hold budget shared by the two sides of each
-  unit boundary, `pna_tblmgr`, `pna_credit` (small build), the intake block of `pna_parse`, `pna_csr`,
-  `pna_ctx` (small build) and the `alloc`, `root`, `release`, `walk`, `rebuild`, `lookup`, `mknode` and
-  `update` blocks of `pna_sid_lpm` routed with no DRC violation and no negative slack at either corner (`make
-  pnr`, Layout above). The release block of `pna_parse`, `pna_acl` and `pna_emit` (small build) have not been
-  laid out with that budget, and their earlier layouts at the 83 ps budget do not show that their boundaries
-  meet hold. The detailed router takes about 0.55 MB per instance, so `pna_acl`, `pna_repl` and `pna_ctx` at
-  their full size and `pna_accum` even at the small build (46,066 instances) do not route in 24 GB of memory
-  alone. `pna_acl` routed with a swap file in 2 hours, and `pna_repl`, `pna_ctx` at the full size and
-  `pna_accum` need runs of that kind, each of three hours or more. The bank block of `pna_sid_lpm` failed
-  setup at WC by 1,000 ps after clock tree synthesis when laid out alone, because its read data must reach its
-  ports across the macro array within 20 % of the period, and the banks need a run together with the lookup.
+- `make pnr` does not pass, so the release is held (Layout above). The search block of `pna_sid_lpm` (the
+  lookup with its banks, 67 macros) fails in detailed routing: with its banks in lookup order it met setup
+  and hold after global routing, with +0.6 ps of setup slack at WC, but the router found no path to pins of
+  the leaf banks, which stand 12 um apart with their pins facing each other, and it ran the 24 GB machine
+  out of memory within four minutes. With the macro placer's own placement the block failed setup at WC by
+  81 ps after global routing. `pna_repl` failed hold at BC by 14 ps (TNS 99 ps) on the write data of its
+  child table, laid out before its repair kept a hold margin. `pna_acl` and `pna_ctx` at the full size have
+  no layout with the 25 ps hold budget on this machine, and `pna_accum` at the small build has only the
+  figure that a run of the previous revision reported. The update engines' request merges in
+  `pna_sid_lpm_trie` and the command key mask and status code of `pna_sid_lpm` are not laid out.
 - The ACL matches the source prefix in eleven chunk vector tables, not in the source-prefix trie that the
   requirement names. A trie with fixed level banks cannot hold every set of 256 rules without a compacting
   rebuild and about twice the memory, and the earlier trie refused even deletes in dense subtrees
@@ -300,9 +261,8 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
 - Input ports of two units still reach RAM enables through combinational logic, because every way to
   remove them adds a cycle or changes the unit's ports: in `pna_ctx` the request and write enable of the
   configuration RAM and of the count RAM, and in `pna_repl` those of the replica buffer banks, the group
-  entry tables and the child table (architecture notes, Port paths). Laid out alone, the `mem` block of
-  `pna_sid_lpm` takes its RAM enables from its own block ports, which is inherent to that split. Every
-  other unit takes its input ports to data inputs only.
+  entry tables and the child table (architecture notes, Port paths). Every other unit takes its input
+  ports to data inputs only.
 - A stream of two-beat Replicate frames to one child at the full input rate is limited to about two thirds
   of the input rate, because the replica writer spends one cycle at each frame's first beat setting its
   space aside. The input is then held once the output buffer is full, as the specification allows.
