@@ -784,8 +784,8 @@ Layout of every block at 600 MHz
        time. The repair before routing had left those paths at zero slack.
      - minor
      - The hold repair of ``pna_repl`` keeps a margin of 20 ps (``HOLD_SLACK_MARGIN``). After global
-       routing every hold path had +20 ps and setup +10 ps.
-     - ``make pnr`` (``repl``)
+       routing every hold path had +20 ps, but routed the unit still fails hold at BC by 2 ps. Not fixed.
+     - ``make pnr`` (``repl``), failing
 
 SID trie strides and storage
 ----------------------------

@@ -2959,7 +2959,7 @@ Results
 ~~~~~~~
 
 The last run was the coverage stage of a run of ``.ci/run`` on a clean clone of this revision (see Run
-time). All 155 unit lines and all 146 top-level lines passed on the instrumented builds, and each left its
+time). All 155 unit lines and all 147 top-level lines passed on the instrumented builds, and each left its
 data file.
 
 .. list-table::
@@ -3163,8 +3163,9 @@ Run time
 ~~~~~~~~
 
 We ran the whole of ``.ci/run`` on a clean clone of this revision, with an empty ``HOME`` and ``taskset -c
-0,1``, while two layouts ran on the shared eight-core machine at a higher priority than the tests. It
-passed in 42.9 minutes (2,571 seconds), with every stage running two jobs at a time. The revision before
+0,1``, while a detailed route ran on the other six cores of the shared eight-core machine. It passed in
+53.1 minutes (3,187 seconds), with every stage running two jobs at a time. The run before, on the
+previous revision with two layouts beside it, took 42.9 minutes. The revision before
 this one's fixes and tests passed in 44.1 minutes the same way, with 149 unit and 116 top-level lines.
 
 .. list-table::
@@ -3178,28 +3179,29 @@ this one's fixes and tests passed in 44.1 minutes the same way, with 149 unit an
    * - ``lint``
      - Verilator and slang at the three builds
      - PASS
-     - 24
+     - 27
    * - ``elab``
      - Yosys at the three builds
      - PASS
-     - 31
+     - 45
    * - ``coverage``
-     - 13 instrumented builds (542 s), 155 unit lines and 146 top-level lines (no known failure), merge and
+     - 13 instrumented builds, 155 unit lines and 147 top-level lines (no known failure), merge and
        report
      - PASS
-     - 1,286
+     - 1,458
    * - ``mutants``
      - the 34 rows of the planted-fault table: 29 killed, M03 proved by the ``accum_miter`` proof, M08 and
        M12 waived, M30 and M43 proved by eqy
      - PASS
-     - 1,061
+     - 1,391
    * - ``formal``
      - 25 SymbiYosys tasks, two at a time, and ``tb_formal`` (seed 1)
      - PASS
-     - 160
+     - 237
 
 The rest is the Python environment for Scapy. Nothing had to leave CI to fit in 120 minutes. Only
-documents and layout settings changed after the clone of this run.
+documents and the run list of ``make pnr`` changed after the copy of this run. The per-unit coverage
+figures below the results heading are those of the run before and were not read again.
 
 Gate-level test
 ---------------

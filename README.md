@@ -191,7 +191,7 @@ reported it.
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
 | `pna_tblmgr` | full | +494 | +20 | +587 | +19 | 0 | 0 | 0 | 5,127 | 44.1 % | 0 | previous revision | pass |
 | `pna_acl` | full | | | | | | | | | | 13 | not run with the 25 ps budget here | no figure |
-| `pna_repl` | full | +106 | +42 | +417 | -14 | -99 | 0 | 0 | 31,010 | 40.6 % | 16 | this revision, before the hold margin | fail |
+| `pna_repl` | full | +112 | +56 | +417 | -2 | -2 | 0 | 0 | 31,563 | 40.7 % | 16 | this revision | fail |
 | `pna_credit` | small | +346 | +39 | +793 | +2 | 0 | 0 | 0 | 12,573 | 31.0 % | 5 | previous revision | pass |
 | `pna_emit` | small | +22 | +18 | +457 | +16 | 0 | 0 | 0 | 32,890 | 33.0 % | 10 | this revision | pass |
 | `pna_ctx` | full | | | | | | | | | | 108 | not run with the 25 ps budget here | no figure |
@@ -210,10 +210,8 @@ reported it.
 `pna_ctx` at the small build (28,076 cells, 71 macros) passed on the previous revision with +88 / +12 /
 +520 / +14 ps, outside the list of `make pnr`.
 
-The `pna_repl` row was laid out before its hold margin. Its 99 ps of hold TNS at BC are on the write data
-of the child table's macros, straight from flops, and the hold repair before routing had left those paths
-at zero slack. The run with the margin of 20 ps ended its repair after global routing with every hold
-path at +20 ps and setup at +10 ps. Its detailed route had not finished when this was written.
+Before its hold margin, `pna_repl` failed hold at BC by 14 ps (TNS 99 ps) on the write data of the child
+table's macros, straight from flops. With the margin of 20 ps it fails by 2 ps (TNS 2 ps).
 
 `pna_sid_lpm_search`, with its banks in lookup order, had no setup or hold violation left after the repair
 that follows global routing (worst setup slack +0.6 ps at WC). Its detailed route found no path to pins of
@@ -226,7 +224,7 @@ bank 9, and it was not routed (design review K1, K2).
 
 Release 1.0 is held, because `make pnr` does not pass (Layout above). 13 of its 17 runs passed on this
 revision or, with the same RTL, on the previous one. `pna_sid_lpm_search` fails in detailed routing,
-`pna_repl` failed hold at BC by 14 ps before its hold margin, and `pna_acl` and `pna_ctx` at the full size
+`pna_repl` fails hold at BC by 2 ps, and `pna_acl` and `pna_ctx` at the full size
 have no layout with the 25 ps hold budget here. `make ci` passes on this revision (lint, elab, the tests once
 on coverage builds with the coverage check, the planted faults and the formal proofs). `make synth` passed
 on the previous revision and has not been run on this one, whose RTL changes the macros of the SID trie's
@@ -243,8 +241,8 @@ Each line is a missing feature, a failing check or a weakness, with its reason.
   and hold after global routing, with +0.6 ps of setup slack at WC, but the router found no path to pins of
   the leaf banks, which stand 12 um apart with their pins facing each other, and it ran the 24 GB machine
   out of memory within four minutes. With the macro placer's own placement the block failed setup at WC by
-  81 ps after global routing. `pna_repl` failed hold at BC by 14 ps (TNS 99 ps) on the write data of its
-  child table, laid out before its repair kept a hold margin. `pna_acl` and `pna_ctx` at the full size have
+  81 ps after global routing. `pna_repl` fails hold at BC by 2 ps (TNS 2 ps) on the write data of its
+  child table, with a hold margin of 20 ps in its repair (14 ps without it). `pna_acl` and `pna_ctx` at the full size have
   no layout with the 25 ps hold budget on this machine, and `pna_accum` at the small build has only the
   figure that a run of the previous revision reported. The update engines' request merges in
   `pna_sid_lpm_trie` and the command key mask and status code of `pna_sid_lpm` are not laid out.
